@@ -1,0 +1,80 @@
+SHELL := /bin/bash
+.DEFAULT_GOAL := ci
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+SEED ?= 1
+
+RTL_F := rtl/hbf_rtl.f
+CHK_F := rtl/hbf_chk.f
+REDUCED_DEFS := +define+HBF_GROUPS=2 +define+HBF_ENGINES=2 +define+HBF_BANK_WORDS=72
+
+VERILATOR ?= verilator
+VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	--x-assign unique --x-initial unique -O2 -CFLAGS -O1
+
+UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
+TOP_TESTS := $(shell test -f dv/tests/top_tests.txt && grep -v '^\s*\#' dv/tests/top_tests.txt | awk 'NF{print $$1}')
+
+.PHONY: ci lint test elab unit top-build top-test mutants coverage formal synth pnr model clean
+
+ci: lint elab test mutants
+
+# lint: Verilator -Wall and slang on each shipped build
+lint:
+	@mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall -Irtl/pkg -f $(RTL_F) --top-module hbf_top rtl/lint/hbf_waivers.vlt
+	$(VERILATOR) --lint-only -Wall -Irtl/pkg $(REDUCED_DEFS) -f $(RTL_F) --top-module hbf_top rtl/lint/hbf_waivers.vlt
+	slang -Irtl/pkg -f $(RTL_F) --top hbf_top -q
+	slang -Irtl/pkg -DHBF_GROUPS=2 -DHBF_ENGINES=2 -DHBF_BANK_WORDS=72 -f $(RTL_F) --top hbf_top -q
+
+# elab: yosys reads the whole design and checks its structure
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp bash scripts/elab.sh $(BUILD)/elab
+
+# one unit testbench: dv/unit/NAME/tb.f with top module hbf_tb_NAME
+unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	$(VERILATOR) --binary $(VFLAGS) -Irtl/pkg -f dv/unit/$*/tb.f --top-module hbf_tb_$* \
+		-Mdir $(BUILD)/unit/$* -o hbf_tb_$* > $(BUILD)/unit/$*/build.log 2>&1 || \
+		{ tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	cd $(BUILD)/unit/$* && ./hbf_tb_$* +seed=$(SEED) > run.log 2>&1; status=$$?; tail -5 run.log; \
+		grep -q "^TEST PASSED" run.log && [ $$status -eq 0 ]
+
+# top-level testbench with the reference model
+top-build:
+	@mkdir -p $(BUILD)/top
+	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model
+	$(VERILATOR) --binary $(VFLAGS) -Irtl/pkg -Idv/tb -f dv/tb/tb.f --top-module hbf_tb_top \
+		$(abspath $(BUILD))/model/libhbf_model.a -LDFLAGS -lm \
+		-Mdir $(BUILD)/top -o hbf_tb_top > $(BUILD)/top/build.log 2>&1 || \
+		{ tail -40 $(BUILD)/top/build.log; exit 1; }
+
+top-%: top-build
+	cd $(BUILD)/top && ./hbf_tb_top +test=$* +seed=$(SEED) > $*.log 2>&1; status=$$?; tail -5 $*.log; \
+		grep -q "^TEST PASSED" $*.log && [ $$status -eq 0 ]
+
+test:
+	bash scripts/run_tests.sh $(BUILD)
+
+mutants:
+	bash scripts/mutants.sh run $(BUILD)/mutants
+
+coverage:
+	bash scripts/coverage.sh $(BUILD)/coverage
+
+formal:
+	bash scripts/formal.sh $(BUILD)/formal
+
+synth:
+	bash syn/synth.sh $(BUILD)/synth full
+
+pnr:
+	bash syn/pnr.sh $(BUILD)/pnr
+
+model:
+	bash scripts/murphi.sh $(BUILD)/murphi
+
+clean:
+	rm -rf $(BUILD)

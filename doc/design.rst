@@ -1,0 +1,253 @@
+Block design
+============
+
+Hornblende-BF is a delay-and-sum receive beamformer with 128 channels, eight
+beam engines of 16 lanes and one output stream to DRAM. Samples from eight AFE
+ports are aligned to the transmit trigger and written once into one ring per
+channel. Every engine reads the rings through a rotating crossbar, so that in
+one frame of eight core cycles it visits all 128 channels for one line at one
+depth sample. Delays and weights are computed in the lanes while the samples
+are read. The summed RF is optionally mixed to baseband and decimated, and is
+then written to DRAM, with read-modify-write when transmit angles are
+compounded.
+
+.. code-block:: text
+
+   afe[8] --> hbf_ingress --> hbf_store (rings) <--> hbf_xbar <--> hbf_engine x 8 --> hbf_sum --> hbf_iq --> hbf_out --> AXI4
+                                                                    ^  (hbf_dly, hbf_apod, hbf_interp)
+                                                       hbf_geom ----+  seeds and line setup
+              hbf_ctl (AXI4-Lite, tables, event sequence, contexts, status) configures every unit
+
+Sizes
+-----
+
+The design is built from the constants of ``hbf_pkg``. The shipped full size
+and the reduced size used for layout differ only in three macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Full size
+     - Reduced size
+     - Meaning
+   * - ``GROUPS`` (``HBF_GROUPS``)
+     - 8
+     - 2
+     - channel groups of 16, one per AFE port
+   * - ``ENGINES`` (``HBF_ENGINES``)
+     - 8
+     - 2
+     - beam engines, at most ``GROUPS``
+   * - ``BANK_WORDS`` (``HBF_BANK_WORDS``)
+     - 264
+     - 72
+     - words per ring bank; a ring holds ``8 * BANK_WORDS`` samples
+   * - ``LANES``
+     - 16
+     - 16
+     - lanes per engine and channels per group
+   * - ``SLOTS``
+     - 4
+     - 4
+     - lines per engine
+   * - ``CONTEXTS``
+     - 4
+     - 4
+     - events in flight
+
+Clocks and resets
+-----------------
+
+Everything after the AFE FIFOs runs on the core clock ``clk`` with the
+synchronous active-low reset ``rst_n``. Each AFE port has its own frame clock
+and synchronous reset. Every crossing between a frame clock and the core clock
+goes through the dual-clock FIFO of its port or through ``hbf_sync``. Control
+state is reset; no register relies on an initial value.
+
+Core schedule
+-------------
+
+``hbf_timebase`` counts super-frames of ``SUPER_CYCLES = 8 * GROUPS + 1``
+cycles. Cycles 0 to ``8 * GROUPS - 1`` are read cycles, grouped into eight
+frames of ``GROUPS`` cycles, and the last cycle is the ring write cycle. In
+read cycle ``k`` of a frame, engine ``e`` works on channel group
+``(k + e) mod GROUPS``, so each ring sees exactly one reader per read cycle.
+
+The schedule is seen at two points of the lane pipeline. The issue side
+(``issue_*`` of ``hbf_sched_if``) is where an engine starts a frame and issues
+its tracker commands. The ring side (``ring_*``) is the same schedule
+``RING_REQ_LAT`` cycles later, which is when the requests of those commands
+reach ``hbf_xbar``. The ring write cycle therefore always falls in the bubble
+that the issue side left between two super-frames, and a frame never spans a
+write cycle. A ring response follows its request by ``RING_RSP_LAT`` cycles.
+Both latencies are fixed constants of ``hbf_pkg``.
+
+Event contexts
+--------------
+
+An event is one transmit and the lines received from it. ``hbf_ctl`` keeps up
+to ``CONTEXTS`` events in flight in contexts that are used in cyclic order
+0, 1, 2, 3, 0 and so on. A context holds the event's entry of the sequence
+table (``event_cfg_t``) and its run state (``ctx_run_t``): trigger, base row,
+data end and flags. Its configuration never changes between allocation and
+release, so every unit that reads it sees the same event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Done by
+     - What happens
+   * - allocate
+     - ``hbf_ctl``
+     - the next context in cyclic order is free and no allocated context is
+       waiting for a trigger: the entry at the sequence pointer is copied into
+       it and ``prep_valid`` is raised with its number
+   * - prepare
+     - ``hbf_geom``
+     - pulses ``prep_start`` when it begins and ``prep_done`` when the first
+       seeds and line setup of every line are in the engines
+   * - trigger
+     - ``hbf_ingress``, ``hbf_ctl``
+     - the marked row of the next trigger becomes the base row ``B`` of the
+       oldest allocated context that has no trigger yet
+   * - data end
+     - ``hbf_ingress``, ``hbf_ctl``
+     - the next event's base row, or the row at which every port was lost,
+       becomes the context's end row
+   * - run
+     - engines
+     - every engine works through its lines of the context, then moves on to
+       the next context in cyclic order
+   * - release
+     - ``hbf_out``
+     - the event's last line and all its write responses are done; the
+       context becomes free
+
+Samples are addressed by row. A row is one sample of every channel, and rows
+are numbered by a free-running ``ROW_W``-bit counter. Row ``B + k`` of an event
+holds the samples taken ``k`` sample periods after the trigger edge. All row
+comparisons are made on the wrapped difference of two row numbers.
+
+Lines and engines
+-----------------
+
+Line ``l`` of an event is formed by engine ``l mod ENGINES`` in slot
+``l div ENGINES``. An engine steps depth sample ``n`` through its slots in
+order before it moves to ``n + 1``. Each engine holds two seed buffers, and
+context ``c`` uses buffer ``c mod 2``, so the next event's seeds are written
+while the current event runs.
+
+Interfaces between units
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - From
+     - To
+     - Carries
+   * - ``hbf_ctl_if``
+     - ``hbf_ctl``
+     - every unit
+     - global registers, channel mask, contexts, table writes, preparation
+       handshake, engine progress, context release, status causes
+   * - ``hbf_evt_if``
+     - ``hbf_ingress``
+     - ``hbf_ctl``
+     - marked rows with missing and realigned ports, data end, port loss
+   * - ``hbf_sched_if``
+     - ``hbf_timebase``
+     - engines, ``hbf_xbar``, ``hbf_store``
+     - super-frame schedule at the issue side and at the ring side
+   * - ``hbf_row_if``
+     - ``hbf_ingress``
+     - ``hbf_store``
+     - a batch of up to eight new rows, taken in the ring write cycle
+   * - ``hbf_ring_if``
+     - engines, ``hbf_xbar``
+     - ``hbf_xbar``, ``hbf_store``
+     - 8-sample window requests by absolute row, responses with status, and
+       the committed row count
+   * - ``hbf_seed_if``
+     - ``hbf_geom``
+     - engines
+     - tracker seeds, transmit seeds and line setup, and the block each slot
+       has loaded
+   * - ``hbf_dly_if``
+     - engine sequencer
+     - ``hbf_dly``
+     - per-cycle tracker commands, lane delays and the seed status
+   * - ``hbf_prod_if``
+     - engines
+     - ``hbf_sum``
+     - weighted lane samples of one frame with its tags, and credits back
+   * - ``hbf_strm_if``
+     - ``hbf_sum``, ``hbf_iq``
+     - ``hbf_iq``, ``hbf_out``
+     - event, sample and line-end words, one per cycle at most
+   * - ``hbf_axil_if``, ``hbf_axi_if``
+     - top ports
+     - ``hbf_ctl``, ``hbf_out``
+     - the AXI4-Lite slave and the AXI4 master
+
+Table writes are broadcast on ``hbf_ctl_if`` one word per cycle, with no
+backpressure, and each unit keeps its own copy of the tables it uses.
+
+Output stream
+-------------
+
+The stream from ``hbf_sum`` through ``hbf_iq`` to ``hbf_out`` carries words of
+type ``strm_t`` with a valid and ready handshake. For every event it carries
+one ``STRM_EVENT_START``, then the samples of its lines ordered by depth
+sample and then by line, each line closed by ``STRM_LINE_END`` with its real
+length in ``depth`` and its flags, and finally ``STRM_EVENT_END``. Markers
+carry the context number, so a unit reads the event's parameters from the
+context exactly at the boundary.
+
+Numeric formats
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Format
+     - Rounding
+   * - ring sample
+     - 14-bit signed
+     - offset subtraction saturates
+   * - delay
+     - integer sample index relative to ``B`` and 4-bit phase
+     - transmit plus receive distance in quarter units, rounded half to even
+       once
+   * - interpolator output
+     - 16-bit signed
+     - round half up, saturate
+   * - window weight
+     - 16-bit unsigned, 1.0 is 0x8000
+     - table value
+   * - weighted lane sample
+     - 32-bit signed
+     - exact
+   * - engine accumulator
+     - 40-bit signed, 16-input tree then 8 passes
+     - exact
+   * - RF output
+     - 24-bit signed
+     - per-event shift, round half up, saturate
+   * - mixer output
+     - 18-bit signed I and Q
+     - round half up
+   * - I/Q output
+     - 16-bit signed I and Q
+     - 40-bit FIR accumulator, per-event shift, round half up, saturate
+   * - compounded word
+     - 32 bits
+     - saturating add per 16-bit half (I/Q) or on the sign-extended 24-bit RF
+
+Distances are held in quarter units. One unit ``u`` is ``c / (16 fs)``, so a
+distance in units equals a one-way travel time in 1/16 sample, and depth
+sample ``n`` lies ``8 n`` units along its line.

@@ -1,0 +1,57 @@
+interface hbf_dly_if;
+
+  import hbf_pkg::*;
+  import hbf_geom_pkg::*;
+
+  // one command per read cycle: the line-sample and group the lanes work on
+  logic cmd_valid;
+  ctx_t cmd_ctx;
+  logic [SLOT_W-1:0] cmd_slot;
+  logic [GROUP_W-1:0] cmd_group;
+  depth_t cmd_depth;
+
+  // lane delays, DLY_LAT cycles after the command
+  logic out_valid;
+  logic signed [LANES-1:0][DELAY_W-1:0] out_index;
+  logic [LANES-1:0][PHASE_W-1:0] out_phase;
+  logic [LANES-1:0] out_dir_ok;
+
+  // seeds and setup present per buffer and slot, for the start conditions
+  logic seed_valid[2][SLOTS];
+  logic [BLOCK_W-1:0] seed_block[2][SLOTS];
+  logic setup_valid[2][SLOTS];
+  line_setup_t setup[2][SLOTS];
+
+  modport engine(
+      output cmd_valid,
+      output cmd_ctx,
+      output cmd_slot,
+      output cmd_group,
+      output cmd_depth,
+      input out_valid,
+      input out_index,
+      input out_phase,
+      input out_dir_ok,
+      input seed_valid,
+      input seed_block,
+      input setup_valid,
+      input setup
+  );
+
+  modport dly(
+      input cmd_valid,
+      input cmd_ctx,
+      input cmd_slot,
+      input cmd_group,
+      input cmd_depth,
+      output out_valid,
+      output out_index,
+      output out_phase,
+      output out_dir_ok,
+      output seed_valid,
+      output seed_block,
+      output setup_valid,
+      output setup
+  );
+
+endinterface

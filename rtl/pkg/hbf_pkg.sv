@@ -1,0 +1,228 @@
+`include "hbf_defines.svh"
+
+package hbf_pkg;
+
+  // array sizes
+  localparam int unsigned GROUPS = `HBF_GROUPS;
+  localparam int unsigned ENGINES = `HBF_ENGINES;
+  localparam int unsigned PORTS = GROUPS;
+  localparam int unsigned LANES = 16;
+  localparam int unsigned CHANNELS = GROUPS * LANES;
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned MAX_LINES = ENGINES * SLOTS;
+  localparam int unsigned MAX_ELEMENTS = 128;
+  localparam int unsigned PROBES = 4;
+
+  // ring store
+  localparam int unsigned BANKS = 8;
+  localparam int unsigned BANK_WORDS = `HBF_BANK_WORDS;
+  localparam int unsigned RING_DEPTH = BANKS * BANK_WORDS;
+  localparam int unsigned TAPS = 8;
+  localparam int unsigned PHASES = 16;
+  localparam int unsigned WINDOW_PRE = 3;
+
+  // core schedule: a frame visits every group once, a super-frame is
+  // eight frames and one ring write cycle
+  localparam int unsigned FRAME_CYCLES = GROUPS;
+  localparam int unsigned FRAMES_PER_SUPER = 8;
+  localparam int unsigned SUPER_CYCLES = FRAME_CYCLES * FRAMES_PER_SUPER + 1;
+
+  // event contexts in flight, used in cyclic order
+  localparam int unsigned CONTEXTS = 4;
+
+  // fixed latencies of the lane schedule: tracker command to ring request,
+  // and ring request to ring response
+  localparam int unsigned RING_REQ_LAT = 20;
+  localparam int unsigned RING_RSP_LAT = 4;
+
+  // result credits per engine in hbf_sum
+  localparam int unsigned SUM_CREDITS = 4;
+
+  // widths
+  localparam int unsigned SAMPLE_W = 14;
+  localparam int unsigned ROW_W = 24;
+  localparam int unsigned DEPTH_W = 15;
+  localparam int unsigned PHASE_W = 4;
+  localparam int unsigned DELAY_W = 20;
+  localparam int unsigned COEF_W = 16;
+  localparam int unsigned INTERP_W = 16;
+  localparam int unsigned WEIGHT_W = 16;
+  localparam int unsigned PROD_W = 32;
+  localparam int unsigned ACC_W = 40;
+  localparam int unsigned RF_W = 24;
+  localparam int unsigned MIX_W = 18;
+  localparam int unsigned IQ_W = 16;
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned POS_W = 24;
+  localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned IQ_TAPS = 64;
+  localparam int unsigned IQ_SETS = 4;
+  localparam int unsigned WINDOW_ENTRIES = 256;
+
+  localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned ENGINE_W = (ENGINES > 1) ? $clog2(ENGINES) : 1;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned CHAN_W = $clog2(CHANNELS);
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned LINE_W = $clog2(MAX_LINES);
+  localparam int unsigned CTX_W = $clog2(CONTEXTS);
+  localparam int unsigned BANK_W = $clog2(BANKS);
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS);
+  localparam int unsigned CYCLE_W = $clog2(SUPER_CYCLES);
+
+  // bus widths
+  localparam int unsigned AXIL_ADDR_W = 16;
+  localparam int unsigned AXIL_DATA_W = 32;
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned BLOCK_BYTES = 64;
+  localparam int unsigned BLOCK_WORDS = BLOCK_BYTES / (WORD_W / 8);
+
+  typedef logic signed [SAMPLE_W-1:0] sample_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [DEPTH_W-1:0] depth_t;
+  typedef logic [CTX_W-1:0] ctx_t;
+  typedef logic [LINE_W-1:0] line_t;
+  typedef logic signed [POS_W-1:0] pos_t;
+  typedef logic signed [ANGLE_W-1:0] angle_t;
+  typedef logic signed [INTERP_W-1:0] interp_t;
+  typedef logic [WEIGHT_W-1:0] weight_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+  typedef logic signed [RF_W-1:0] rf_t;
+
+  typedef enum logic [1:0] {
+    PROBE_LINEAR = 2'd0,
+    PROBE_CONVEX = 2'd1,
+    PROBE_PHASED = 2'd2
+  } probe_kind_e;
+
+  typedef enum logic [1:0] {
+    TX_FOCUSED = 2'd0,
+    TX_PLANE = 2'd1,
+    TX_DIVERGING = 2'd2
+  } tx_mode_e;
+
+  // outcome of one 8-sample ring window
+  typedef enum logic [1:0] {
+    RING_OK = 2'd0,
+    RING_UNWRITTEN = 2'd1,
+    RING_OVERWRITTEN = 2'd2,
+    RING_DATA_END = 2'd3
+  } ring_status_e;
+
+  // line status flags, as written to the line header
+  typedef struct packed {
+    logic read_error;
+    logic unwritten;
+    logic overrun;
+    logic ended_early;
+    logic invalid;
+  } line_flags_t;
+
+  // one entry of the event sequence table
+  typedef struct packed {
+    logic [1:0] probe;
+    tx_mode_e tx_mode;
+    logic [5:0] lines;
+    logic [DEPTH_W-1:0] samples;
+    logic [15:0] fs_khz;
+    logic [11:0] sound_mps;
+    logic signed [15:0] line_pos0;
+    logic signed [15:0] line_pos_step;
+    angle_t steer0;
+    angle_t steer_step;
+    pos_t tx_origin_x;
+    pos_t tx_source_x;
+    pos_t tx_source_z;
+    angle_t tx_angle;
+    logic signed [15:0] delay_offset;
+    logic [7:0] fnum;
+    logic [15:0] dir_cos;
+    logic out_iq;
+    logic [SHIFT_W-1:0] rf_shift;
+    logic [4:0] decim;
+    logic [6:0] iq_taps;
+    logic [1:0] iq_set;
+    logic [31:0] nco_step;
+    logic [SHIFT_W-1:0] iq_shift;
+    logic [4:0] angle;
+    logic [5:0] angles;
+    logic [9:0] line_base;
+    logic frame_first;
+    logic frame_last;
+    logic [7:0] loss_cycles;
+  } event_cfg_t;
+
+  // per-context state kept by hbf_ctl from trigger to release
+  typedef struct packed {
+    logic triggered;
+    row_t base;
+    logic end_valid;
+    row_t end_row;
+    logic invalid;
+    logic [5:0] seq_index;
+    logic [15:0] trigger_count;
+  } ctx_run_t;
+
+  // registers that hold for every event
+  typedef struct packed {
+    logic enable;
+    logic [1:0] pattern_mode;
+    logic [SAMPLE_W-1:0] pattern_word;
+    logic [7:0] gather_cycles;
+    logic [7:0] loss_cycles;
+    logic [AXI_ADDR_W-1:0] fb_base;
+    logic [31:0] fb_slot_stride;
+    logic [23:0] fb_line_stride;
+    logic [5:0] fb_slots;
+    logic [AXI_ADDR_W-1:0] desc_base;
+    logic [5:0] desc_read_index;
+  } global_cfg_t;
+
+  // tables written through hbf_ctl and captured by the unit that uses them
+  typedef enum logic [2:0] {
+    TBL_INTERP = 3'd0,
+    TBL_WINDOW = 3'd1,
+    TBL_OFFSET = 3'd2,
+    TBL_ELEMENT = 3'd3,
+    TBL_PROBE = 3'd4,
+    TBL_IQ = 3'd5
+  } table_e;
+
+  localparam int unsigned TBL_INDEX_W = 12;
+
+  // sum, I/Q and output stream
+  typedef enum logic [1:0] {
+    STRM_SAMPLE = 2'd0,
+    STRM_LINE_END = 2'd1,
+    STRM_EVENT_START = 2'd2,
+    STRM_EVENT_END = 2'd3
+  } strm_kind_e;
+
+  typedef struct packed {
+    strm_kind_e kind;
+    ctx_t ctx;
+    line_t line;
+    depth_t depth;
+    line_flags_t flags;
+    logic [WORD_W-1:0] data;
+  } strm_t;
+
+  function automatic logic signed [SAMPLE_W-1:0] sat_sample(input logic signed [SAMPLE_W:0] value);
+    if (value > $signed({2'b00, {(SAMPLE_W - 1) {1'b1}}})) begin
+      return {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+    end
+    if (value < $signed({2'b11, {(SAMPLE_W - 1) {1'b0}}})) begin
+      return {1'b1, {(SAMPLE_W - 1) {1'b0}}};
+    end
+    return value[SAMPLE_W-1:0];
+  endfunction
+
+  function automatic logic signed [ROW_W-1:0] row_diff(input row_t a, input row_t b);
+    return $signed(a - b);
+  endfunction
+
+endpackage
