@@ -10,6 +10,10 @@ interface hbf_dly_if;
   logic [GROUP_W-1:0] cmd_group;
   depth_t cmd_depth;
 
+  // the engine is done with a context: its buffer's seeds and setup are stale
+  logic release_valid;
+  logic release_buf;
+
   // lane delays, DLY_LAT cycles after the command
   logic out_valid;
   logic signed [LANES-1:0][DELAY_W-1:0] out_index;
@@ -28,6 +32,8 @@ interface hbf_dly_if;
       output cmd_slot,
       output cmd_group,
       output cmd_depth,
+      output release_valid,
+      output release_buf,
       input out_valid,
       input out_index,
       input out_phase,
@@ -44,6 +50,8 @@ interface hbf_dly_if;
       input cmd_slot,
       input cmd_group,
       input cmd_depth,
+      input release_valid,
+      input release_buf,
       output out_valid,
       output out_index,
       output out_phase,

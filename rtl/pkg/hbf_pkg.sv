@@ -159,6 +159,7 @@ package hbf_pkg;
   // per-context state kept by hbf_ctl from trigger to release
   typedef struct packed {
     logic triggered;
+    logic skipped;
     row_t base;
     logic end_valid;
     row_t end_row;
