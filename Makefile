@@ -18,7 +18,8 @@ TOP_TESTS := $(shell test -f dv/tests/top_tests.txt && grep -v '^\s*\#' dv/tests
 
 .PHONY: ci lint test elab unit top-build top-test mutants coverage formal synth pnr model clean
 
-ci: lint elab test mutants
+ci:
+	bash scripts/ci.sh $(BUILD)
 
 # lint: Verilator -Wall and slang on each shipped build
 lint:
@@ -59,7 +60,7 @@ test:
 	bash scripts/run_tests.sh $(BUILD)
 
 mutants:
-	bash scripts/mutants.sh run $(BUILD)/mutants
+	python3 scripts/mutants.py run $(BUILD)/mutants
 
 coverage:
 	bash scripts/coverage.sh $(BUILD)/coverage

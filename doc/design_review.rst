@@ -1,0 +1,179 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and were given only the requirements and the plan. Each row below is a case
+that failed on the plan, the fix now in the design, and the test or run that
+covers it. The last six rows came from a second reading of the plan. The
+coverage column names the test where one exists and says "planned" where the
+test is not yet in the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A port rejoining after a loss shows its mark about 7 core cycles after
+       the other ports' marked row was popped (10 MS/s, 20 ns skew), so its
+       16 channels join one row late. After a core reset nothing said when
+       the first row forms.
+     - high
+     - A mark at a FIFO head opens a gather window shorter than one sample
+       period. Every port whose mark arrives within it joins the marked row.
+     - planned: rejoin after a lost clock at maximum skew, 10 and 40 MS/s;
+       first trigger after core reset with one port dead
+   * - 2
+     - The trigger changes between the frame edges of two ports, so they
+       mark different rows and correctly aligned data is realigned.
+     - high
+     - The trigger is launched on the falling ADC clock edge and captured by
+       a plain flip-flop in each port, so every port marks the same edge.
+     - planned: skew swept to a quarter period with the trigger at every phase
+   * - 3
+     - A two-cycle AFE reset returns the write pointer to zero and the core
+       reads 13 stale entries. A short core reset leaves a stale pointer.
+     - high
+     - Reset handshake per port through ``hbf_sync``. Either side holds the
+       other half in reset until both are out and have seen each other. The
+       core drops the port.
+     - planned: each domain's reset alone, short and long, in mid-traffic,
+       with an access in the first cycle after it
+   * - 4
+     - A swap accepted after the next event's seeds were built from the old
+       table runs that event with old seeds, or idles the lanes while they
+       are rebuilt.
+     - high
+     - An event's table copy is fixed when its context is allocated. A swap
+       takes effect at the first context allocated after acceptance that
+       starts a frame, and the status names its trigger.
+     - planned: swaps accepted at several points before a trigger
+   * - 5
+     - With one free descriptor, the next frame starts while the previous
+       frame's descriptor is in flight, takes a buffer software still owns
+       and ends without a descriptor.
+     - high
+     - A frame reserves its descriptor entry and buffer slot when it starts.
+       Free entries are N less unconsumed less reserved.
+     - planned: descriptor ring with one free entry while a frame's end
+       overlaps the next frame's start
+   * - 6
+     - At f-number 4 the aperture is three elements, but a zero-weight lane
+       still reads a window 810 samples later, so readiness waits on it or
+       the store flags a good line.
+     - high
+     - Lanes with zero weight issue no read, add nothing to readiness and
+       report no status.
+     - planned: f-number 4 event with a data end just past the aperture's
+       windows
+   * - 7
+     - A 2,048-sample ring cannot hold a 2,048-sample span plus the write
+       batch and the readiness lag. Checking every 256th depth misses a span
+       peak between checkpoints.
+     - high
+     - Rings of 2,112 samples. The checker evaluates the aperture-saturation
+       depth and both sides of a focal crossing too.
+     - planned: spans just under and just over 2,048 samples
+   * - 8
+     - A focused transmit's virtual-source distance jumps by 55 samples at
+       the focal crossing for a line 1 mm off axis, and a line's first sample
+       is judged ready from the previous event. Both read unwritten windows.
+     - high
+     - ``hbf_geom`` supplies the first-sample bound and the focal-crossing
+       sample and jump with the line setup, and readiness uses them.
+     - planned: focused multiline events with lines off the focal axis at 40
+       and 10 MS/s
+   * - 9
+     - Every frame clock stops early in a long event. Engines step through
+       thousands of blocked samples while the next event overwrites its own
+       windows.
+     - high
+     - At a known data end, later windows count as ready and a line ends at
+       its first window at or beyond the end, with its real length and the
+       invalid flag.
+     - planned: all frame clocks stop mid-event and restart before the next
+       trigger
+   * - 10
+     - Decimation 1 with 64 taps at 8 lines and 40 MS/s needs 20.5 G
+       multiplies per second per rail, twice what 32 multipliers give.
+     - high
+     - 64 multipliers per rail, one output per cycle at any decimation and
+       tap count.
+     - planned: 8 lines at 40 MS/s, decimation 1, 64 taps
+   * - 11
+     - Rounding the quarter-unit delay sum half up biases every delay by
+       +1/128 sample, -44 dB at fs/8 on its own.
+     - high
+     - Round half to even.
+     - planned: delay sweep reports the mean error; output accuracy at fs/8
+       and fs/4
+   * - 12
+     - Unbiased 1/16-sample rounding leaves 0.018 sample rms per channel,
+       -37 dB at fs/8, so the 50 dB target needs about 20 effective
+       elements, which shallow depths lack.
+     - medium
+     - None. The step and the 16 phases are the requirements' own, and the
+       target is measured over whole images.
+     - planned: output accuracy reported per depth band
+   * - 13
+     - A tracker search one unit at a time needs up to 32 dependent steps,
+       about 42 ns against a 24 ns revisit interval.
+     - medium
+     - Depth step fixed at 8 units, and the new distance found by a 7-step
+       binary search of shift-and-add compares.
+     - planned: ``make synth`` timing of the tracker loop at the slow corner
+   * - 14
+     - The readiness bound follows the largest window end of the weighted
+       lanes, but an element entering the aperture or the directivity cutoff
+       has a window ending about 5.5 samples later (0.3 mm pitch, f-number
+       0.5), so its first window can be unwritten.
+     - high
+     - ``hbf_geom`` supplies a per-line entry step that the engine adds to
+       the bound. The ring margin includes it.
+     - planned: f-number 0.5 plane-wave event at full rate with no unwritten
+       window
+   * - 15
+     - A swap or a skipped trigger inside a compound frame leaves a reserved
+       descriptor entry that is never released, or lets a later angle add to
+       an uninitialized buffer.
+     - high
+     - Swaps take effect only at a frame's first event. A skipped event still
+       passes through the pipeline with no lines, so the output unit drops a
+       frame whose first event was skipped and closes a frame whose last
+       event was skipped with an incomplete flag.
+     - planned: swap during a compound frame; skipped first and last events
+   * - 16
+     - With one loss timeout for every rate, a port that misses three frame
+       edges at 40 MS/s is not declared lost, and its channels stay three
+       samples out of step until the next trigger.
+     - high
+     - The loss timeout is a field of each event, so it follows the event's
+       sample rate.
+     - planned: short frame-clock dropout at 40 MS/s in a mixed-rate sequence
+   * - 17
+     - The core copy of the trigger opens the gather window before any port
+       can have captured its mark, so every port is judged to have lost a
+       sample.
+     - high
+     - The gather window opens on the first mark at a FIFO head. The core
+       copy only starts an event after a fallback timeout.
+     - planned: triggers at every phase at 10 MS/s
+   * - 18
+     - An event that starts while a port is still lost is summed from 112
+       channels with valid headers.
+     - high
+     - Every event whose marked row lacks a port with an unmasked channel is
+       flagged invalid.
+     - planned: trigger with one port dead
+   * - 19
+     - A compounding read of a block whose previous read is still outstanding
+       is not held by the hazard guard, so two angles read the same old
+       block and one contribution is lost.
+     - high
+     - A block address is held from the issue of its compounding read until
+       its write response.
+     - planned: three angles of one block with a long-delayed read response

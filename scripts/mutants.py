@@ -1,0 +1,202 @@
+#!/usr/bin/env python3
+"""Planted one-line RTL faults (deliberate test bugs), drawn once and run on copies.
+
+draw UNIT... : add rows for lines drawn with shuf from the given units' RTL
+run DIR      : apply every active row to a copy of the tree and run its test
+"""
+
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+TABLE = "dv/mutants/mutants.tsv"
+COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "active", "waiver"]
+SEED_NAME = b"hornblende-bf mutant draw"
+
+# fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r" >= ", " > "),
+    (r" > ", " >= "),
+    (r" < ", " > "),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+    (r"!(?=[a-z(])", ""),
+    (r"~(?=[a-z(])", ""),
+]
+
+SKIPPED_STARTS = ("import", "module", "input", "output", "parameter", "localparam", "logic", "typedef", "wire", "for (genvar")
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|count|credit|pointer|ptr|full|empty|start|done|busy|pending|"
+    r"enable|take|commit|admit|lost|mark|release|grant|request|last|first|skip|swap"
+)
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    rows = []
+    with open(TABLE) as handle:
+        for text in handle:
+            if text.startswith("#") or text.startswith("id\t") or not text.strip():
+                continue
+            rows.append(dict(zip(COLUMNS, text.rstrip("\n").split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w") as handle:
+        handle.write("# deliberate test bugs: each row is applied to a copy of the tree, never to the product\n")
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
+
+
+def mutate(text):
+    code = text.split("//")[0]
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match is not None:
+            return text[: match.start()] + replacement + text[match.end() :]
+    return None
+
+
+def candidates(unit):
+    lines = []
+    for name in sorted(os.listdir(f"rtl/{unit}")):
+        if not name.endswith(".sv") or "_chk" in name or "_bind" in name:
+            continue
+        path = f"rtl/{unit}/{name}"
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                code = text.split("//")[0].strip()
+                if not code or code.startswith(SKIPPED_STARTS):
+                    continue
+                if mutate(text.rstrip("\n")) is not None:
+                    lines.append((path, number, text.rstrip("\n")))
+    return lines
+
+
+def random_source(path):
+    stream = b""
+    block = 0
+    while len(stream) < 1 << 16:
+        stream += hashlib.sha256(SEED_NAME + block.to_bytes(4, "big")).digest()
+        block += 1
+    with open(path, "wb") as handle:
+        handle.write(stream)
+
+
+def shuf(items, count):
+    source = "build/mutant_random_source"
+    os.makedirs("build", exist_ok=True)
+    random_source(source)
+    listing = "\n".join(f"{index}" for index in range(len(items))) + "\n"
+    picked = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input=listing, capture_output=True, text=True, check=True,
+    ).stdout.split()
+    return [items[int(index)] for index in picked]
+
+
+def draw(units, per_unit, tests):
+    rows = read_table()
+    next_id = 1 + max([int(row["id"][1:]) for row in rows], default=0)
+    for unit in units:
+        pool = candidates(unit)
+        control = [c for c in pool if CONTROL_WORDS.search(c[2])]
+        data = [c for c in pool if not CONTROL_WORDS.search(c[2])]
+        half = per_unit // 2
+        for kind, group, count in (("control", control, per_unit - half), ("data", data, half)):
+            for path, number, text in shuf(group, count):
+                rows.append({
+                    "id": f"m{next_id:02d}", "unit": unit, "kind": kind, "file": path,
+                    "line": str(number), "old": text.strip(), "new": mutate(text).strip(),
+                    "test": tests[unit], "active": "yes", "waiver": "-",
+                })
+                next_id += 1
+    write_table(rows)
+
+
+def run_row(row, workdir):
+    copy = os.path.join(workdir, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], capture_output=True,
+                           text=True, check=True).stdout.split("\n")
+    for name in filter(None, files):
+        if not os.path.isfile(name):
+            continue
+        target = os.path.join(copy, name)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(name, target)
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row["id"], "gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    result = subprocess.run(["make", "--no-print-directory", row["test"], "BUILD=build", "JOBS=2"],
+                            cwd=copy, capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    with open(os.path.join(workdir, row["id"] + ".log"), "w") as handle:
+        handle.write(log)
+    build_log = os.path.join(copy, "build", "unit", row["test"].removeprefix("unit-"), "build.log")
+    built = os.path.exists(os.path.join(copy, "build", "unit", row["test"].removeprefix("unit-"),
+                                        "hbf_tb_" + row["test"].removeprefix("unit-")))
+    shutil.rmtree(copy, ignore_errors=True)
+    if not built:
+        return row["id"], "build-error"
+    return row["id"], "killed" if result.returncode != 0 else "survived"
+
+
+def run(workdir):
+    os.makedirs(workdir, exist_ok=True)
+    rows = [row for row in read_table() if row["active"] == "yes"]
+    with ThreadPoolExecutor(max_workers=int(os.environ.get("PARALLEL", "4"))) as pool:
+        outcomes = dict(pool.map(lambda row: run_row(row, workdir), rows))
+    killed = failed = 0
+    for row in rows:
+        outcome = outcomes[row["id"]]
+        waived = row["waiver"] != "-"
+        if outcome == "killed":
+            killed += 1
+        elif outcome == "survived" and waived:
+            outcome = "survived, waived: " + row["waiver"]
+        else:
+            failed += 1
+        print(f"{row['id']} {row['unit']:8} {row['test']:16} {outcome}")
+    print(f"mutants: {killed} killed, {failed} failed")
+    return failed == 0
+
+
+def main():
+    if len(sys.argv) >= 2 and sys.argv[1] == "run":
+        sys.exit(0 if run(sys.argv[2] if len(sys.argv) > 2 else "build/mutants") else 1)
+    if len(sys.argv) >= 3 and sys.argv[1] == "draw":
+        per_unit = int(sys.argv[2])
+        tests = dict(item.split("=") for item in sys.argv[3:])
+        draw(list(tests), per_unit, tests)
+        return
+    print(__doc__)
+    sys.exit(2)
+
+
+if __name__ == "__main__":
+    main()
