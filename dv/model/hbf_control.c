@@ -1,0 +1,583 @@
+#include <stdlib.h>
+#include <string.h>
+
+#include "hbf_model_core.h"
+
+struct hbf_state hbf;
+
+static const uint32_t rate_limit_khz = 40984;
+
+static void release_trigger(struct hbf_trigger *trigger)
+{
+  hbf_event_trim(trigger);
+  memset(trigger, 0, sizeof(*trigger));
+  trigger->number = -1;
+}
+
+struct hbf_trigger *hbf_trigger_find(int number)
+{
+  struct hbf_trigger *trigger;
+
+  if (number < 0)
+    return NULL;
+  trigger = &hbf.history[number % HBF_TRIGGER_HISTORY];
+  return trigger->number == number ? trigger : NULL;
+}
+
+static struct hbf_trigger *trigger_create(int number)
+{
+  struct hbf_trigger *trigger = &hbf.history[number % HBF_TRIGGER_HISTORY];
+  int port;
+
+  release_trigger(trigger);
+  trigger->number = number;
+  trigger->data_end = -1;
+  for (port = 0; port < 8; port++)
+    trigger->lost_row[port] = -1;
+  return trigger;
+}
+
+static uint32_t bits(uint32_t word, int high, int low)
+{
+  return (word >> low) & ((2u << (high - low)) - 1);
+}
+
+/* event entry fields at the positions of the event table */
+void hbf_event_decode(const uint32_t *word, hbf_event_t *event)
+{
+  event->lines = bits(word[0], 5, 0);
+  event->probe = bits(word[0], 9, 8);
+  event->tx_mode = bits(word[0], 13, 12);
+  event->frame_first = bits(word[0], 16, 16);
+  event->frame_last = bits(word[0], 17, 17);
+  event->out_iq = bits(word[0], 18, 18);
+  event->loss_cycles = bits(word[0], 31, 24);
+  event->samples = bits(word[1], 14, 0);
+  event->fs_khz = bits(word[1], 31, 16);
+  event->fnum = bits(word[2], 7, 0);
+  event->decim = bits(word[2], 12, 8);
+  event->iq_taps = bits(word[2], 22, 16);
+  event->iq_set = bits(word[2], 25, 24);
+  event->sound_mps = bits(word[3], 11, 0);
+  event->dir_cos = bits(word[3], 31, 16);
+  event->line_pos0 = (int32_t)hbf_sign_extend(bits(word[4], 15, 0), 16);
+  event->line_pos_step = (int32_t)hbf_sign_extend(bits(word[4], 31, 16), 16);
+  event->steer0 = (int32_t)hbf_sign_extend(bits(word[5], 15, 0), 16);
+  event->steer_step = (int32_t)hbf_sign_extend(bits(word[5], 31, 16), 16);
+  event->tx_origin_x = (int32_t)hbf_sign_extend(bits(word[6], 23, 0), 24);
+  event->tx_source_x = (int32_t)hbf_sign_extend(bits(word[7], 23, 0), 24);
+  event->tx_source_z = (int32_t)hbf_sign_extend(bits(word[8], 23, 0), 24);
+  event->tx_angle = (int32_t)hbf_sign_extend(bits(word[9], 15, 0), 16);
+  event->delay_offset = (int32_t)hbf_sign_extend(bits(word[9], 31, 16), 16);
+  event->nco_step = word[10];
+  event->rf_shift = bits(word[11], 4, 0);
+  event->iq_shift = bits(word[11], 12, 8);
+  event->angle = bits(word[12], 4, 0);
+  event->angles = bits(word[12], 13, 8);
+  event->line_base = bits(word[12], 25, 16);
+}
+
+/* checker rules in order of precedence */
+static uint32_t check_event(const hbf_event_t *event)
+{
+  uint32_t per_engine = (event->lines + hbf.engines - 1) / hbf.engines;
+
+  if (event->lines == 0 || event->lines > (uint32_t)(hbf.engines * HBF_SLOTS))
+    return HBF_REASON_LINES;
+  if (per_engine * event->fs_khz > rate_limit_khz)
+    return HBF_REASON_RATE;
+  if (event->samples < 1 || event->samples > 16384)
+    return HBF_REASON_SAMPLES;
+  if (event->fs_khz < 10000 || event->fs_khz > 40000)
+    return HBF_REASON_FS;
+  if (event->fnum < 16 || event->fnum > 128)
+    return HBF_REASON_FNUM;
+  if (event->decim < 1 || event->decim > 16)
+    return HBF_REASON_DECIM;
+  if (event->iq_taps < 1 || event->iq_taps > 64)
+    return HBF_REASON_TAPS;
+  if (event->tx_mode == 3)
+    return HBF_REASON_TX_MODE;
+  return HBF_REASON_NONE;
+}
+
+/* allocation of the next event, as soon as the block allows it */
+static void try_allocate(void)
+{
+  int new_table = 0;
+
+  if (!hbf.enable || hbf.waiting)
+    return;
+
+  /* pending swap at a frame start */
+  if (hbf.pending) {
+    int at_frame_start = 0;
+
+    if (hbf.table_valid && hbf.active_len > 0)
+      at_frame_start = (hbf.event_bank[hbf.active_bank][hbf.pointer][HBF_EVW_FLAGS] & HBF_EV0_FRAME_FIRST) != 0;
+    if (!hbf.table_valid || at_frame_start) {
+      hbf.active_bank ^= 1;
+      hbf.active_len = hbf.pending_len;
+      hbf.table_valid = 1;
+      hbf.pending = 0;
+      hbf.pointer = 0;
+      new_table = 1;
+    }
+  }
+  if (!hbf.table_valid || hbf.active_len == 0)
+    return;
+
+  hbf_event_decode(hbf.event_bank[hbf.active_bank][hbf.pointer], &hbf.waiting_event);
+  hbf.waiting_seq_index = (int)hbf.pointer;
+  hbf.waiting_new_table = new_table;
+  hbf.waiting = 1;
+  hbf.pointer = (hbf.pointer + 1) % hbf.active_len;
+}
+
+static void request_swap(void)
+{
+  uint32_t length = hbf.seq_len;
+  uint32_t entry;
+
+  if (hbf.pending)
+    return;
+
+  hbf.swap_index = 0;
+  hbf.swap_reason = HBF_REASON_NONE;
+  if (length == 0 || length > HBF_EVENTS) {
+    hbf.swap_reason = HBF_REASON_SEQ_LEN;
+  } else {
+    for (entry = 0; entry < length; entry++) {
+      hbf_event_t event;
+
+      hbf_event_decode(hbf.event_bank[hbf.active_bank ^ 1][entry], &event);
+      hbf.swap_reason = check_event(&event);
+      if (hbf.swap_reason != HBF_REASON_NONE) {
+        hbf.swap_index = entry;
+        break;
+      }
+    }
+  }
+
+  if (hbf.swap_reason != HBF_REASON_NONE) {
+    hbf.swap_result = HBF_SWAP_RESULT_REFUSED;
+    hbf.status |= HBF_ST_SWAP_REFUSED;
+    return;
+  }
+  hbf.swap_result = HBF_SWAP_RESULT_ACCEPTED;
+  hbf.swap_index = 0;
+  hbf.pending = 1;
+  hbf.pending_len = length;
+  hbf.swap_trigger = -1;
+  try_allocate();
+}
+
+void hbf_control_reset(void)
+{
+  int i;
+
+  hbf.enable = 0;
+  hbf.status = 0;
+  hbf.irq_mask = 0;
+  hbf.pattern = 0;
+  hbf.timing = HBF_TIMING_RESET;
+  hbf.fb_base_lo = 0;
+  hbf.fb_base_hi = 0;
+  hbf.fb_slot_stride = 0;
+  hbf.fb_line_stride = 0;
+  hbf.fb_slots = 0;
+  hbf.desc_base_lo = 0;
+  hbf.desc_base_hi = 0;
+  hbf.desc_read_index = 0;
+  hbf.seq_len = 0;
+  memset(hbf.chan_mask, 0, sizeof(hbf.chan_mask));
+  memset(hbf.pattern_chan, 0, sizeof(hbf.pattern_chan));
+
+  /* the copies of the tables that reset, element table and window RAMs keep */
+  memset(hbf.offset, 0, sizeof(hbf.offset));
+  memset(hbf.interp, 0, sizeof(hbf.interp));
+  for (i = 0; i < HBF_PROBES; i++) {
+    hbf.probe[i * 4 + HBF_PROBE_KIND] = HBF_KIND_LINEAR;
+    hbf.probe[i * 4 + HBF_PROBE_ELEMENTS] = 2;
+    hbf.probe[i * 4 + HBF_PROBE_PITCH] = 1;
+    hbf.probe[i * 4 + HBF_PROBE_RADIUS] = 0;
+    hbf.apod_elements[i] = 0;
+  }
+
+  hbf.table_valid = 0;
+  hbf.active_len = 0;
+  hbf.pointer = 0;
+  hbf.waiting = 0;
+  hbf.pending = 0;
+  hbf.swap_result = HBF_SWAP_RESULT_NONE;
+  hbf.swap_index = 0;
+  hbf.swap_reason = 0;
+  hbf.swap_trigger = -1;
+  hbf.trigger_count = 0;
+  hbf.skip_count = 0;
+
+  hbf.desc_write_index = 0;
+  hbf.frame_number = 0;
+  hbf.drop_count = 0;
+  hbf.frame_count = 0;
+  hbf.frame_open = 0;
+
+  for (i = 0; i < HBF_TRIGGER_HISTORY; i++)
+    if (hbf.history[i].number >= 0 && hbf.history[i].started && !hbf.history[i].reported)
+      hbf.history[i].has_event = 0;
+}
+
+/* a trigger edge: bind the waiting event, then allocate the next */
+void hbf_control_start(struct hbf_trigger *trigger)
+{
+  trigger->started = 1;
+  trigger->scene = hbf_scene_snapshot();
+  trigger->epoch = hbf.epoch;
+  trigger->count = hbf.trigger_count++;
+  memcpy(trigger->chan_mask, hbf.chan_mask, sizeof(trigger->chan_mask));
+  trigger->read_index = hbf.desc_read_index;
+
+  if (!hbf.waiting)
+    try_allocate();
+  if (!hbf.waiting) {
+    trigger->has_event = 0;
+    trigger->skipped = 1;
+    hbf.skip_count++;
+    hbf.status |= HBF_ST_SKIPPED;
+    return;
+  }
+
+  trigger->has_event = 1;
+  trigger->event = hbf.waiting_event;
+  trigger->seq_index = hbf.waiting_seq_index;
+  trigger->new_table = hbf.waiting_new_table;
+  hbf.waiting = 0;
+  hbf_event_prepare(trigger);
+  if (trigger->new_table) {
+    hbf.swap_trigger = (int)trigger->count;
+    hbf.status |= HBF_ST_SWAP_DONE;
+  }
+  try_allocate();
+}
+
+void hbf_model_trigger_start(int trigger_number)
+{
+  struct hbf_trigger *trigger = hbf_trigger_find(trigger_number);
+  int number;
+
+  if (trigger && trigger->started)
+    return;
+  for (number = hbf.last_started + 1; number <= trigger_number; number++)
+    hbf_control_start(trigger_create(number));
+  if (trigger_number > hbf.last_started)
+    hbf.last_started = trigger_number;
+}
+
+/* register map */
+static int table_word(unsigned addr, unsigned base, unsigned words, unsigned *index)
+{
+  if (addr < base || addr >= base + 4 * words)
+    return 0;
+  *index = (addr - base) / 4;
+  return 1;
+}
+
+static int event_window(unsigned addr)
+{
+  return addr >= HBF_EVT_BASE && addr < HBF_EVT_BASE + 4 * HBF_EVT_ENTRIES * HBF_EVT_WORDS;
+}
+
+static uint32_t channel_bits(int word)
+{
+  int channels = hbf.channels - 32 * word;
+
+  if (channels >= 32)
+    return 0xffffffffu;
+  if (channels <= 0)
+    return 0;
+  return (1u << channels) - 1;
+}
+
+static int register_mapped(unsigned addr)
+{
+  unsigned index;
+
+  switch (addr) {
+  case HBF_ID: case HBF_VERSION: case HBF_CONFIG: case HBF_CTRL: case HBF_STATUS:
+  case HBF_IRQ_MASK: case HBF_PATTERN: case HBF_TIMING: case HBF_FB_BASE_LO:
+  case HBF_FB_BASE_HI: case HBF_FB_SLOT_STRIDE: case HBF_FB_LINE_STRIDE: case HBF_FB_SLOTS:
+  case HBF_DESC_BASE_LO: case HBF_DESC_BASE_HI: case HBF_DESC_READ_INDEX:
+  case HBF_DESC_WRITE_INDEX: case HBF_SEQ_LEN: case HBF_SEQ_STATUS: case HBF_SWAP_STATUS:
+  case HBF_SWAP_TRIGGER: case HBF_TRIGGER_COUNT: case HBF_SKIP_COUNT: case HBF_DROP_COUNT:
+  case HBF_FRAME_COUNT: case HBF_CTX_STATE: case HBF_ENGINE_STATE:
+    return 1;
+  default:
+    break;
+  }
+  if (addr >= HBF_CHAN_MASK(0) && addr < HBF_CHAN_MASK(4))
+    return 1;
+  if (addr >= HBF_PATTERN_CHAN(0) && addr < HBF_PATTERN_CHAN(4))
+    return 1;
+  if (table_word(addr, HBF_TBL_INTERP_BASE, HBF_TBL_INTERP_WORDS, &index) ||
+      table_word(addr, HBF_TBL_WINDOW_BASE, HBF_TBL_WINDOW_WORDS, &index) ||
+      table_word(addr, HBF_TBL_OFFSET_BASE, hbf.channels, &index) ||
+      table_word(addr, HBF_TBL_PROBE_BASE, HBF_TBL_PROBE_WORDS, &index) ||
+      table_word(addr, HBF_TBL_IQ_BASE, HBF_TBL_IQ_WORDS, &index) ||
+      table_word(addr, HBF_TBL_ELEMENT_BASE, HBF_TBL_ELEMENT_WORDS, &index))
+    return 1;
+  return event_window(addr);
+}
+
+int hbf_model_reg_okay(unsigned addr, int is_write)
+{
+  (void)is_write;
+  addr &= 0xfffcu;
+  if (!register_mapped(addr))
+    return 0;
+  if (event_window(addr) && hbf.pending)
+    return 0;
+  return 1;
+}
+
+void hbf_model_reg_write(unsigned addr, unsigned data)
+{
+  unsigned index;
+
+  addr &= 0xfffcu;
+  if (!hbf_model_reg_okay(addr, 1))
+    return;
+
+  if (event_window(addr)) {
+    index = (addr - HBF_EVT_BASE) / 4;
+    hbf.event_bank[hbf.active_bank ^ 1][index / HBF_EVT_WORDS][index % HBF_EVT_WORDS] = data;
+    return;
+  }
+  if (table_word(addr, HBF_TBL_INTERP_BASE, HBF_TBL_INTERP_WORDS, &index)) {
+    hbf.interp[index / HBF_TAPS][index % HBF_TAPS] = (int16_t)(data & 0xffffu);
+    return;
+  }
+  if (table_word(addr, HBF_TBL_WINDOW_BASE, HBF_TBL_WINDOW_WORDS, &index)) {
+    hbf.window[index] = (uint16_t)(data & 0xffffu);
+    return;
+  }
+  if (table_word(addr, HBF_TBL_OFFSET_BASE, hbf.channels, &index)) {
+    hbf.offset[index] = (int16_t)hbf_sign_extend(data, HBF_SAMPLE_BITS);
+    return;
+  }
+  if (table_word(addr, HBF_TBL_PROBE_BASE, HBF_TBL_PROBE_WORDS, &index)) {
+    hbf.probe[index] = data;
+    if (index % 4 == HBF_PROBE_ELEMENTS)
+      hbf.apod_elements[index / 4] = data;
+    return;
+  }
+  if (table_word(addr, HBF_TBL_IQ_BASE, HBF_TBL_IQ_WORDS, &index)) {
+    hbf.iq[index] = (int16_t)(data & 0xffffu);
+    return;
+  }
+  if (table_word(addr, HBF_TBL_ELEMENT_BASE, HBF_TBL_ELEMENT_WORDS, &index)) {
+    hbf.element[index] = data;
+    return;
+  }
+  if (addr >= HBF_CHAN_MASK(0) && addr < HBF_CHAN_MASK(4)) {
+    index = (addr - HBF_CHAN_MASK(0)) / 4;
+    hbf.chan_mask[index] = data & channel_bits((int)index);
+    return;
+  }
+  if (addr >= HBF_PATTERN_CHAN(0) && addr < HBF_PATTERN_CHAN(4)) {
+    hbf.pattern_chan[(addr - HBF_PATTERN_CHAN(0)) / 4] &= ~data;
+    return;
+  }
+
+  switch (addr) {
+  case HBF_CTRL:
+    hbf.enable = data & HBF_CTRL_ENABLE;
+    if (data & HBF_CTRL_SWAP)
+      request_swap();
+    try_allocate();
+    break;
+  case HBF_STATUS:
+    hbf.status &= ~data;
+    break;
+  case HBF_IRQ_MASK:
+    hbf.irq_mask = data & HBF_ST_ALL;
+    break;
+  case HBF_PATTERN:
+    hbf.pattern = data & (HBF_PATTERN_MODE_MASK | HBF_PATTERN_WORD_MASK);
+    break;
+  case HBF_TIMING:
+    hbf.timing = data & (HBF_TIMING_GATHER_MASK | HBF_TIMING_LOSS_MASK);
+    break;
+  case HBF_FB_BASE_LO:
+    hbf.fb_base_lo = data;
+    break;
+  case HBF_FB_BASE_HI:
+    hbf.fb_base_hi = data & HBF_ADDR_HI_MASK;
+    break;
+  case HBF_FB_SLOT_STRIDE:
+    hbf.fb_slot_stride = data;
+    break;
+  case HBF_FB_LINE_STRIDE:
+    hbf.fb_line_stride = data & HBF_FB_LINE_STRIDE_MASK;
+    break;
+  case HBF_FB_SLOTS:
+    hbf.fb_slots = data & HBF_FB_SLOTS_MASK;
+    break;
+  case HBF_DESC_BASE_LO:
+    hbf.desc_base_lo = data;
+    break;
+  case HBF_DESC_BASE_HI:
+    hbf.desc_base_hi = data & HBF_ADDR_HI_MASK;
+    break;
+  case HBF_DESC_READ_INDEX:
+    hbf.desc_read_index = data & HBF_DESC_INDEX_MASK;
+    break;
+  case HBF_SEQ_LEN:
+    hbf.seq_len = data & HBF_SEQ_LEN_MASK;
+    break;
+  default:
+    break;
+  }
+}
+
+void hbf_model_reg_read(unsigned addr, unsigned *data, unsigned *mask)
+{
+  unsigned index;
+
+  addr &= 0xfffcu;
+  *data = 0;
+  *mask = 0xffffffffu;
+  if (!hbf_model_reg_okay(addr, 0)) {
+    if (event_window(addr))
+      *mask = 0;
+    return;
+  }
+
+  if (event_window(addr)) {
+    index = (addr - HBF_EVT_BASE) / 4;
+    *data = hbf.event_bank[hbf.active_bank ^ 1][index / HBF_EVT_WORDS][index % HBF_EVT_WORDS];
+    return;
+  }
+  if (addr >= HBF_CHAN_MASK(0) && addr < HBF_CHAN_MASK(4)) {
+    *data = hbf.chan_mask[(addr - HBF_CHAN_MASK(0)) / 4];
+    return;
+  }
+  if (addr >= HBF_PATTERN_CHAN(0) && addr < HBF_PATTERN_CHAN(4)) {
+    *data = hbf.pattern_chan[(addr - HBF_PATTERN_CHAN(0)) / 4];
+    *mask = 0;
+    return;
+  }
+  if (addr >= HBF_TBL_INTERP_BASE)
+    return;
+
+  /* timing-dependent state is left out of the mask */
+  switch (addr) {
+  case HBF_ID:
+    *data = HBF_ID_VALUE;
+    break;
+  case HBF_VERSION:
+    *data = HBF_VERSION_VALUE;
+    break;
+  case HBF_CONFIG:
+    *data = (uint32_t)hbf.groups | (uint32_t)hbf.engines << 8 | HBF_SLOTS << 16 | HBF_CONTEXTS << 24;
+    break;
+  case HBF_CTRL:
+    *data = hbf.enable;
+    break;
+  case HBF_STATUS:
+    *data = hbf.status;
+    *mask = HBF_ST_ALL & ~HBF_ST_PATTERN_ERROR;
+    break;
+  case HBF_IRQ_MASK:
+    *data = hbf.irq_mask;
+    break;
+  case HBF_PATTERN:
+    *data = hbf.pattern;
+    break;
+  case HBF_TIMING:
+    *data = hbf.timing;
+    break;
+  case HBF_FB_BASE_LO:
+    *data = hbf.fb_base_lo;
+    break;
+  case HBF_FB_BASE_HI:
+    *data = hbf.fb_base_hi;
+    break;
+  case HBF_FB_SLOT_STRIDE:
+    *data = hbf.fb_slot_stride;
+    break;
+  case HBF_FB_LINE_STRIDE:
+    *data = hbf.fb_line_stride;
+    break;
+  case HBF_FB_SLOTS:
+    *data = hbf.fb_slots;
+    break;
+  case HBF_DESC_BASE_LO:
+    *data = hbf.desc_base_lo;
+    break;
+  case HBF_DESC_BASE_HI:
+    *data = hbf.desc_base_hi;
+    break;
+  case HBF_DESC_READ_INDEX:
+    *data = hbf.desc_read_index;
+    break;
+  case HBF_DESC_WRITE_INDEX:
+    *data = hbf.desc_write_index;
+    break;
+  case HBF_SEQ_LEN:
+    *data = hbf.seq_len;
+    break;
+  case HBF_SEQ_STATUS:
+    *data = hbf.active_len | hbf.pointer << HBF_SEQ_ST_PTR_SHIFT |
+            (hbf.table_valid ? HBF_SEQ_ST_VALID : 0) | (hbf.active_bank ? HBF_SEQ_ST_BANK : 0);
+    *mask = ~HBF_SEQ_ST_STAGED;
+    break;
+  case HBF_SWAP_STATUS:
+    *data = (hbf.pending ? HBF_SWAP_ST_PENDING : 0) | (uint32_t)hbf.swap_result << HBF_SWAP_ST_RESULT_SHIFT |
+            hbf.swap_index << HBF_SWAP_ST_INDEX_SHIFT | hbf.swap_reason << HBF_SWAP_ST_REASON_SHIFT;
+    break;
+  case HBF_SWAP_TRIGGER:
+    *data = hbf.swap_trigger < 0 ? 0 : (uint32_t)hbf.swap_trigger;
+    if (hbf.swap_trigger < 0)
+      *mask = 0;
+    break;
+  case HBF_TRIGGER_COUNT:
+    *data = hbf.trigger_count;
+    break;
+  case HBF_SKIP_COUNT:
+    *data = hbf.skip_count;
+    break;
+  case HBF_DROP_COUNT:
+    *data = hbf.drop_count;
+    break;
+  case HBF_FRAME_COUNT:
+    *data = hbf.frame_count;
+    break;
+  default:
+    *mask = 0;
+    break;
+  }
+}
+
+int hbf_model_swap_result(unsigned *event_index, unsigned *reason)
+{
+  *event_index = hbf.swap_index;
+  *reason = hbf.swap_reason;
+  if (hbf.swap_result == HBF_SWAP_RESULT_NONE)
+    return -1;
+  return hbf.swap_result == HBF_SWAP_RESULT_ACCEPTED;
+}
+
+int hbf_model_swap_trigger(void)
+{
+  return hbf.swap_trigger;
+}
+
+int hbf_model_swap_applied(int trigger_number)
+{
+  return hbf.swap_trigger >= 0 && (uint32_t)trigger_number == (uint32_t)hbf.swap_trigger;
+}
+
+int hbf_model_irq(void)
+{
+  return (hbf.status & hbf.irq_mask) != 0;
+}

@@ -1,0 +1,597 @@
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "hbf_model_core.h"
+
+/* tables and geometry an event takes when it is bound */
+void hbf_event_prepare(struct hbf_trigger *trigger)
+{
+  const hbf_event_t *event = &trigger->event;
+  int tap;
+
+  memcpy(trigger->interp, hbf.interp, sizeof(trigger->interp));
+  memcpy(trigger->window, hbf.window, sizeof(trigger->window));
+  memcpy(trigger->offset, hbf.offset, sizeof(trigger->offset));
+  trigger->iq.decim = (int)event->decim;
+  trigger->iq.taps = (int)event->iq_taps;
+  trigger->iq.shift = (int)event->iq_shift;
+  trigger->iq.nco_step = event->nco_step;
+  for (tap = 0; tap < HBF_IQ_TAPS; tap++)
+    trigger->iq.coef[tap] = hbf.iq[(event->iq_set & 3) * HBF_IQ_TAPS + tap];
+
+  hbf_fixed_setup(&trigger->fixed, event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
+  hbf_geometry_setup(&trigger->geometry, event, hbf.probe, hbf.element, hbf.channels);
+  trigger->rows_needed = -1;
+}
+
+static double centre_frequency(const struct hbf_trigger *trigger)
+{
+  const hbf_event_t *event = &trigger->event;
+
+  if (trigger->scene->centre_khz > 0)
+    return trigger->scene->centre_khz * 1e3;
+  if (event->out_iq)
+    return event->nco_step * ldexp(1.0, -32) * event->fs_khz * 1e3;
+  return event->fs_khz * 1e3 / 8.0;
+}
+
+static void echo_ready(struct hbf_trigger *trigger)
+{
+  if (trigger->echo_ready)
+    return;
+  trigger->geometry.centre_hz = centre_frequency(trigger);
+  hbf_echo_prepare(&trigger->echo, &trigger->geometry, trigger->scene);
+  trigger->echo_ready = 1;
+}
+
+int hbf_noise_sample(const struct hbf_scene *scene, int trigger, int channel, int k)
+{
+  double noise = scene->noise_rms ? scene->noise_rms * hbf_noise(scene->seed, trigger, channel, k) : 0.0;
+
+  return (int)hbf_saturate(lround(noise), HBF_SAMPLE_BITS);
+}
+
+/* rendered samples of every channel over the rows that carry echoes */
+static void adc_ready(struct hbf_trigger *trigger)
+{
+  const struct hbf_echo *echo;
+  double first = 0.0;
+  double last = 0.0;
+  int channel;
+  int i;
+
+  if (trigger->adc || trigger->adc_rows < 0)
+    return;
+  trigger->adc_rows = -1;
+  if (!trigger->has_event || trigger->scene->count == 0)
+    return;
+
+  echo_ready(trigger);
+  echo = &trigger->echo;
+  for (channel = 0; channel < trigger->geometry.elements; channel++) {
+    for (i = 0; i < echo->count; i++) {
+      double arrival = echo->arrival[channel][2 * i];
+
+      if (arrival - echo->support < first)
+        first = arrival - echo->support;
+      if (arrival + echo->support > last)
+        last = arrival + echo->support;
+    }
+  }
+  if (first < -8192)
+    first = -8192;
+  if (last > hbf_event_rows(trigger) + 64)
+    last = hbf_event_rows(trigger) + 64;
+  if (last < first)
+    last = first;
+  trigger->adc_first = (int)floor(first);
+  trigger->adc_rows = (int)ceil(last) + 1 - trigger->adc_first;
+  trigger->adc = malloc((size_t)trigger->adc_rows * trigger->geometry.elements * sizeof(int16_t));
+  hbf_echo_render(echo, trigger->number, trigger->adc_first, trigger->adc_rows, trigger->adc);
+}
+
+/* rows outside the rendered span are evaluated one by one */
+int hbf_adc_sample(struct hbf_trigger *trigger, int channel, int k)
+{
+  const struct hbf_scene *scene = trigger->scene;
+  double value;
+
+  adc_ready(trigger);
+  if (trigger->adc && k >= trigger->adc_first && k < trigger->adc_first + trigger->adc_rows)
+    return trigger->adc[channel * trigger->adc_rows + (k - trigger->adc_first)];
+  if (!trigger->has_event || scene->count == 0)
+    return hbf_noise_sample(scene, trigger->number, channel, k);
+
+  echo_ready(trigger);
+  value = hbf_echo_exact(&trigger->echo, channel, k);
+  if (scene->noise_rms)
+    value += scene->noise_rms * hbf_noise(scene->seed, trigger->number, channel, k);
+  return (int)hbf_saturate(lround(value), HBF_SAMPLE_BITS);
+}
+
+/* where a row before a trigger's base comes from: 1 known, 0 not known
+ * because an earlier gap was not reported, -1 never written since reset */
+static int row_source(const struct hbf_trigger *trigger, int row)
+{
+  while (row < 0) {
+    const struct hbf_trigger *previous = hbf_trigger_find(trigger->number - 1);
+
+    if (!previous || previous->epoch != trigger->epoch)
+      return -1;
+    if (previous->data_end < 0)
+      return 0;
+    row += previous->data_end;
+    trigger = previous;
+  }
+  return 1;
+}
+
+/* ring content after the ingress, rows before the trigger from earlier events */
+int hbf_ring_sample(struct hbf_trigger *trigger, int channel, int row)
+{
+  int port = channel / HBF_LANES;
+
+  while (row < 0) {
+    struct hbf_trigger *previous = hbf_trigger_find(trigger->number - 1);
+
+    if (!previous || previous->epoch != trigger->epoch || previous->data_end < 0)
+      return 0;
+    row += previous->data_end;
+    trigger = previous;
+  }
+  if (trigger->missing_ports & (1u << port))
+    return 0;
+  if (trigger->lost_row[port] >= 0 && row >= trigger->lost_row[port])
+    return 0;
+  if (trigger->chan_mask[channel / 32] & (1u << (channel % 32)))
+    return 0;
+  return (int)hbf_saturate(hbf_adc_sample(trigger, channel, row) - trigger->offset[channel], HBF_SAMPLE_BITS);
+}
+
+static int channel_enabled(const struct hbf_trigger *trigger, int channel)
+{
+  if (trigger->missing_ports & (1u << (channel / HBF_LANES)))
+    return 0;
+  return !(trigger->chan_mask[channel / 32] & (1u << (channel % 32)));
+}
+
+/* delays and weights of one line, depth by depth */
+struct line_walker {
+  const struct hbf_fixed_event *fixed;
+  const struct hbf_fixed_line *line;
+  const uint16_t *window;
+  int channels;
+  struct hbf_track source;
+  struct hbf_track track[HBF_MAX_CHANNELS];
+  int64_t delay[HBF_MAX_CHANNELS];
+  int weight[HBF_MAX_CHANNELS];
+};
+
+static void walker_start(struct line_walker *walker, const struct hbf_trigger *trigger, int line)
+{
+  walker->fixed = &trigger->fixed;
+  walker->line = &trigger->fixed.line[line];
+  walker->window = trigger->window;
+  walker->channels = hbf.channels;
+}
+
+static void walker_step(struct line_walker *walker, int64_t n)
+{
+  const struct hbf_fixed_event *fixed = walker->fixed;
+  const struct hbf_fixed_line *line = walker->line;
+  struct hbf_aperture aperture;
+  int64_t transmit;
+  int e;
+
+  if (n % 256 == 0) {
+    hbf_seed(line, n, fixed->sx, fixed->sz, 0, 0, &walker->source);
+    for (e = 0; e < walker->channels; e++)
+      hbf_seed(line, n, fixed->ex[e], fixed->ez[e], fixed->nx[e], fixed->nz[e], &walker->track[e]);
+  } else {
+    hbf_advance(line, &walker->source);
+    for (e = 0; e < walker->channels; e++)
+      hbf_advance_state(line, &walker->track[e]);
+  }
+
+  transmit = hbf_transmit(fixed, line, n, &walker->source);
+  hbf_aperture_at(fixed, line, n, &aperture);
+  for (e = 0; e < walker->channels; e++) {
+    walker->weight[e] = 0;
+    walker->delay[e] = 0;
+    if (!hbf_aperture_inside(&aperture, e))
+      continue;
+    walker->track[e].distance = hbf_distance_root(walker->track[e].squared);
+    walker->weight[e] = hbf_aperture_weight(&aperture, walker->window, e, hbf_direction_ok(fixed, &walker->track[e]));
+    if (walker->weight[e])
+      walker->delay[e] = hbf_applied_delay(fixed, transmit, walker->track[e].distance);
+  }
+}
+
+static int event_depth(const struct hbf_trigger *trigger)
+{
+  return trigger->event.samples > 0 ? (int)trigger->event.samples : 1;
+}
+
+static int event_lines(const struct hbf_trigger *trigger)
+{
+  int lines = (int)trigger->event.lines;
+
+  return lines > HBF_MAX_LINES ? HBF_MAX_LINES : lines;
+}
+
+/* end of the furthest window the event can read, relative to the trigger */
+int hbf_event_rows(struct hbf_trigger *trigger)
+{
+  static struct line_walker walker;
+  int line;
+  int64_t n;
+  int e;
+
+  if (!trigger->has_event)
+    return 0;
+  if (trigger->rows_needed >= 0)
+    return trigger->rows_needed;
+  trigger->rows_needed = 0;
+  for (line = 0; line < event_lines(trigger); line++) {
+    walker_start(&walker, trigger, line);
+    for (n = 0; n < event_depth(trigger); n++) {
+      walker_step(&walker, n);
+      for (e = 0; e < walker.channels; e++)
+        if (walker.weight[e] && (walker.delay[e] >> 4) + 5 > trigger->rows_needed)
+          trigger->rows_needed = (int)((walker.delay[e] >> 4) + 5);
+    }
+  }
+  return trigger->rows_needed;
+}
+
+static int port_has_active_channel(const struct hbf_trigger *trigger, int port)
+{
+  int channel;
+
+  for (channel = port * HBF_LANES; channel < (port + 1) * HBF_LANES && channel < hbf.channels; channel++)
+    if (!(trigger->chan_mask[channel / 32] & (1u << (channel % 32))))
+      return 1;
+  return 0;
+}
+
+static void free_line(struct hbf_trigger *trigger, int line)
+{
+  free(trigger->rf[line]);
+  free(trigger->rf_unknown[line]);
+  free(trigger->out_i[line]);
+  free(trigger->out_q[line]);
+  trigger->rf[line] = NULL;
+  trigger->rf_unknown[line] = NULL;
+  trigger->out_i[line] = NULL;
+  trigger->out_q[line] = NULL;
+}
+
+/* ingress output of every channel over the rows an event can read */
+struct ring_view {
+  int first;
+  int rows;
+  int16_t *sample;
+};
+
+static void view_build(struct ring_view *view, struct hbf_trigger *trigger, int first, int end)
+{
+  int channel;
+  int row;
+
+  view->first = first;
+  view->rows = end > first ? end - first : 0;
+  view->sample = malloc((size_t)view->rows * hbf.channels * sizeof(int16_t) + 1);
+  for (channel = 0; channel < hbf.channels; channel++)
+    for (row = 0; row < view->rows; row++)
+      view->sample[(size_t)channel * view->rows + row] = (int16_t)hbf_ring_sample(trigger, channel, first + row);
+}
+
+static int view_sample(const struct ring_view *view, struct hbf_trigger *trigger, int channel, int row)
+{
+  if (row >= view->first && row < view->first + view->rows)
+    return view->sample[(size_t)channel * view->rows + (row - view->first)];
+  return hbf_ring_sample(trigger, channel, row);
+}
+
+void hbf_event_run(struct hbf_trigger *trigger)
+{
+  static struct line_walker walker;
+  struct ring_view view;
+  int depth = event_depth(trigger);
+  int ring_depth = 8 * hbf.bank_words;
+  int invalid = 0;
+  int port;
+  int line;
+
+  trigger->lines = trigger->skipped ? 0 : event_lines(trigger);
+  trigger->computed = 1;
+  {
+    int end = hbf_event_rows(trigger) + HBF_TAPS;
+
+    if (trigger->data_end >= 0 && trigger->data_end < end)
+      end = trigger->data_end;
+    view_build(&view, trigger, -ring_depth, end);
+  }
+
+  /* context invalid flag */
+  if (trigger->flags & HBF_TRIG_REALIGNED)
+    invalid = 1;
+  for (port = 0; port < hbf.groups; port++)
+    if ((trigger->missing_ports & (1u << port)) && port_has_active_channel(trigger, port))
+      invalid = 1;
+
+  for (line = 0; line < trigger->lines; line++) {
+    unsigned flags = 0;
+    int length = depth;
+    int64_t line_end = INT64_MIN;
+    int64_t n;
+    int e;
+
+    free_line(trigger, line);
+    trigger->rf[line] = calloc((size_t)depth, sizeof(int32_t));
+    trigger->rf_unknown[line] = calloc((size_t)depth, sizeof(uint8_t));
+    walker_start(&walker, trigger, line);
+
+    for (n = 0; n < depth; n++) {
+      int64_t frame_end = INT64_MIN;
+      int64_t accumulator = 0;
+      int ended = 0;
+
+      walker_step(&walker, n);
+
+      /* data end of any weighted lane ends the line here */
+      for (e = 0; e < walker.channels; e++) {
+        if (!walker.weight[e])
+          continue;
+        if (trigger->data_end >= 0 && (walker.delay[e] >> 4) + 4 >= trigger->data_end)
+          ended = 1;
+        if ((walker.delay[e] >> 4) + 5 > frame_end)
+          frame_end = (walker.delay[e] >> 4) + 5;
+      }
+      if (ended) {
+        length = (int)n;
+        flags |= HBF_FLAG_ENDED_EARLY | HBF_FLAG_INVALID;
+
+        /* the tag-only frame still carries the other lanes' status */
+        for (e = 0; e < walker.channels; e++) {
+          int64_t start = (walker.delay[e] >> 4) - HBF_WINDOW_PRE;
+
+          if (walker.weight[e] && start + 7 < trigger->data_end && start < 0 && row_source(trigger, (int)start) < 0)
+            flags |= HBF_FLAG_OVERRUN;
+        }
+        break;
+      }
+      if (frame_end > line_end)
+        line_end = frame_end;
+
+      /* windows, interpolation and weighting */
+      for (e = 0; e < walker.channels; e++) {
+        int64_t index;
+        int64_t start;
+        int phase;
+        int64_t sum = 0;
+        int64_t interpolated;
+        int tap;
+
+        if (!walker.weight[e])
+          continue;
+        index = walker.delay[e] >> 4;
+        phase = (int)(walker.delay[e] & 15);
+        start = index - HBF_WINDOW_PRE;
+        if (start < 0 && row_source(trigger, (int)start) == 0) {
+          trigger->rf_unknown[line][n] = 1;
+          continue;
+        }
+        if ((start < 0 && row_source(trigger, (int)start) < 0) || frame_end - start > ring_depth) {
+          flags |= HBF_FLAG_OVERRUN;
+          continue;
+        }
+        for (tap = 0; tap < HBF_TAPS; tap++)
+          sum += (int64_t)trigger->interp[phase][tap] * view_sample(&view, trigger, e, (int)(start + tap));
+        interpolated = hbf_saturate(hbf_round_half_up(sum, 13), 16);
+        accumulator += interpolated * walker.weight[e];
+      }
+      trigger->rf[line][n] = hbf_rf_round(accumulator, (int)trigger->event.rf_shift);
+    }
+
+    /* line flags, with a loss whose timing decides the invalid flag */
+    trigger->line_flag_uncertain[line] = 0;
+    if (invalid)
+      flags |= HBF_FLAG_INVALID;
+    for (port = 0; port < hbf.groups; port++) {
+      int lost = trigger->lost_row[port];
+
+      if (lost < 0 || !port_has_active_channel(trigger, port) || (flags & HBF_FLAG_INVALID))
+        continue;
+      if (line_end > lost && !trigger->samples_unknown)
+        flags |= HBF_FLAG_INVALID;
+      else
+        trigger->line_flag_uncertain[line] |= HBF_FLAG_INVALID;
+    }
+    trigger->rf_length[line] = length;
+    trigger->line_flags[line] = flags;
+    trigger->stream_flags[line] = flags;
+
+    /* baseband */
+    if (trigger->event.out_iq) {
+      trigger->out_i[line] = calloc((size_t)depth, sizeof(int32_t));
+      trigger->out_q[line] = calloc((size_t)depth, sizeof(int32_t));
+      trigger->length[line] = hbf_iq_line(trigger->rf[line], length, &trigger->iq, trigger->out_i[line], trigger->out_q[line]);
+    } else {
+      trigger->length[line] = length;
+    }
+  }
+  free(view.sample);
+}
+
+/* release the bulky parts of a trigger that later events no longer read */
+void hbf_event_trim(struct hbf_trigger *trigger)
+{
+  int line;
+
+  free(trigger->adc);
+  trigger->adc = NULL;
+  hbf_echo_free(&trigger->echo);
+  trigger->echo_ready = 0;
+  for (line = 0; line < HBF_MAX_LINES; line++)
+    free_line(trigger, line);
+  trigger->computed = 0;
+}
+
+/* output accuracy against the double-precision delay-and-sum */
+double hbf_event_accuracy(struct hbf_trigger *trigger, int first_depth, int depth_count)
+{
+  static struct line_walker walker;
+  const hbf_event_t *event = &trigger->event;
+  double signal = 0.0;
+  double error = 0.0;
+  double gain = 2.0 / ldexp(1.0, (int)event->rf_shift);
+  int line;
+
+  if (!trigger->computed || !trigger->has_event)
+    return -1.0;
+  echo_ready(trigger);
+
+  for (line = 0; line < trigger->lines; line++) {
+    int rf_length = trigger->rf_length[line];
+    int decimation = event->decim ? (int)event->decim : 1;
+    int begin = event->out_iq ? first_depth * decimation - HBF_IQ_TAPS : first_depth;
+    int end = event->out_iq ? (first_depth + depth_count) * decimation : first_depth + depth_count;
+    double *exact;
+    int64_t n;
+    int e;
+
+    if (begin < 0)
+      begin = 0;
+    if (end > rf_length)
+      end = rf_length;
+    if (end <= begin)
+      continue;
+    exact = calloc((size_t)rf_length, sizeof(double));
+
+    walker_start(&walker, trigger, line);
+    for (n = 0; n < end; n++) {
+      walker_step(&walker, n);
+      if (n < begin)
+        continue;
+      for (e = 0; e < walker.channels; e++) {
+        if (!walker.weight[e] || !channel_enabled(trigger, e))
+          continue;
+        exact[n] += walker.weight[e] * hbf_echo_exact(&trigger->echo, e, hbf_geometry_line_delay(&trigger->geometry, line, (int)n, e));
+      }
+      exact[n] *= gain;
+    }
+
+    if (!event->out_iq) {
+      for (n = begin; n < end; n++) {
+        double difference = trigger->rf[line][n] - exact[n];
+
+        signal += exact[n] * exact[n];
+        error += difference * difference;
+      }
+    } else {
+      int m;
+
+      for (m = first_depth; m < first_depth + depth_count && m < trigger->length[line]; m++) {
+        double sum_i = 0.0;
+        double sum_q = 0.0;
+        int tap;
+
+        for (tap = 0; tap < trigger->iq.taps && tap < HBF_IQ_TAPS; tap++) {
+          int64_t k = (int64_t)m * decimation - tap;
+          double phase;
+
+          if (k < 0)
+            break;
+          phase = 2.0 * HBF_PI * (double)(uint32_t)((uint32_t)k * event->nco_step) * ldexp(1.0, -32);
+          sum_i += trigger->iq.coef[tap] * exact[k] * cos(phase) / 64.0;
+          sum_q -= trigger->iq.coef[tap] * exact[k] * sin(phase) / 64.0;
+        }
+        sum_i /= ldexp(1.0, trigger->iq.shift);
+        sum_q /= ldexp(1.0, trigger->iq.shift);
+        signal += sum_i * sum_i + sum_q * sum_q;
+        error += (trigger->out_i[line][m] - sum_i) * (trigger->out_i[line][m] - sum_i) +
+                 (trigger->out_q[line][m] - sum_q) * (trigger->out_q[line][m] - sum_q);
+      }
+    }
+    free(exact);
+  }
+  if (signal <= 0.0)
+    return -1.0;
+  if (error <= 0.0)
+    return 200.0;
+  return 10.0 * log10(signal / error);
+}
+
+/* worst applied delay error against the double-precision delay, in 1/16 sample */
+double hbf_event_delay_error(struct hbf_trigger *trigger)
+{
+  static struct line_walker walker;
+  double worst = 0.0;
+  int line;
+  int64_t n;
+  int e;
+
+  if (!trigger->has_event)
+    return -1.0;
+  for (line = 0; line < event_lines(trigger); line++) {
+    walker_start(&walker, trigger, line);
+    for (n = 0; n < event_depth(trigger); n++) {
+      walker_step(&walker, n);
+      for (e = 0; e < walker.channels; e++) {
+        double error;
+
+        if (!walker.weight[e])
+          continue;
+        error = fabs(walker.delay[e] - 16.0 * hbf_geometry_line_delay(&trigger->geometry, line, (int)n, e));
+        if (error > worst)
+          worst = error;
+      }
+    }
+  }
+  return worst;
+}
+
+/* the same figure for delays rounded ideally to 1/16 sample and ideal
+ * interpolation, which bounds what any beamformer with that step reaches */
+double hbf_event_rounding_bound(struct hbf_trigger *trigger, int first_depth, int depth_count)
+{
+  static struct line_walker walker;
+  double signal = 0.0;
+  double error = 0.0;
+  int line;
+
+  if (!trigger->computed || !trigger->has_event)
+    return -1.0;
+  echo_ready(trigger);
+  for (line = 0; line < trigger->lines; line++) {
+    int end = first_depth + depth_count < trigger->rf_length[line] ? first_depth + depth_count : trigger->rf_length[line];
+    int64_t n;
+    int e;
+
+    walker_start(&walker, trigger, line);
+    for (n = 0; n < end; n++) {
+      double exact = 0.0;
+      double rounded = 0.0;
+
+      walker_step(&walker, n);
+      if (n < first_depth)
+        continue;
+      for (e = 0; e < walker.channels; e++) {
+        double delay;
+
+        if (!walker.weight[e] || !channel_enabled(trigger, e))
+          continue;
+        delay = hbf_geometry_line_delay(&trigger->geometry, line, (int)n, e);
+        exact += walker.weight[e] * hbf_echo_exact(&trigger->echo, e, delay);
+        rounded += walker.weight[e] * hbf_echo_exact(&trigger->echo, e, nearbyint(16.0 * delay) / 16.0);
+      }
+      signal += exact * exact;
+      error += (rounded - exact) * (rounded - exact);
+    }
+  }
+  if (signal <= 0.0)
+    return -1.0;
+  return error > 0.0 ? 10.0 * log10(signal / error) : 200.0;
+}

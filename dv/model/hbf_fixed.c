@@ -1,0 +1,77 @@
+#include <math.h>
+
+#include "hbf_model_core.h"
+
+int64_t hbf_saturate(int64_t value, int bits)
+{
+  int64_t high = ((int64_t)1 << (bits - 1)) - 1;
+  int64_t low = -high - 1;
+
+  if (value > high)
+    return high;
+  if (value < low)
+    return low;
+  return value;
+}
+
+int64_t hbf_round_half_up(int64_t value, int shift)
+{
+  if (shift <= 0)
+    return value;
+  return (value + ((int64_t)1 << (shift - 1))) >> shift;
+}
+
+int64_t hbf_round_half_even(int64_t value, int shift)
+{
+  int64_t floor_value;
+  int64_t remainder;
+  int64_t half;
+
+  if (shift <= 0)
+    return value;
+  floor_value = value >> shift;
+  remainder = value - floor_value * ((int64_t)1 << shift);
+  half = (int64_t)1 << (shift - 1);
+  if (remainder > half || (remainder == half && (floor_value & 1)))
+    floor_value++;
+  return floor_value;
+}
+
+int64_t hbf_sign_extend(uint64_t value, int bits)
+{
+  uint64_t sign = (uint64_t)1 << (bits - 1);
+
+  value &= (bits >= 64) ? ~(uint64_t)0 : ((sign << 1) - 1);
+  return (int64_t)((value ^ sign) - sign);
+}
+
+uint64_t hbf_isqrt(uint64_t value)
+{
+  uint64_t root = (uint64_t)sqrt((double)value);
+
+  /* the double estimate is off by at most a few units above 2^52 */
+  while (root > 0 && (root > 0xffffffffu || root * root > value))
+    root--;
+  while (root < 0xffffffffu && (root + 1) * (root + 1) <= value)
+    root++;
+  return root;
+}
+
+uint64_t hbf_isqrt_bitwise(uint64_t value)
+{
+  uint64_t root = 0;
+  uint64_t bit = (uint64_t)1 << 62;
+
+  while (bit > value)
+    bit >>= 2;
+  while (bit) {
+    if (value >= root + bit) {
+      value -= root + bit;
+      root = (root >> 1) + bit;
+    } else {
+      root >>= 1;
+    }
+    bit >>= 2;
+  }
+  return root;
+}

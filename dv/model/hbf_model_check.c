@@ -1,0 +1,1141 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "hbf_model_core.h"
+
+static int checks;
+static int failures;
+
+static void expect(int condition, const char *what, double got, double want)
+{
+  checks++;
+  if (!condition) {
+    failures++;
+    if (failures <= 20)
+      printf("FAIL %s: got %.6f want %.6f\n", what, got, want);
+  }
+}
+
+static uint32_t random_state = 12345;
+
+static uint32_t next_random(void)
+{
+  random_state ^= random_state << 13;
+  random_state ^= random_state >> 17;
+  random_state ^= random_state << 5;
+  return random_state;
+}
+
+static void check_rounding(void)
+{
+  int64_t value;
+  int shift;
+
+  expect(hbf_round_half_even(24, 4) == 2, "half even 1.5", hbf_round_half_even(24, 4), 2);
+  expect(hbf_round_half_even(40, 4) == 2, "half even 2.5", hbf_round_half_even(40, 4), 2);
+  expect(hbf_round_half_even(-24, 4) == -2, "half even -1.5", hbf_round_half_even(-24, 4), -2);
+  expect(hbf_round_half_up(-24, 4) == -1, "half up -1.5", hbf_round_half_up(-24, 4), -1);
+  expect(hbf_saturate(1 << 20, 14) == 8191, "saturate high", hbf_saturate(1 << 20, 14), 8191);
+  expect(hbf_saturate(-(1 << 20), 14) == -8192, "saturate low", hbf_saturate(-(1 << 20), 14), -8192);
+
+  /* both roundings against floating point */
+  for (value = -5000; value <= 5000; value++) {
+    for (shift = 1; shift <= 6; shift++) {
+      double exact = (double)value / (1 << shift);
+      double even = nearbyint(exact);
+      double up = floor(exact + 0.5);
+
+      expect(hbf_round_half_even(value, shift) == (int64_t)even, "half even sweep",
+             hbf_round_half_even(value, shift), even);
+      expect(hbf_round_half_up(value, shift) == (int64_t)up, "half up sweep",
+             hbf_round_half_up(value, shift), up);
+    }
+  }
+}
+
+static void check_isqrt(void)
+{
+  int i;
+
+  for (i = 0; i < 100000; i++) {
+    uint64_t value = ((uint64_t)next_random() << 16) ^ next_random();
+    uint64_t wide = (((uint64_t)next_random() << 32) ^ next_random()) >> (next_random() % 40);
+    uint64_t root = hbf_isqrt(value);
+
+    expect(root * root <= value && (root + 1) * (root + 1) > value, "isqrt", (double)root, sqrt((double)value));
+    expect(hbf_isqrt(wide) == hbf_isqrt_bitwise(wide), "isqrt wide", (double)hbf_isqrt(wide), (double)hbf_isqrt_bitwise(wide));
+  }
+}
+
+static void check_cosine(void)
+{
+  int k;
+
+  for (k = 0; k < 4096; k++) {
+    long direct = lround(65536.0 * cos(2.0 * HBF_PI * k / 4096.0));
+
+    expect(hbf_cosine(k) == direct, "cosine table", hbf_cosine(k), direct);
+  }
+}
+
+/* decimating filter against a direct upfirdn of the mixed line */
+static void check_iq(void)
+{
+  struct hbf_iq_setup setup;
+  int32_t rf[600];
+  int32_t mixed_i[600];
+  int32_t mixed_q[600];
+  int32_t i_out[600];
+  int32_t q_out[600];
+  int trial;
+
+  for (trial = 0; trial < 40; trial++) {
+    int length = 1 + next_random() % 600;
+    int outputs;
+    int n;
+    int m;
+    int t;
+
+    setup.decim = next_random() % 17;
+    setup.taps = 1 + next_random() % 70;
+    setup.shift = next_random() % 20;
+    setup.nco_step = next_random();
+    for (t = 0; t < HBF_IQ_TAPS; t++)
+      setup.coef[t] = (int16_t)(next_random() & 0xffff);
+    for (n = 0; n < length; n++) {
+      rf[n] = (int32_t)hbf_sign_extend(next_random(), 24);
+      if (trial == 0)
+        rf[n] = -(1 << 23);
+    }
+
+    outputs = hbf_iq_line(rf, length, &setup, i_out, q_out);
+    for (n = 0; n < length; n++) {
+      double phase = 2.0 * HBF_PI * (double)(((uint32_t)n * setup.nco_step) >> 20) / 4096.0;
+      double i_exact = rf[n] * round(65536.0 * cos(phase)) / 4194304.0;
+      double q_exact = rf[n] * round(65536.0 * -sin(phase)) / 4194304.0;
+
+      mixed_i[n] = (int32_t)fmin(fmax(floor(i_exact + 0.5), -131072), 131071);
+      mixed_q[n] = (int32_t)fmin(fmax(floor(q_exact + 0.5), -131072), 131071);
+    }
+    {
+      int decimation = setup.decim ? setup.decim : 1;
+      int taps = setup.taps > 64 ? 64 : setup.taps;
+
+      expect(outputs == (length + decimation - 1) / decimation, "iq output count", outputs, 0);
+      for (m = 0; m < outputs; m++) {
+        double sum_i = 0.0;
+        double sum_q = 0.0;
+        double want_i;
+        double want_q;
+
+        for (t = 0; t < taps; t++) {
+          if (m * decimation - t >= 0) {
+            sum_i += (double)setup.coef[t] * mixed_i[m * decimation - t];
+            sum_q += (double)setup.coef[t] * mixed_q[m * decimation - t];
+          }
+        }
+        want_i = fmin(fmax(floor(sum_i / ldexp(1.0, setup.shift) + 0.5), -32768), 32767);
+        want_q = fmin(fmax(floor(sum_q / ldexp(1.0, setup.shift) + 0.5), -32768), 32767);
+        expect(i_out[m] == want_i, "iq filter i", i_out[m], want_i);
+        expect(q_out[m] == want_q, "iq filter q", q_out[m], want_q);
+      }
+    }
+  }
+}
+
+/* block setup through the register map */
+static void write_register(unsigned addr, unsigned data)
+{
+  hbf_model_reg_write(addr, data);
+}
+
+static int position_code(double metres)
+{
+  return (int)lround(metres / 0.125e-6);
+}
+
+static void load_probe(int probe, int kind, int elements, double pitch, double radius)
+{
+  int e;
+
+  write_register(HBF_TBL_PROBE(probe, HBF_PROBE_KIND), (unsigned)kind);
+  write_register(HBF_TBL_PROBE(probe, HBF_PROBE_ELEMENTS), (unsigned)elements);
+  write_register(HBF_TBL_PROBE(probe, HBF_PROBE_PITCH), (unsigned)position_code(pitch));
+  write_register(HBF_TBL_PROBE(probe, HBF_PROBE_RADIUS), (unsigned)position_code(radius));
+  for (e = 0; e < 128; e++) {
+    double offset = (e - (elements - 1) / 2.0) * pitch;
+    double x = offset;
+    double z = 0.0;
+    double nx = 0.0;
+    double nz = 1.0;
+
+    if (kind == HBF_KIND_CONVEX) {
+      double angle = offset / radius;
+
+      x = radius * sin(angle);
+      z = radius * cos(angle) - radius;
+      nx = sin(angle);
+      nz = cos(angle);
+    }
+    write_register(HBF_TBL_ELEMENT(probe, e, HBF_ELEMENT_X), (unsigned)position_code(x));
+    write_register(HBF_TBL_ELEMENT(probe, e, HBF_ELEMENT_Z), (unsigned)position_code(z));
+    write_register(HBF_TBL_ELEMENT(probe, e, HBF_ELEMENT_NORMAL_X), (unsigned)lround(fmin(nx * 32768.0, 32767.0)) & 0xffffu);
+    write_register(HBF_TBL_ELEMENT(probe, e, HBF_ELEMENT_NORMAL_Z), (unsigned)lround(fmin(nz * 32768.0, 32767.0)) & 0xffffu);
+  }
+}
+
+static double sinc(double x)
+{
+  return fabs(x) < 1e-12 ? 1.0 : sin(HBF_PI * x) / (HBF_PI * x);
+}
+
+static int16_t interp_table[16][8];
+
+/* windowed-sinc fractional delay, unit gain, Q1.14 */
+static void load_tables(void)
+{
+  int phase;
+  int tap;
+  int i;
+
+  for (phase = 0; phase < 16; phase++) {
+    double taps[8];
+    double sum = 0.0;
+
+    for (tap = 0; tap < 8; tap++) {
+      double x = tap - 3 - phase / 16.0;
+      double window = 0.5 * (1.0 + cos(HBF_PI * x / 4.5));
+
+      taps[tap] = sinc(x) * window;
+      sum += taps[tap];
+    }
+    for (tap = 0; tap < 8; tap++) {
+      interp_table[phase][tap] = (int16_t)lround(16384.0 * taps[tap] / sum);
+      write_register(HBF_TBL_INTERP(phase, tap), (unsigned)interp_table[phase][tap] & 0xffffu);
+    }
+  }
+  for (i = 0; i < 256; i++)
+    write_register(HBF_TBL_WINDOW(i), (unsigned)lround(32768.0 * 0.5 * (1.0 + cos(HBF_PI * (i - 128) / 128.0))));
+}
+
+static void load_iq_set(int set, int taps, double cutoff)
+{
+  int tap;
+
+  for (tap = 0; tap < 64; tap++) {
+    double value = 0.0;
+
+    if (tap < taps) {
+      double x = tap - (taps - 1) / 2.0;
+
+      value = 2.0 * cutoff * sinc(2.0 * cutoff * x) * (0.54 + 0.46 * cos(2.0 * HBF_PI * x / taps));
+    }
+    write_register(HBF_TBL_IQ(set, tap), (unsigned)lround(32767.0 * value) & 0xffffu);
+  }
+}
+
+static hbf_event_t base_event(void)
+{
+  hbf_event_t event;
+
+  memset(&event, 0, sizeof(event));
+  event.lines = 8;
+  event.samples = 2048;
+  event.fs_khz = 40000;
+  event.sound_mps = 1540;
+  event.fnum = 48;
+  event.decim = 1;
+  event.iq_taps = 1;
+  event.dir_cos = 16384;
+  event.line_pos0 = 60 * 256;
+  event.line_pos_step = 256;
+  event.tx_mode = HBF_TX_FOCUSED;
+  event.tx_origin_x = 0;
+  event.tx_source_x = 0;
+  event.tx_source_z = position_code(30e-3);
+  event.rf_shift = 8;
+  event.frame_first = 1;
+  event.frame_last = 1;
+  event.angles = 1;
+  return event;
+}
+
+static void write_event(int entry, const hbf_event_t *event)
+{
+  uint32_t words[HBF_EVT_WORDS];
+  int word;
+
+  hbf_event_pack(event, words);
+  for (word = 0; word < (int)HBF_EVT_WORDS; word++)
+    write_register(HBF_EVT_WORD(entry, word), words[word]);
+}
+
+static void setup_block(int slots)
+{
+  hbf_model_init(8, 8, 264);
+  load_tables();
+  load_probe(0, HBF_KIND_LINEAR, 128, 300e-6, 0.0);
+  load_probe(1, HBF_KIND_CONVEX, 128, 400e-6, 50e-3);
+  load_probe(2, HBF_KIND_PHASED, 64, 150e-6, 0.0);
+  load_iq_set(0, 32, 0.1);
+  write_register(HBF_FB_BASE_LO, 0x10000000u);
+  write_register(HBF_FB_SLOT_STRIDE, 0x00400000u);
+  write_register(HBF_FB_LINE_STRIDE, 0x00010000u);
+  write_register(HBF_FB_SLOTS, (unsigned)slots);
+  write_register(HBF_DESC_BASE_LO, 0x20000000u);
+}
+
+static int run_sequence(const hbf_event_t *events, int count)
+{
+  unsigned index;
+  unsigned reason;
+  int entry;
+
+  for (entry = 0; entry < count; entry++)
+    write_event(entry, &events[entry]);
+  write_register(HBF_SEQ_LEN, (unsigned)count);
+  write_register(HBF_CTRL, HBF_CTRL_ENABLE | HBF_CTRL_SWAP);
+  return hbf_model_swap_result(&index, &reason);
+}
+
+/* event table fields through the software header and back */
+static void check_event_fields(void)
+{
+  int trial;
+
+  for (trial = 0; trial < 2000; trial++) {
+    hbf_event_t event;
+    hbf_event_t decoded;
+    uint32_t words[HBF_EVT_WORDS];
+
+    event.probe = next_random() % 4;
+    event.tx_mode = next_random() % 4;
+    event.lines = next_random() % 64;
+    event.samples = next_random() % 32768;
+    event.fs_khz = next_random() % 65536;
+    event.sound_mps = next_random() % 4096;
+    event.line_pos0 = (int32_t)hbf_sign_extend(next_random(), 16);
+    event.line_pos_step = (int32_t)hbf_sign_extend(next_random(), 16);
+    event.steer0 = (int32_t)hbf_sign_extend(next_random(), 16);
+    event.steer_step = (int32_t)hbf_sign_extend(next_random(), 16);
+    event.tx_origin_x = (int32_t)hbf_sign_extend(next_random(), 24);
+    event.tx_source_x = (int32_t)hbf_sign_extend(next_random(), 24);
+    event.tx_source_z = (int32_t)hbf_sign_extend(next_random(), 24);
+    event.tx_angle = (int32_t)hbf_sign_extend(next_random(), 16);
+    event.delay_offset = (int32_t)hbf_sign_extend(next_random(), 16);
+    event.fnum = next_random() % 256;
+    event.dir_cos = next_random() % 65536;
+    event.out_iq = next_random() % 2;
+    event.rf_shift = next_random() % 32;
+    event.decim = next_random() % 32;
+    event.iq_taps = next_random() % 128;
+    event.iq_set = next_random() % 4;
+    event.nco_step = next_random();
+    event.iq_shift = next_random() % 32;
+    event.angle = next_random() % 32;
+    event.angles = next_random() % 64;
+    event.line_base = next_random() % 1024;
+    event.frame_first = next_random() % 2;
+    event.frame_last = next_random() % 2;
+    event.loss_cycles = next_random() % 256;
+    hbf_event_pack(&event, words);
+    hbf_event_decode(words, &decoded);
+    expect(memcmp(&event, &decoded, sizeof(event)) == 0, "event table fields", trial, 0);
+  }
+}
+
+/* cordic constants and accuracy */
+static void check_cordic(void)
+{
+  int i;
+
+  for (i = 0; i < 28; i++) {
+    double want = round(ldexp(atan(ldexp(1.0, -i)), 29));
+
+    expect(hbf_cordic_angle(i) == (int64_t)want, "cordic constant", (double)hbf_cordic_angle(i), want);
+  }
+  for (i = -3000; i <= 3000; i++) {
+    double angle = i * 1.5e-3;
+    int64_t sine;
+    int64_t cosine;
+    int64_t vector;
+
+    hbf_rotate((int64_t)llround(ldexp(angle, 29)), &sine, &cosine);
+    expect(fabs(ldexp((double)sine, -24) - sin(angle)) < ldexp(1.0, -22), "cordic sine", ldexp((double)sine, -24), sin(angle));
+    expect(fabs(ldexp((double)cosine, -24) - cos(angle)) < ldexp(1.0, -22), "cordic cosine", ldexp((double)cosine, -24), cos(angle));
+    if (fabs(angle) < 1.5) {
+      vector = hbf_vector((int64_t)llround(cos(angle) * ldexp(1.0, 40)), (int64_t)llround(sin(angle) * ldexp(1.0, 40)));
+      expect(fabs(ldexp((double)vector, -29) - angle) < ldexp(1.0, -24), "cordic vector", ldexp((double)vector, -29), angle);
+    }
+  }
+}
+
+/* register map */
+static void check_registers(void)
+{
+  unsigned data;
+  unsigned mask;
+
+  setup_block(4);
+  hbf_model_reg_read(HBF_ID, &data, &mask);
+  expect(data == HBF_ID_VALUE && mask == 0xffffffffu, "id", data, HBF_ID_VALUE);
+  hbf_model_reg_read(HBF_CONFIG, &data, &mask);
+  expect(data == 0x04040808u, "config", data, 0x04040808u);
+  hbf_model_reg_read(HBF_TIMING, &data, &mask);
+  expect(data == 0x8010u, "timing reset", data, 0x8010u);
+  expect(hbf_model_reg_okay(0x000c, 0) == 0 && hbf_model_reg_okay(0x0fff, 1) == 0, "unmapped", 0, 0);
+  expect(hbf_model_reg_okay(HBF_TBL_OFFSET(127), 1) == 1 && hbf_model_reg_okay(HBF_TBL_OFFSET(128), 1) == 0, "offset table size", 0, 0);
+  expect(hbf_model_reg_okay(HBF_TBL_ELEMENT(3, 127, 3), 1) == 1 && hbf_model_reg_okay(0x8000 + 4096, 0) == 0, "table ends", 0, 0);
+  hbf_model_reg_read(HBF_TBL_WINDOW(5), &data, &mask);
+  expect(data == 0 && mask == 0xffffffffu, "tables read as zero", data, 0);
+  write_register(HBF_EVT_WORD(7, 15), 0xdeadbeefu);
+  hbf_model_reg_read(HBF_EVT_WORD(7, 15), &data, &mask);
+  expect(data == 0xdeadbeefu, "event word read back", data, 0xdeadbeefu);
+  write_register(HBF_FB_LINE_STRIDE, 0xffffffffu);
+  hbf_model_reg_read(HBF_FB_LINE_STRIDE, &data, &mask);
+  expect(data == 0x00ffffffu, "line stride width", data, 0x00ffffffu);
+  write_register(HBF_CTRL, HBF_CTRL_ENABLE | HBF_CTRL_SWAP);
+  hbf_model_reg_read(HBF_CTRL, &data, &mask);
+  expect(data == HBF_CTRL_ENABLE, "swap bit reads zero", data, 1);
+  hbf_model_reg_read(HBF_STATUS, &data, &mask);
+  expect((data & HBF_ST_SWAP_REFUSED) != 0, "refusal in status", data, HBF_ST_SWAP_REFUSED);
+  write_register(HBF_IRQ_MASK, HBF_ST_SWAP_REFUSED);
+  expect(hbf_model_irq() == 1, "irq raised", hbf_model_irq(), 1);
+  write_register(HBF_STATUS, HBF_ST_SWAP_REFUSED);
+  hbf_model_reg_read(HBF_STATUS, &data, &mask);
+  expect((data & HBF_ST_SWAP_REFUSED) == 0 && hbf_model_irq() == 0, "status cleared", data, 0);
+}
+
+/* configuration checker */
+static void check_swap(void)
+{
+  hbf_event_t events[3];
+  unsigned index;
+  unsigned reason;
+  int result;
+
+  setup_block(4);
+  write_register(HBF_SEQ_LEN, 0);
+  write_register(HBF_CTRL, HBF_CTRL_SWAP);
+  result = hbf_model_swap_result(&index, &reason);
+  expect(result == 0 && reason == HBF_REASON_SEQ_LEN && index == 0, "swap refused for length", reason, HBF_REASON_SEQ_LEN);
+
+  events[0] = base_event();
+  events[1] = base_event();
+  events[2] = base_event();
+  events[1].fnum = 8;
+  events[2].lines = 20;
+  events[2].fs_khz = 40000;
+  result = run_sequence(events, 3);
+  expect(result == 0 && index == 0, "swap refused", result, 0);
+  hbf_model_swap_result(&index, &reason);
+  expect(index == 1 && reason == HBF_REASON_FNUM, "refusal index and reason", index * 16 + reason, 16 + HBF_REASON_FNUM);
+
+  events[1].fnum = 32;
+  result = run_sequence(events, 3);
+  hbf_model_swap_result(&index, &reason);
+  expect(result == 0 && index == 2 && reason == HBF_REASON_RATE, "rate refusal", index * 16 + reason, 32 + HBF_REASON_RATE);
+
+  events[2].fs_khz = 20000;
+  events[2].lines = 16;
+  result = run_sequence(events, 3);
+  expect(result == 1, "swap accepted", result, 1);
+  expect(hbf_model_event_index(0) == 0 && hbf_model_event_index(1) == 1 && hbf_model_event_index(3) == 0,
+         "sequence order", hbf_model_event_index(3), 0);
+  expect(hbf_model_swap_trigger() == 0, "first trigger of the table", hbf_model_swap_trigger(), 0);
+}
+
+struct sweep_case {
+  const char *name;
+  int probe;
+  int tx_mode;
+  int lines;
+  int line_pos0;
+  int line_pos_step;
+  int steer0;
+  int steer_step;
+  int fs_khz;
+};
+
+/* applied delays against the double-precision round trip */
+static void check_delay_sweep(void)
+{
+  static const struct sweep_case cases[] = {
+      {"linear focused", 0, HBF_TX_FOCUSED, 4, 10 * 256, 30 * 256, 0, 0, 40000},
+      {"linear steered plane", 0, HBF_TX_PLANE, 4, 20 * 256, 25 * 256, -4000, 2600, 40000},
+      {"linear diverging", 0, HBF_TX_DIVERGING, 4, 5 * 256 + 77, 37 * 256, 1500, -900, 20000},
+      {"convex focused", 1, HBF_TX_FOCUSED, 4, 3 * 256, 40 * 256, -2000, 1300, 32000},
+      {"convex diverging", 1, HBF_TX_DIVERGING, 4, 64 * 256, 20 * 256, 0, 0, 10000},
+      {"phased plane", 2, HBF_TX_PLANE, 4, 31 * 256 + 128, 0, -12000, 8000, 40000},
+      {"phased focused", 2, HBF_TX_FOCUSED, 4, 31 * 256 + 128, 0, -6000, 4000, 25000},
+  };
+  unsigned c;
+
+  for (c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
+    hbf_event_t event = base_event();
+    double worst = 0.0;
+    double bias = 0.0;
+    long count = 0;
+    int trigger;
+    int line;
+    int depth;
+    int channel;
+
+    setup_block(4);
+    event.probe = (uint32_t)cases[c].probe;
+    event.tx_mode = (uint32_t)cases[c].tx_mode;
+    event.lines = (uint32_t)cases[c].lines;
+    event.line_pos0 = cases[c].line_pos0;
+    event.line_pos_step = cases[c].line_pos_step;
+    event.steer0 = cases[c].steer0;
+    event.steer_step = cases[c].steer_step;
+    event.fs_khz = (uint32_t)cases[c].fs_khz;
+    event.samples = 16384;
+    event.fnum = 16;
+    event.dir_cos = 0;
+    event.tx_angle = -3000;
+    event.tx_source_x = position_code(-5e-3);
+    event.tx_source_z = position_code(cases[c].tx_mode == HBF_TX_DIVERGING ? -20e-3 : 40e-3);
+    event.delay_offset = -37;
+    expect(run_sequence(&event, 1) == 1, "sweep event accepted", c, 0);
+    trigger = 0;
+    hbf_model_trigger_start(trigger);
+
+    worst = hbf_model_delay_error_max(trigger);
+    expect(worst >= 0.0 && worst <= 1.0, cases[c].name, worst, 1.0);
+
+    /* tracker walk against the closed form */
+    {
+      struct hbf_trigger *record = hbf_trigger_find(trigger);
+      const struct hbf_fixed_event *fixed = &record->fixed;
+      const struct hbf_fixed_line *setup = &fixed->line[cases[c].lines - 1];
+      struct hbf_track walk;
+      struct hbf_track direct;
+      int mismatch = 0;
+
+      for (channel = 0; channel < 128; channel += 21) {
+        for (depth = 0; depth < 16384; depth++) {
+          if (depth % 256 == 0)
+            hbf_seed(setup, depth, fixed->ex[channel], fixed->ez[channel], fixed->nx[channel], fixed->nz[channel], &walk);
+          else
+            hbf_advance(setup, &walk);
+          hbf_track_at(setup, depth, fixed->ex[channel], fixed->ez[channel], fixed->nx[channel], fixed->nz[channel], &direct);
+          if (walk.squared != direct.squared || walk.distance != direct.distance || walk.projection != direct.projection)
+            mismatch++;
+        }
+      }
+      expect(mismatch == 0, "tracker walk against closed form", mismatch, 0);
+    }
+
+    /* sampled delays and the mean error */
+    for (line = 0; line < cases[c].lines; line++) {
+      for (depth = 0; depth < 16384; depth += 97) {
+        for (channel = 0; channel < 128; channel += 5) {
+          int fixed = hbf_model_delay_fixed(trigger, line, channel, depth);
+          double exact = 16.0 * hbf_model_delay_exact(trigger, line, channel, depth);
+
+          if (!hbf_model_weight(trigger, line, channel, depth))
+            continue;
+          bias += fixed - exact;
+          count++;
+          expect(fabs(fixed - exact) <= 1.0, "sampled delay error", fixed - exact, 0.0);
+        }
+      }
+    }
+    printf("delay sweep %-22s worst %.3f/16 sample, mean %+.4f/16 over %ld samples\n", cases[c].name, worst,
+           count ? bias / count : 0.0, count);
+    expect(count > 0, "sweep has weighted lanes", count, 1);
+  }
+}
+
+/* an image point on an element: zero distance, a one-element aperture */
+static void check_point_on_element(void)
+{
+  hbf_event_t event = base_event();
+  int channel;
+
+  setup_block(4);
+  event.lines = 1;
+  event.line_pos0 = 37 * 256;
+  event.line_pos_step = 0;
+  event.dir_cos = 32000;
+  event.tx_mode = HBF_TX_PLANE;
+  event.tx_origin_x = position_code((37 - 63.5) * 300e-6);
+  expect(run_sequence(&event, 1) == 1, "element event accepted", 0, 1);
+  hbf_model_trigger_start(0);
+  for (channel = 0; channel < 128; channel++) {
+    int weight = hbf_model_weight(0, 0, channel, 0);
+
+    expect(weight == (channel == 37 ? 32768 : 0), "one-element aperture", weight, channel == 37 ? 32768 : 0);
+  }
+  expect(hbf_model_delay_fixed(0, 0, 37, 0) == event.delay_offset, "zero distance delay", hbf_model_delay_fixed(0, 0, 37, 0),
+         event.delay_offset);
+  expect(fabs(hbf_model_delay_exact(0, 0, 37, 0)) < 1e-9, "zero exact delay", hbf_model_delay_exact(0, 0, 37, 0), 0.0);
+}
+
+static const uint64_t fb_base = 0x10000000u;
+static const uint64_t slot_stride = 0x00400000u;
+static const uint64_t line_stride = 0x00010000u;
+static const uint64_t desc_base = 0x20000000u;
+
+static uint32_t memory_word(uint64_t addr)
+{
+  return hbf_model_mem_read(addr);
+}
+
+/* one output sample recomputed from the model's delays, weights and ADC data */
+static int direct_rf(int trigger, int line, int depth, int shift, int previous_rows)
+{
+  double accumulator = 0.0;
+  int channel;
+
+  for (channel = 0; channel < 128; channel++) {
+    int weight = hbf_model_weight(trigger, line, channel, depth);
+    int delay = hbf_model_delay_fixed(trigger, line, channel, depth);
+    int index = delay >> 4;
+    int phase = delay & 15;
+    double sum = 0.0;
+    double value;
+    int tap;
+
+    if (!weight)
+      continue;
+    for (tap = 0; tap < 8; tap++) {
+      int row = index - 3 + tap;
+
+      sum += interp_table[phase][tap] *
+             (double)(row < 0 ? hbf_model_adc(trigger - 1, channel, row + previous_rows) : hbf_model_adc(trigger, channel, row));
+    }
+    value = floor((sum + 4096.0) / 8192.0);
+    value = fmin(fmax(value, -32768.0), 32767.0);
+    accumulator += value * weight;
+  }
+  return (int)fmin(fmax(floor((accumulator + ldexp(1.0, shift - 1)) / ldexp(1.0, shift)), -8388608.0), 8388607.0);
+}
+
+static void check_output(void)
+{
+  hbf_event_t event = base_event();
+  int rows;
+  int line;
+  int depth;
+  int mismatches = 0;
+  int compared = 0;
+
+  setup_block(4);
+  event.rf_shift = 10;
+  expect(run_sequence(&event, 1) == 1, "output event accepted", 0, 1);
+  hbf_model_scene_level(2000, 0);
+  hbf_model_scene_pulse(0, 60);
+  hbf_model_scene(HBF_SCENE_POINTS, 7);
+  hbf_model_trigger_start(0);
+  rows = hbf_model_event_rows(0);
+  expect(rows > 2048 && rows < 4000, "event rows", rows, 3000);
+
+  /* the first event after reset reads rows never written, so trigger 1 is checked */
+  hbf_model_trigger(0, rows + 50, 0, 0);
+  for (line = 0; line < 8; line++)
+    expect(hbf_model_line_flags(0, line) == HBF_FLAG_OVERRUN, "first event overrun", hbf_model_line_flags(0, line), HBF_FLAG_OVERRUN);
+  hbf_model_expect_clear();
+  hbf_model_trigger_start(1);
+  hbf_model_trigger(1, rows + 50, 0, 0);
+
+  /* rendered ADC samples against the exact echo */
+  {
+    struct hbf_trigger *record = hbf_trigger_find(1);
+    int sample_before;
+    int channel;
+    int row;
+
+    for (channel = 0; channel < 128; channel += 9) {
+      for (row = 0; row < rows; row += 3) {
+        double exact = hbf_echo_exact(&record->echo, channel, row);
+        int sample = hbf_model_adc(1, channel, row);
+
+        expect(fabs(sample - exact) <= 0.5 + 1e-6, "rendered echo", sample, exact);
+      }
+    }
+
+    /* a later scene leaves the samples of a started trigger alone */
+    sample_before = hbf_model_adc(1, 40, 900);
+    hbf_model_scene(HBF_SCENE_SPECKLE, 99);
+    expect(hbf_model_adc(1, 40, 900) == sample_before, "scene fixed at the trigger", hbf_model_adc(1, 40, 900), sample_before);
+  }
+
+  /* line setup: the first bound covers every weighted window at depth 0 */
+  for (line = 0; line < 8; line++) {
+    int largest = 0;
+    int channel;
+
+    for (channel = 0; channel < 128; channel++)
+      if (hbf_model_weight(1, line, channel, 0) && (hbf_model_delay_fixed(1, line, channel, 0) >> 4) + 5 > largest)
+        largest = (hbf_model_delay_fixed(1, line, channel, 0) >> 4) + 5;
+    expect(hbf_model_line_setup(1, line, HBF_SETUP_FIRST_BOUND) >= largest, "first bound", hbf_model_line_setup(1, line, HBF_SETUP_FIRST_BOUND), largest);
+    expect(hbf_model_line_setup(1, line, HBF_SETUP_ENTRY_STEP) == 9, "entry step", hbf_model_line_setup(1, line, HBF_SETUP_ENTRY_STEP), 9);
+    expect(hbf_model_line_setup(1, line, HBF_SETUP_AP_CENTER0) == (60 + line) * 65536, "aperture centre", hbf_model_line_setup(1, line, HBF_SETUP_AP_CENTER0),
+           (60 + line) * 65536);
+
+    /* the focal jump bounds the step of every window at the crossing */
+    {
+      int focal = hbf_model_line_setup(1, line, HBF_SETUP_FOCAL_SAMPLE);
+      int jump = hbf_model_line_setup(1, line, HBF_SETUP_FOCAL_JUMP);
+
+      expect(focal > 0 && focal < 2048 && jump > 0, "focal crossing inside the line", focal, 1000);
+      for (channel = 0; channel < 128; channel++) {
+        int step = (hbf_model_delay_fixed(1, line, channel, focal) >> 4) - (hbf_model_delay_fixed(1, line, channel, focal - 1) >> 4);
+
+        expect(step <= jump + 2, "step at the focal crossing", step, jump + 2);
+      }
+    }
+  }
+
+  /* samples against the direct sum */
+  for (line = 0; line < 8; line++) {
+    uint64_t header = fb_base + slot_stride + line * line_stride;
+
+    expect(hbf_model_line_length(1, line) == 2048, "line length", hbf_model_line_length(1, line), 2048);
+    expect(hbf_model_line_flags(1, line) == 0, "line flags", hbf_model_line_flags(1, line), 0);
+    for (depth = 0; depth < 2048; depth += 13) {
+      int i_value;
+      int q_value;
+      int want = direct_rf(1, line, depth, 10, rows + 50);
+      uint64_t addr = fb_base + slot_stride + line * line_stride + 64 * (uint64_t)(depth / 16 + 1) + 4 * (uint64_t)(depth % 16);
+
+      hbf_model_line_sample(1, line, depth, &i_value, &q_value);
+      compared++;
+      if (i_value != want)
+        mismatches++;
+      expect(i_value == want, "rf sample against direct sum", i_value, want);
+      expect(memory_word(addr) == ((uint32_t)i_value), "rf word in memory", memory_word(addr), i_value);
+    }
+    expect(memory_word(header) == ((uint32_t)line | 1u << 16), "header line and frame", memory_word(header), line | 1 << 16);
+    expect(memory_word(header + 4) == (2048u | 1u << 24), "header samples", memory_word(header + 4), 2048);
+    expect(memory_word(header + 8) == 1u, "header angle mask", memory_word(header + 8), 1);
+    expect(memory_word(header + 12) == 0, "header flags", memory_word(header + 12), 0);
+    expect(memory_word(header + 16) == 1u, "header trigger", memory_word(header + 16), 1);
+  }
+  printf("output: %d samples compared with the direct sum, %d mismatches\n", compared, mismatches);
+
+  /* descriptor */
+  expect(memory_word(desc_base + 64) == 1, "descriptor frame", memory_word(desc_base + 64), 1);
+  expect(memory_word(desc_base + 68) == (1u | 1u << 8 | 8u << 16), "descriptor slot, events, span", memory_word(desc_base + 68), 1 | 1 << 8 | 8 << 16);
+  expect(memory_word(desc_base + 72) == 0, "descriptor flags", memory_word(desc_base + 72), 0);
+  expect(memory_word(desc_base + 80) == 1u && memory_word(desc_base + 84) == 1u, "descriptor triggers", memory_word(desc_base + 80), 1);
+  expect(hbf_model_descriptors_written() == 2, "descriptors written", hbf_model_descriptors_written(), 2);
+  expect(hbf_model_expect_count() == 8 * (1 + 128) * 16 + 16, "expected words", hbf_model_expect_count(), 8 * 129 * 16 + 16);
+
+  /* a gap reported as -1 leaves the rows before the next base unknown */
+  {
+    int unknown = 0;
+    int i;
+
+    hbf_model_trigger_start(2);
+    hbf_model_trigger(2, -1, 0, 0);
+    hbf_model_expect_clear();
+    write_register(HBF_DESC_READ_INDEX, 3);
+    hbf_model_trigger_start(3);
+    hbf_model_trigger(3, rows + 50, 0, 0);
+    for (i = 0; i < hbf_model_expect_count(); i++) {
+      unsigned long long addr;
+      unsigned data;
+      unsigned mask;
+
+      hbf_model_expect_get(i, &addr, &data, &mask);
+      if (mask == 0)
+        unknown++;
+    }
+    expect(unknown > 0 && unknown < 200, "words after an unknown gap", unknown, 1);
+    for (line = 0; line < 8; line++)
+      expect(hbf_model_line_flags(3, line) == 0, "no overrun after an unknown gap", hbf_model_line_flags(3, line), 0);
+  }
+}
+
+/* a data end inside the event ends lines where a weighted window reaches it */
+static void check_data_end(void)
+{
+  hbf_event_t event = base_event();
+  int line;
+
+  setup_block(4);
+  expect(run_sequence(&event, 1) == 1, "data end event accepted", 0, 1);
+  hbf_model_scene_level(1000, 2);
+  hbf_model_scene(HBF_SCENE_SPECKLE, 3);
+  hbf_model_trigger_start(0);
+  hbf_model_trigger(0, 4000, 0, 0);
+  hbf_model_trigger_start(1);
+  hbf_model_trigger(1, 1500, 0, 0);
+  for (line = 0; line < 8; line++) {
+    int want = 2048;
+    int depth;
+    int channel;
+    uint64_t header = fb_base + slot_stride + line * line_stride;
+
+    for (depth = 0; depth < 2048 && want == 2048; depth++)
+      for (channel = 0; channel < 128; channel++)
+        if (hbf_model_weight(1, line, channel, depth) && (hbf_model_delay_fixed(1, line, channel, depth) >> 4) + 4 >= 1500)
+          want = depth;
+    expect(hbf_model_line_length(1, line) == want, "length at the data end", hbf_model_line_length(1, line), want);
+    expect(hbf_model_line_flags(1, line) == (HBF_FLAG_ENDED_EARLY | HBF_FLAG_INVALID), "data end flags", hbf_model_line_flags(1, line), 3);
+    expect((memory_word(header + 4) & 0x7fffu) == (uint32_t)want, "header real length", memory_word(header + 4) & 0x7fff, want);
+    expect(memory_word(header + 12) == 3u, "header flags", memory_word(header + 12), 3);
+    expect(memory_word(header + 64 * (uint64_t)((want + 15) / 16) + 60) == 0 || want % 16 == 0, "partial block padded", 0, 0);
+  }
+  expect(memory_word(desc_base + 72) == 4u && memory_word(desc_base + 76) == 8u, "descriptor invalid lines",
+         memory_word(desc_base + 76), 8);
+}
+
+/* two angles merged by saturating adds, header merged */
+static void check_compounding(void)
+{
+  hbf_event_t events[2];
+  int line;
+  int depth;
+  int saturated = 0;
+
+  setup_block(4);
+  events[0] = base_event();
+  events[0].samples = 512;
+  events[0].rf_shift = 2;
+  events[0].frame_last = 0;
+  events[0].angles = 2;
+  events[1] = events[0];
+  events[1].frame_first = 0;
+  events[1].frame_last = 1;
+  events[1].angle = 1;
+  events[1].steer0 = 600;
+  events[1].samples = 400;
+  expect(run_sequence(events, 2) == 1, "compound events accepted", 0, 1);
+  hbf_model_scene_level(6000, 0);
+  hbf_model_scene(HBF_SCENE_POINTS, 9);
+  hbf_model_trigger_start(0);
+  hbf_model_trigger_start(1);
+  hbf_model_trigger(0, 2000, 0, 0);
+  hbf_model_trigger(1, 2000, 0, 0);
+
+  for (line = 0; line < 8; line++) {
+    uint64_t header = fb_base + line * line_stride;
+
+    for (depth = 0; depth < 512; depth++) {
+      int first;
+      int second = 0;
+      int unused;
+      int64_t sum;
+      uint64_t addr = header + 64 * (uint64_t)(depth / 16 + 1) + 4 * (uint64_t)(depth % 16);
+
+      hbf_model_line_sample(0, line, depth, &first, &unused);
+      if (depth < hbf_model_line_length(1, line))
+        hbf_model_line_sample(1, line, depth, &second, &unused);
+      sum = (int64_t)first + second;
+      if (sum > 8388607 || sum < -8388608)
+        saturated++;
+      sum = sum > 8388607 ? 8388607 : (sum < -8388608 ? -8388608 : sum);
+      expect(memory_word(addr) == (uint32_t)sum, "compounded word", (int32_t)memory_word(addr), (double)sum);
+    }
+    expect((memory_word(header + 4) & 0x7fffu) == 512, "merged length", memory_word(header + 4) & 0x7fff, 512);
+    expect(memory_word(header + 8) == 3u, "merged angle mask", memory_word(header + 8), 3);
+    expect(memory_word(header + 16) == (1u | 1u << 16 | 1u << 24), "merged trigger and angle", memory_word(header + 16), 0);
+  }
+  expect(saturated > 0, "compounding saturates somewhere", saturated, 1);
+  expect(memory_word(desc_base + 4) == (2u << 8 | 8u << 16), "two events in the frame", memory_word(desc_base + 4), 0);
+}
+
+/* descriptor ring full: frames dropped until software frees entries */
+static void check_frame_drop(void)
+{
+  hbf_event_t event = base_event();
+  int trigger;
+
+  setup_block(3);
+  event.samples = 64;
+  expect(run_sequence(&event, 1) == 1, "drop event accepted", 0, 1);
+  hbf_model_scene(HBF_SCENE_NOISE, 1);
+  for (trigger = 0; trigger < 4; trigger++) {
+    hbf_model_trigger_start(trigger);
+    hbf_model_trigger(trigger, 400, 0, 0);
+  }
+  expect(hbf_model_frames_dropped() == 2, "frames dropped", hbf_model_frames_dropped(), 2);
+  expect(hbf_model_descriptors_written() == 2, "descriptors with a full ring", hbf_model_descriptors_written(), 2);
+  write_register(HBF_DESC_READ_INDEX, 2);
+  hbf_model_trigger_start(4);
+  hbf_model_trigger(4, 400, 0, 0);
+  expect(hbf_model_descriptors_written() == 3, "descriptor after freeing", hbf_model_descriptors_written(), 3);
+  expect(memory_word(desc_base + 128) == 4u && memory_word(desc_base + 132) == (2u | 1u << 8 | 8u << 16), "frame 4 in entry 2",
+         memory_word(desc_base + 128), 4);
+}
+
+/* frame rules, skips, AXI errors and a lost port */
+static void check_errors(void)
+{
+  hbf_event_t events[3];
+  uint64_t read_block = fb_base + slot_stride + 2 * line_stride + 64 * 3;
+  uint64_t write_block = fb_base + slot_stride + 5 * line_stride + 64 * 2;
+  int line;
+  int uncertain = 0;
+
+  setup_block(8);
+  events[0] = base_event();
+  events[0].samples = 256;
+  events[0].frame_last = 0;
+  events[0].angles = 2;
+  events[1] = events[0];
+  events[1].frame_first = 0;
+  events[1].frame_last = 1;
+  events[1].angle = 1;
+  events[2] = events[1];
+  expect(run_sequence(events, 3) == 1, "error events accepted", 0, 1);
+  hbf_model_scene_level(1000, 2);
+  hbf_model_scene(HBF_SCENE_SPECKLE, 31);
+
+  /* frame 0: entries 0 and 1, entry 2 arrives with no frame open and is discarded */
+  hbf_model_trigger_start(0);
+  hbf_model_trigger(0, 1000, 0, 0);
+  hbf_model_trigger_start(1);
+  hbf_model_trigger(1, 1000, 0, 0);
+  hbf_model_trigger_start(2);
+  hbf_model_trigger(2, 1000, 0, 0);
+  expect(hbf_model_descriptors_written() == 1, "discarded event writes no descriptor", hbf_model_descriptors_written(), 1);
+  expect(memory_word(desc_base + 4) == (2u << 8 | 8u << 16), "two events in frame 0", memory_word(desc_base + 4), 0);
+
+  /* frame 1: read and write errors, a port lost in its second event */
+  hbf_model_trigger_start(3);
+  hbf_model_axi_error(4, 0, read_block);
+  hbf_model_axi_error(4, 1, write_block);
+  hbf_model_port_lost(4, 3, 200);
+  hbf_model_trigger(3, 1000, 0, 0);
+  hbf_model_trigger_start(4);
+  hbf_model_trigger(4, 1000, 0, 0);
+  expect((memory_word(fb_base + slot_stride + 2 * line_stride + 12) & HBF_FLAG_READ_ERROR) != 0, "read error flag", 0, 1);
+  expect(memory_word(desc_base + 64 + 8) & 1u, "write error in descriptor", memory_word(desc_base + 72), 1);
+  for (line = 0; line < 8; line++) {
+    unsigned flags = hbf_model_line_flags(4, line);
+
+    expect((flags & ~HBF_FLAG_INVALID) == 0, "lost port flags", flags, 1);
+    if (!(flags & HBF_FLAG_INVALID))
+      uncertain++;
+  }
+  expect(uncertain < 8, "a line that needs rows after the loss is invalid", uncertain, 0);
+
+  /* read error: the merge is made against zero */
+  {
+    int n;
+    int value;
+    int unused;
+
+    for (n = 32; n < 48; n++) {
+      hbf_model_line_sample(4, 2, n, &value, &unused);
+      expect(memory_word(read_block + 4 * (uint64_t)(n - 32)) == (uint32_t)value, "merge against zero",
+             (int32_t)memory_word(read_block + 4 * (uint64_t)(n - 32)), value);
+    }
+  }
+
+  /* frame 2: skipped first event drops the frame, its later events are discarded */
+  hbf_model_trigger_start(5);
+  hbf_model_trigger(5, 1000, 0, 0);
+  hbf_model_trigger_start(6);
+  hbf_model_trigger(6, 1000, 0, HBF_TRIG_SKIPPED);
+  hbf_model_trigger_start(7);
+  hbf_model_trigger(7, 1000, 0, 0);
+  hbf_model_trigger_start(8);
+  hbf_model_trigger(8, 1000, 0, 0);
+  expect(hbf_model_frames_dropped() == 1 && hbf_model_descriptors_written() == 2, "skipped frame start drops the frame",
+         hbf_model_frames_dropped(), 1);
+
+  /* frame 3: a skipped later event marks the frame incomplete */
+  hbf_model_trigger_start(9);
+  hbf_model_trigger(9, 1000, 0, 0);
+  hbf_model_trigger_start(10);
+  hbf_model_trigger(10, 1000, 0, HBF_TRIG_SKIPPED);
+  expect(hbf_model_descriptors_written() == 3, "incomplete frame still has a descriptor", hbf_model_descriptors_written(), 3);
+  expect(memory_word(desc_base + 128) == 3u && (memory_word(desc_base + 136) & 2u), "incomplete flag and frame number",
+         memory_word(desc_base + 136), 2);
+}
+
+/* reduced build: 32 channels, two engines, short rings */
+static void check_reduced(void)
+{
+  hbf_event_t event = base_event();
+  unsigned mask_bits;
+  unsigned mask_valid;
+  int line;
+  int depth;
+
+  hbf_model_init(2, 2, 72);
+  load_tables();
+  load_probe(0, HBF_KIND_LINEAR, 32, 300e-6, 0.0);
+  write_register(HBF_FB_BASE_LO, (unsigned)fb_base);
+  write_register(HBF_FB_SLOT_STRIDE, (unsigned)slot_stride);
+  write_register(HBF_FB_LINE_STRIDE, (unsigned)line_stride);
+  write_register(HBF_FB_SLOTS, 4);
+  write_register(HBF_DESC_BASE_LO, (unsigned)desc_base);
+  write_register(HBF_CHAN_MASK(1), 0xffffffffu);
+  event.lines = 9;
+  event.fs_khz = 10000;
+  expect(run_sequence(&event, 1) == 0, "nine lines refused on two engines", 0, 0);
+  event.lines = 8;
+  event.samples = 600;
+  event.line_pos0 = 4 * 256;
+  event.line_pos_step = 3 * 256;
+  event.tx_source_z = position_code(15e-3);
+  expect(run_sequence(&event, 1) == 1, "reduced event accepted", 0, 1);
+  hbf_model_reg_read(HBF_CHAN_MASK(1), &mask_bits, &mask_valid);
+  expect(mask_bits == 0 && mask_valid == 0xffffffffu, "mask bits above the last channel", mask_bits, 0);
+  hbf_model_scene_level(1500, 3);
+  hbf_model_scene(HBF_SCENE_SPECKLE, 21);
+  hbf_model_trigger_start(0);
+  hbf_model_trigger(0, 1200, 0, 0);
+  hbf_model_trigger_start(1);
+  hbf_model_trigger(1, 1200, 0, 0);
+  for (line = 0; line < 8; line++) {
+    expect(hbf_model_line_length(1, line) == 600, "reduced line length", hbf_model_line_length(1, line), 600);
+    for (depth = 0; depth < 600; depth += 7) {
+      int i_value;
+      int q_value;
+
+      hbf_model_line_sample(1, line, depth, &i_value, &q_value);
+      expect(i_value == direct_rf(1, line, depth, 8, 1200), "reduced sample against direct sum", i_value, direct_rf(1, line, depth, 8, 1200));
+    }
+  }
+}
+
+/* I/Q lines: baseband of the RF line, compounded per 16-bit half */
+static void check_iq_output(void)
+{
+  hbf_event_t events[2];
+  int line;
+  int n;
+
+  setup_block(4);
+  events[0] = base_event();
+  events[0].samples = 700;
+  events[0].out_iq = 1;
+  events[0].decim = 3;
+  events[0].iq_taps = 32;
+  events[0].iq_shift = 9;
+  events[0].nco_step = 0x20000000u;
+  events[0].rf_shift = 4;
+  events[0].frame_last = 0;
+  events[0].angles = 2;
+  events[1] = events[0];
+  events[1].frame_first = 0;
+  events[1].frame_last = 1;
+  events[1].angle = 1;
+  expect(run_sequence(events, 2) == 1, "iq events accepted", 0, 1);
+  hbf_model_scene_level(3000, 2);
+  hbf_model_scene(HBF_SCENE_POINTS, 5);
+  hbf_model_trigger_start(0);
+  hbf_model_trigger_start(1);
+  hbf_model_trigger(0, 2000, 0, 0);
+  hbf_model_trigger(1, 2000, 0, 0);
+  for (line = 0; line < 8; line++) {
+    uint64_t header = fb_base + line * line_stride;
+
+    expect(hbf_model_line_length(0, line) == 234, "iq length", hbf_model_line_length(0, line), 234);
+    expect(memory_word(header + 4) == (234u | 1u << 16 | 2u << 24), "iq header", memory_word(header + 4), 234);
+    for (n = 0; n < 234; n++) {
+      int i0;
+      int q0;
+      int i1;
+      int q1;
+      uint32_t word = memory_word(header + 64 * (uint64_t)(n / 16 + 1) + 4 * (uint64_t)(n % 16));
+      int want_i;
+      int want_q;
+
+      hbf_model_line_sample(0, line, n, &i0, &q0);
+      hbf_model_line_sample(1, line, n, &i1, &q1);
+      want_i = i0 + i1 > 32767 ? 32767 : (i0 + i1 < -32768 ? -32768 : i0 + i1);
+      want_q = q0 + q1 > 32767 ? 32767 : (q0 + q1 < -32768 ? -32768 : q0 + q1);
+      expect((int16_t)(word & 0xffff) == want_i && (int16_t)(word >> 16) == want_q, "compounded iq word", (int16_t)(word & 0xffff), want_i);
+    }
+  }
+}
+
+/* output error against the double-precision beamformer */
+static void check_accuracy(void)
+{
+  static const struct {
+    int scene;
+    int divisor;
+    int out_iq;
+    double target;
+  } cases[] = {
+      {HBF_SCENE_POINTS, 8, 0, 50.0},
+      {HBF_SCENE_SPECKLE, 8, 0, 50.0},
+      {HBF_SCENE_POINTS, 4, 0, 40.0},
+      {HBF_SCENE_SPECKLE, 4, 0, 40.0},
+      {HBF_SCENE_SPECKLE, 8, 1, 50.0},
+  };
+  unsigned c;
+
+  for (c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
+    hbf_event_t event = base_event();
+    int band;
+
+    setup_block(4);
+    event.samples = 3072;
+    event.rf_shift = 10;
+    event.fnum = 32;
+    if (cases[c].out_iq) {
+      event.out_iq = 1;
+      event.decim = 4;
+      event.iq_taps = 32;
+      event.iq_shift = 16;
+      event.nco_step = (uint32_t)(4294967296.0 / cases[c].divisor);
+    }
+    expect(run_sequence(&event, 1) == 1, "accuracy event accepted", c, 1);
+    hbf_model_scene_level(2000, 0);
+    hbf_model_scene_pulse(40000 / cases[c].divisor, 60);
+    hbf_model_scene(cases[c].scene, 11 + c);
+    hbf_model_trigger_start(0);
+    hbf_model_trigger(0, hbf_model_event_rows(0) + 16, 0, 0);
+
+    for (band = 0; band < 3; band++) {
+      int decimation = cases[c].out_iq ? 4 : 1;
+      int first = (256 + band * 896) / decimation;
+      double db = hbf_model_accuracy_db(0, first, 896 / decimation);
+
+      double bound = cases[c].out_iq ? -1.0 : hbf_event_rounding_bound(hbf_trigger_find(0), first, 896);
+
+      printf("accuracy %-7s fs/%d %s depth %4d..%4d: %.1f dB below rms", cases[c].scene == HBF_SCENE_POINTS ? "points" : "speckle",
+             cases[c].divisor, cases[c].out_iq ? "iq" : "rf", first * decimation, (first + 896 / decimation) * decimation, db);
+      if (bound >= 0.0)
+        printf(" (ideal 1/16 rounding %.1f dB)", bound);
+      printf("\n");
+      expect(db >= cases[c].target, "accuracy target", db, cases[c].target);
+    }
+  }
+}
+
+int main(int argc, char **argv)
+{
+  if (argc > 1 && strcmp(argv[1], "accuracy") == 0) {
+    check_accuracy();
+  } else {
+    check_rounding();
+    check_isqrt();
+    check_cosine();
+    check_iq();
+    check_event_fields();
+    check_cordic();
+    check_registers();
+    check_swap();
+    check_delay_sweep();
+    check_point_on_element();
+    check_output();
+    check_data_end();
+    check_compounding();
+    check_frame_drop();
+    check_errors();
+    check_reduced();
+    check_iq_output();
+  }
+
+  printf("%d checks, %d failures\n", checks, failures);
+  if (checks > 0 && failures == 0) {
+    printf("TEST PASSED\n");
+    return 0;
+  }
+  printf("TEST FAILED\n");
+  return 1;
+}
