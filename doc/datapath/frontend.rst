@@ -1,0 +1,384 @@
+Front end
+=========
+
+The front end turns the eight AFE sample streams into rows and stores them in
+one ring per channel. ``hbf_ingress`` reads one sample from every admitted
+port in the same core cycle, forming a row of ``CHANNELS`` samples, checks
+the ADC test pattern, subtracts the channel offset and applies the channel
+mask. It aligns the ports to the transmit trigger and reports the row of each
+trigger as the event base ``B``. ``hbf_store`` writes the rows into the rings
+in batches of up to eight and answers 8-sample window reads, and ``hbf_xbar``
+connects the engines to the rings in a fixed rotation.
+
+In this section ``d(a, b)`` is the wrapped difference ``row_diff(a, b)`` of
+two row numbers, a signed ``ROW_W``-bit value, and ``sat14`` clamps a value to
+the 14-bit two's complement range.
+
+Constants
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``AFE_FIFO_DEPTH``
+     - 16
+     - entries per port FIFO
+   * - ``BATCH_ROWS``
+     - 8
+     - rows per batch, one per bank
+   * - ``STALE_ROWS``
+     - 8
+     - rows after which a held mark of a port that is not admitted is
+       discarded
+   * - ``FALLBACK_CYCLES``
+     - 1,024
+     - core cycles from the core copy of the trigger to the fallback start
+   * - ``RING_DEPTH``
+     - ``8 * BANK_WORDS`` (2,112)
+     - samples per ring
+   * - ``RING_RSP_LAT``
+     - 4
+     - core cycles from a request at the engine side of ``hbf_xbar`` to its
+       response
+
+Rows
+----
+
+Rows are numbered by a free-running ``ROW_W``-bit counter that is zero after a
+core reset and increments by one for every row. Every port is either admitted
+or not. After a core reset no port is admitted, and a port is admitted only
+by joining a marked row.
+
+A FIFO entry holds the 16 samples of one frame edge, a mark bit and a gap bit.
+The entry at the read end of a port's FIFO is its head. A head is marked when
+its mark bit is set.
+
+In every cycle in which no gather window is open, a row is popped when all of
+the following hold:
+
+* at least one port is admitted,
+* every admitted port has a head and none of those heads is marked,
+* the current batch has room (see "Batches").
+
+The row takes the head of every admitted port, and every other channel of the
+row is zero. Rows stop while no port is admitted.
+
+A port that is not admitted discards its head in every cycle in which the
+head is not marked. It keeps a marked head until the head joins a marked row
+or is discarded as stale.
+
+A port that is not admitted accepts a mark only after it has delivered an
+unmarked entry since its core FIFO half was last held in reset or its write
+pointer last stood still for ``loss_cycles`` cycles. Until then a marked head
+is discarded like an unmarked one. A frame clock that restarts while the
+trigger is high would otherwise mark its first edge, because the port's
+trigger flip-flops still hold the low level from before the stop.
+
+Event start
+-----------
+
+The gather window
+~~~~~~~~~~~~~~~~~
+
+A gather window opens in a cycle in which no window is open and either an
+admitted port has a marked head, or no port is admitted and any port has a
+marked head. A marked head of a port that is not admitted does not open the
+window while other ports are admitted, because the admitted ports may still
+have rows in their FIFOs ahead of their own marks. The held mark waits for
+their window instead.
+
+While the window is open, no unmarked row is popped, and every port, admitted
+or not, discards an unmarked head in each cycle. An admitted port that
+discards an entry in the window is realigned.
+
+The window closes ``gather_cycles`` cycles after it opens, or later if the
+batch has no room, and in its closing cycle the marked row is popped. The
+marked row takes the marked head of every port that has one at that moment.
+Those ports form the new admitted set, and every other channel of the row is
+zero. The row number of the marked row is the event base ``B``, and row
+``B + k`` holds sample ``k`` of every port that joined. If no port has a
+marked head when the window closes, which happens only when the port that
+opened it was lost meanwhile, the event starts as in a fallback start.
+
+An admitted port that has no marked head when the window closes leaves the
+admitted set and is realigned. From then on it behaves as a port that is not
+admitted, so it discards samples up to its mark and rejoins at a later marked
+row. A port that lost a sample shows its mark one row early and opens the
+window itself, and the other admitted ports then discard one sample each. In
+that case the other ports are the ones reported as realigned, and the data of
+the event is aligned all the same.
+
+Stale marks
+~~~~~~~~~~~
+
+A port that is not admitted and holds a marked head while no window is open
+counts the rows popped since the head became marked. When the count reaches
+``STALE_ROWS`` the mark is stale and the head is discarded. A mark that
+arrives after its own window has closed therefore never starts a second
+event. A held mark that is not stale joins the next marked row.
+
+Fallback start
+~~~~~~~~~~~~~~
+
+The rising edge of the 2-stage core copy of ``tx_trigger`` arms a timer, and
+the next event start disarms it. When the timer has run ``FALLBACK_CYCLES`` cycles
+while armed and no window is open, the event starts without a marked row.
+``evt.start_row`` is the number of the next row, every port with an unmasked
+channel is reported missing, every admitted port leaves the admitted set and
+is reported realigned, and ``evt.data_end`` follows in the next cycle with the
+same row. The event therefore has no rows. ``FALLBACK_CYCLES`` exceeds the
+latest a mark can reach its head, which is the trigger capture, a full FIFO
+of 16 entries at 10 MS/s, the synchronizers and the longest gather window.
+
+Event outputs
+~~~~~~~~~~~~~
+
+``evt.start`` is asserted for one cycle, in the cycle after the marked row is
+popped or after the fallback timer expires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Value while ``evt.start`` is asserted
+   * - ``start_row``
+     - ``B``, the number of the marked row
+   * - ``start_missing[p]``
+     - port ``p`` is not in the marked row and has at least one channel whose
+       ``chan_mask`` bit is clear
+   * - ``start_realigned[p]``
+     - port ``p`` was admitted when the window opened and either discarded an
+       entry in the window or is not in the marked row
+
+Loss and rejoin
+---------------
+
+The core watches the write pointer of every port as seen through its
+synchronizer. An admitted port is declared lost in any of these cases:
+
+* its write pointer has not changed for ``loss_cycles`` consecutive core
+  cycles, where ``loss_cycles`` is nonzero (zero turns the timeout off),
+* its core FIFO half is held in reset by the reset handshake,
+* its head carries the gap bit, which the AFE side sets on the first entry
+  accepted after it had to drop a sample into a full FIFO.
+
+A lost port leaves the admitted set in the cycle it is declared lost,
+``evt.port_lost[p]`` is asserted for one cycle, and its channels are zero in
+every later row. It takes no part in a row of that cycle. A lost port rejoins
+like any port that is not admitted, at a later marked row.
+
+``loss_cycles`` is the value of the newest event, so the timeout follows the
+event's sample rate. It must be longer than one sample period plus
+``SYNC_STAGES + 2`` core cycles, so that a running port is never declared
+lost, and short enough that the other ports' FIFOs do not fill while the
+lost port is still counted (see "Configuration limits").
+
+``evt.admitted`` shows the admitted set.
+
+Data end
+--------
+
+When the admitted set becomes empty after an event has started,
+``evt.data_end`` is asserted for one cycle with ``data_end_row`` equal to the
+number of the next row. This happens once per event at most, and only for
+the newest event. Because rows stop while no port is admitted, the next
+marked row also gets this number.
+
+Sample processing
+-----------------
+
+Every sample of a port that is in a row passes, in order, the ADC test-pattern
+check on its raw value, the offset subtraction and the channel mask:
+
+.. code-block:: text
+
+   sample = chan_mask[ch] ? 0 : sat14(raw - offset[ch])
+
+``raw`` and ``offset[ch]`` are 14-bit two's complement values, and the
+difference is formed in 15 bits before ``sat14``. A channel whose port is not
+in the row is zero and is not checked.
+
+Offsets are table writes with ``tbl_id == TBL_OFFSET``, ``tbl_index`` the
+channel and ``tbl_data[13:0]`` the offset. A write with an index of
+``CHANNELS`` or more is ignored. Offsets are zero after a core reset. A write
+applies to every row popped in a later cycle.
+
+Test pattern check
+~~~~~~~~~~~~~~~~~~
+
+The check runs on every channel of every port in a row, masked channels
+included. A mismatch asserts ``pattern_error[ch]`` for one cycle, two cycles
+after the row is popped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``pattern_mode``
+     - Pattern
+     - Mismatch when
+   * - 0
+     - off
+     - never
+   * - 1
+     - ramp
+     - ``raw != expected``, then ``expected = expected + 1`` modulo 2\ :sup:`14`
+   * - 2
+     - toggle
+     - ``raw != expected``, then ``expected = ~expected``
+   * - 3
+     - fixed
+     - ``raw != pattern_word``
+
+The expected value of a channel is seeded by its first checked sample, which
+is the first sample after ``pattern_mode`` changes and the first sample after
+the channel's port was absent from a row. In ramp mode the seed sample is not
+checked and sets ``expected = raw + 1``. In toggle mode the seed sample is a
+mismatch unless it equals ``pattern_word`` or its complement, and it sets
+``expected = ~raw``. Fixed mode needs no seed.
+
+Batches
+-------
+
+``hbf_ingress`` collects rows into a batch for ``hbf_store``. Row ``r`` of
+the batch is held in bank ``r mod 8``, so ``data[bank][ch]`` is channel
+``ch`` of the batch row whose number is ``bank`` modulo 8. ``count`` rows
+starting at ``first_row`` are valid, and rows are consecutive.
+
+The store asserts ``take`` in every ring write cycle and takes the batch as it
+stands in that cycle, ``count`` = 0 included. A row reaches the batch two
+cycles after it is popped, and a row that reaches it after the take cycle
+belongs to the next batch. A row is popped only if the batch, the row in the
+processing pipeline and the new row together hold at most ``BATCH_ROWS``
+rows, so a batch never holds more than eight. Rows that cannot
+be popped wait in the FIFOs. At 40 MS/s at most 7.8 rows arrive per
+super-frame of 65 cycles, so a backlog drains slowly, by about 0.2 rows per
+super-frame.
+
+Ring store
+----------
+
+Each channel has a ring of ``RING_DEPTH`` samples, split into 8 banks of
+``BANK_WORDS`` words of 14 bits. Row ``r`` is placed in bank ``r mod 8`` at
+word ``floor(r / 8) mod BANK_WORDS``. Any 8 consecutive rows therefore occupy
+one word of each bank, and a window that crosses the end of the ring needs no
+special case.
+
+The store keeps the committed row ``W``, the number of rows written since the
+last core reset (modulo 2\ :sup:`ROW_W`), and the number of valid rows
+``V = min(rows written since reset, RING_DEPTH)``. The rows ``W - V`` to
+``W - 1`` are readable. ``ring.committed_row`` shows ``W``. In the take cycle
+the batch must start at row ``W``, and ``W`` and ``V`` advance by ``count``
+at the end of that cycle, so rows are readable by every request from the
+next cycle on.
+
+Word addresses are formed without a divide. The store keeps
+``floor(W / 8) mod BANK_WORDS`` as a counter, and the word of a requested row
+is that counter less the block distance ``floor(W / 8) - floor(R / 8)``,
+plus ``BANK_WORDS`` if the result is negative.
+
+Window reads
+------------
+
+A request names, per lane, the row ``R`` of the window start (the sample
+``I - 3`` of the lane's delay). The window is rows ``R`` to ``R + 7``, and tap
+``i`` of the response is row ``R + i``. Only lanes with ``req_enable`` set are
+read, answered and given a status. Requests arrive only in ring read cycles.
+With ``W`` and ``V`` taken in the request cycle and ``D = d(W, R)``, the
+status is the first of these that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Priority
+     - Status
+     - Condition
+   * - 1
+     - ``RING_DATA_END``
+     - ``req_limit_valid`` and ``d(req_limit, R) <= 7``, so the last row of
+       the window is at or beyond ``req_limit``
+   * - 2
+     - ``RING_OVERWRITTEN``
+     - ``D > V``, so row ``R`` is no longer held (or was never written since
+       reset)
+   * - 3
+     - ``RING_UNWRITTEN``
+     - ``D < 8``, so row ``R + 7`` is not yet written
+   * - 4
+     - ``RING_OK``
+     - otherwise
+
+A window with any status other than ``RING_OK`` is blocked. It reads no RAM
+word and returns eight zero samples. Reads always precede the next batch
+write in the bank, so a window that is ``RING_OK`` in its request cycle
+returns the rows it names.
+
+The response is valid ``RING_RSP_LAT`` cycles after the request at the engine
+side of ``hbf_xbar``. Of those cycles ``hbf_xbar`` takes one on the request
+path and one on the response path, and ``hbf_store`` takes two. The batch is
+written into the banks two cycles after the take cycle, in the bank slot that
+the write cycle leaves free.
+
+Crossbar
+--------
+
+``sched.ring_k`` counts the read cycles of a frame and does not advance in a
+write cycle. In read cycle ``k``, engine ``e`` is connected to group
+``g = (k + e) mod GROUPS``, and lane ``l`` of the engine reads channel
+``16 g + l``. Each group is therefore read by at most one engine per cycle.
+With fewer engines than groups, a group that no engine is connected to gets
+no request. The response is routed back with the ``k`` of its request.
+``committed_row`` is passed to every engine unchanged.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Core cycles
+   * - row popped
+     - ``evt.start`` of a marked row
+     - 1
+   * - row popped
+     - ``pattern_error``
+     - 2
+   * - row popped
+     - row held in the batch
+     - 2
+   * - take
+     - rows readable (``committed_row``)
+     - 1
+   * - request at the engine side
+     - response at the engine side
+     - ``RING_RSP_LAT``
+
+Configuration limits
+--------------------
+
+The FIFO of 16 entries absorbs the pauses of the row pops, and the following
+limits keep it from filling. ``T`` is the sample period in core cycles
+(8.33 at 40 MS/s, 33.3 at 10 MS/s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Limit
+   * - ``gather_cycles``
+     - at least the skew in core cycles plus ``SYNC_STAGES + 4``, and at most
+       ``4 T``
+   * - ``loss_cycles``
+     - more than ``T + SYNC_STAGES + 2``, and at most ``8 T``
+   * - trigger spacing
+     - at least 32 sample periods
+
+A gather window that is too short leaves late ports missing from the marked
+row. One that is long holds the rows back, and at 40 MS/s the backlog drains
+slowly. A loss timeout that is too long lets the other ports' FIFOs fill, and
+they are then declared lost through the gap bit. A single setting of 16 for
+``gather_cycles`` covers a skew of a quarter period at every rate.

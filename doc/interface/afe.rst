@@ -1,0 +1,171 @@
+AFE ports and trigger
+=====================
+
+The block receives its echo data on eight AFE ports. Each port carries the
+16 channels of one channel group as parallel 14-bit samples, one sample per
+channel on every rising edge of the port's own frame clock. Port ``p``
+carries channels ``16 p`` to ``16 p + 15``, and lane ``l`` of the port is
+channel ``16 p + l``. Every port writes its samples into its own dual-clock
+FIFO of 16 entries (``hbf_afe_fifo``), and the core reads them from there.
+The transmit trigger is one input shared by all ports.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Clock
+     - Description
+   * - ``afe_clk[p]``
+     - 1 per port
+     - own
+     - frame clock of port ``p``, 10 to 40 MHz
+   * - ``afe_rst_n[p]``
+     - 1 per port
+     - ``afe_clk[p]``
+     - synchronous active-low reset of port ``p``
+   * - ``afe_data[p][l]``
+     - 14 per lane
+     - ``afe_clk[p]``
+     - two's complement sample of channel ``16 p + l``
+   * - ``tx_trigger``
+     - 1
+     - ADC clock, falling edge
+     - transmit trigger, sampled by every port on its rising frame edge
+
+Timing
+------
+
+All eight frame clocks are derived from one ADC sample clock. Within an event
+they have the same frequency, between 10 and 40 MHz, and the skew between any
+two of them is fixed and below a quarter of the sample period. The frequency
+may change between events. The core clock ``clk`` (333 MHz) is asynchronous
+to every frame clock.
+
+``afe_data[p]`` is sampled on the rising edge of ``afe_clk[p]``, and the
+sample taken there is the port's sample for that sample period.
+
+``tx_trigger`` is launched on a falling edge of the ADC clock. It must be low
+for at least one sample period before it rises, and it must stay high for at
+least one sample period. Because the skew is below a quarter period, every
+port samples the trigger at the same ADC edge, with at least a quarter period
+of setup and hold at each port. The path from ``tx_trigger`` to the capture
+flip-flop of each port is a timed path constrained in the SDC, not a
+synchronizer.
+
+Consecutive triggers must be at least 32 sample periods apart. A trigger that
+arrives sooner can have its marks discarded as stale (see the front-end
+datapath, "Event start").
+
+Marked sample
+-------------
+
+Each port captures ``tx_trigger`` with a flip-flop on every rising frame edge.
+The marked sample of a port is the sample taken on the first rising edge at
+which the captured trigger is high while it was low at the previous rising
+edge. It carries a mark bit through the FIFO, and it is sample ``k = 0`` of the
+event. The sample taken ``k`` frame periods later is sample ``k``.
+
+The trigger capture flip-flops reset to the high state. A trigger that is
+already high when the port leaves reset therefore marks nothing, and the port
+waits for the next trigger.
+
+The core also keeps a copy of ``tx_trigger`` through a 2-stage ``hbf_sync``.
+It is used for the fallback of the event start only, and its rising edge is
+reported as ``evt.core_trigger``.
+
+Resets
+------
+
+Each port has a reset handshake between its AFE domain and the core domain.
+Either side holds its half of the FIFO, including its pointer synchronizers,
+in reset until both sides are out of reset and have seen each other. The
+handshake uses one level in each direction, and each level passes through an
+``hbf_sync`` of ``SYNC_STAGES`` stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - From
+     - Meaning when high
+   * - core ready
+     - core
+     - the core is out of reset and has seen the AFE side's ready level low
+       since its own reset
+   * - AFE ready
+     - AFE
+     - the AFE side is out of reset and sees the core ready level high
+
+The core side raises its ready level once it sees the AFE ready level low,
+and keeps it high until its next reset. Its synchronizer resets to the high
+state, so a core reset, however short, is held until the AFE side has
+answered it. The AFE side's ready level follows the core ready level while
+the AFE side is out of reset. Each half runs only while both levels are high
+as seen in its own domain, and is held in reset otherwise.
+
+No sample is accepted into the FIFO while the AFE half is held, and the core
+sees the FIFO empty while the core half is held. Both halves leave reset with
+both pointers at zero, so no stale entry is ever read.
+
+Reset of one AFE domain alone
+  The AFE ready level drops at the first rising frame edge with
+  ``afe_rst_n[p]`` low. The core side sees it within ``SYNC_STAGES + 1`` core
+  cycles, holds its half and drops the port as for a lost frame clock
+  (``evt.port_lost`` if the port was admitted). Entries written before the
+  reset and not yet read by then are discarded. Once the AFE side is out of
+  reset it sees the core ready level after ``SYNC_STAGES`` frame edges and
+  raises its own. The first sample it accepts is the one taken on the rising
+  edge at which its ready level rises. The port rejoins at a later marked
+  row.
+
+Reset of the core alone
+  Every port's core half is held and no port is admitted. The core ready
+  level stays low until the AFE side has answered by dropping its ready
+  level, so each AFE half is held in reset for at least one frame period and
+  restarts from pointer zero. Every sample taken before the handshake
+  completes is discarded. A port whose frame clock is stopped cannot answer,
+  so it stays out until its clock runs again.
+
+Reset of both
+  The halves leave reset together once both sides are out of reset and the
+  levels have crossed in both directions.
+
+The AFE half writes one entry on every frame edge while it runs, including
+the first edge after its release. The core half accepts a read in any cycle in
+which it runs, including the first one after its release, and returns an entry
+as soon as the synchronized write pointer shows one.
+
+Error cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - frame clock of an admitted port stops
+     - the port is declared lost after ``loss_cycles`` core cycles without a
+       new entry, its channels are written as zero and it rejoins at a later
+       marked row
+   * - every frame clock stops
+     - every port is lost and ``evt.data_end`` reports the next row
+   * - a port's FIFO is full when a sample arrives
+     - the sample is dropped and the next accepted entry carries a gap flag,
+       so the core declares the port lost when that entry reaches the head
+   * - a port gains or loses a sample between triggers
+     - the port is realigned to its mark at the next trigger and reported in
+       ``evt.start_realigned``
+   * - a port shows no mark for a trigger
+     - the port is missing from the marked row and reported in
+       ``evt.start_missing``
+   * - no port shows a mark within the fallback timeout
+     - the event starts with every port missing and ends at once
+   * - ``tx_trigger`` high at reset release
+     - no mark until the trigger has been low for a sample period
+   * - frame clock restarts while ``tx_trigger`` is high
+     - the mark on its first edge is discarded and the port waits for the
+       next trigger

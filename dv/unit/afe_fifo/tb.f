@@ -1,0 +1,6 @@
+rtl/lib/hbf_sync.sv
+rtl/ingress/hbf_afe_fifo.sv
+rtl/ingress/hbf_afe_fifo_chk.sv
+rtl/ingress/hbf_afe_fifo_bind.sv
+dv/unit/afe_fifo/hbf_tb_afe_fifo_env.sv
+dv/unit/afe_fifo/hbf_tb_afe_fifo.sv

@@ -1,0 +1,549 @@
+module hbf_tb_ingress;
+
+  timeunit 1ps; timeprecision 1ps;
+
+  import hbf_pkg::*;
+
+  localparam int unsigned CORE_HALF = 1502;
+  localparam int unsigned SUPER = 65;
+  localparam int unsigned GATHER = 16;
+  localparam sample_t PATTERN_WORD = 14'h1a5c;
+
+  localparam int unsigned QUIET = 0;
+  localparam int unsigned LOSSY = 1;
+  localparam int unsigned SKIP = 2;
+
+  typedef struct {
+    int signed base;
+    logic [PORTS-1:0] missing;
+    logic [PORTS-1:0] realigned;
+  } start_t;
+
+  typedef struct {
+    int signed mark;
+    logic [PORTS-1:0] missing;
+    logic [PORTS-1:0] realigned;
+    int unsigned disturbed[PORTS];
+  } trigger_t;
+
+  logic clk;
+  logic rst_n;
+  logic [PORTS-1:0] afe_clk;
+  logic [PORTS-1:0] afe_rst_n;
+  logic [PORTS-1:0][LANES-1:0][SAMPLE_W-1:0] afe_data;
+  logic tx_trigger;
+
+  hbf_ctl_if ctl ();
+  hbf_evt_if evt ();
+  hbf_row_if row ();
+
+  hbf_ingress #(
+      .SYNC_STAGES(2)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .afe_clk   (afe_clk),
+      .afe_rst_n (afe_rst_n),
+      .afe_data  (afe_data),
+      .tx_trigger(tx_trigger),
+      .ctl       (ctl.ingress),
+      .evt       (evt.ingress),
+      .row       (row.ingress)
+  );
+
+  int unsigned seed;
+  int unsigned period;
+  int unsigned skew[PORTS];
+  bit adc_running;
+  bit port_stopped[PORTS];
+  int signed adc_index;
+  event adc_rise;
+  event adc_fall;
+  int unsigned core_cycle;
+  int unsigned pattern_source;
+  int signed glitch_port;
+  int signed glitch_index;
+
+  sample_t offset[CHANNELS];
+  sample_t [CHANNELS-1:0] stored_rows[int];
+  int signed rows_taken;
+  start_t starts[$];
+  trigger_t triggers[$];
+  int signed data_ends[$];
+  int unsigned lost_count[PORTS];
+  int unsigned pattern_errors[CHANNELS];
+  int unsigned checked_samples;
+  int unsigned checked_events;
+
+  // adc sample of a channel, never near zero so that a zeroed port stands out
+  function automatic sample_t adc_value(input int unsigned port, input int unsigned lane,
+                                        input int signed index);
+    int unsigned mix;
+    case (pattern_source)
+      1: return sample_t'(index + int'(lane * 3 + port * 50));
+      2: return (index % 2 != 0) ? ~PATTERN_WORD : PATTERN_WORD;
+      3: return PATTERN_WORD;
+      default: ;
+    endcase
+    mix = (index * 32'h9E3779B1) ^ ((port * LANES + lane) * 32'h85EBCA77) ^ seed;
+    mix = mix ^ (mix >> 13);
+    return sample_t'(1000 + int'(mix % 6000));
+  endfunction
+
+  function automatic sample_t processed(input int unsigned port, input int unsigned lane,
+                                        input int signed index);
+    int unsigned ch;
+    int signed   value;
+    ch = port * LANES + lane;
+    if (ctl.chan_mask[ch]) return '0;
+    value = int'(adc_value(port, lane, index)) - int'(offset[ch]);
+    if (value > 8191) value = 8191;
+    if (value < -8192) value = -8192;
+    return sample_t'(value);
+  endfunction
+
+  // clocks
+  initial begin
+    clk = 1'b0;
+    forever #(CORE_HALF) clk = ~clk;
+  end
+
+  always @(posedge clk) core_cycle++;
+
+  initial begin
+    adc_index = 0;
+    forever begin
+      wait (adc_running);
+      adc_index++;
+      ->adc_rise;
+      #(period / 2);
+      ->adc_fall;
+      for (int p = 0; p < PORTS; p++) begin
+        for (int l = 0; l < LANES; l++) begin
+          afe_data[p][l] = adc_value(p, l, adc_index + 1);
+        end
+      end
+      if (glitch_port >= 0 && glitch_index == adc_index + 1) begin
+        afe_data[glitch_port][0] = afe_data[glitch_port][0] + 1'b1;
+      end
+      #(period - period / 2);
+    end
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_frame
+    initial begin
+      afe_clk[p] = 1'b0;
+      forever begin
+        @(adc_rise);
+        if (!port_stopped[p]) begin
+          fork
+            begin
+              #(skew[p]);
+              afe_clk[p] = 1'b1;
+              #(period / 2);
+              afe_clk[p] = 1'b0;
+            end
+          join_none
+        end
+      end
+    end
+  end
+
+  // the store side: take every super-frame
+  always @(negedge clk) begin
+    row.take <= (core_cycle % SUPER == SUPER - 1);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && row.take) begin
+      if (row.count > 0 && int'(row.first_row) != rows_taken) begin
+        $fatal(1, "batch starts at row %0d, expected %0d", row.first_row, rows_taken);
+      end
+      for (int i = 0; i < int'(row.count); i++) begin
+        sample_t [CHANNELS-1:0] one;
+        for (int ch = 0; ch < CHANNELS; ch++) begin
+          one[ch] = row.data[(rows_taken+i)%BANKS][ch];
+        end
+        stored_rows[rows_taken+i] = one;
+      end
+      rows_taken += int'(row.count);
+    end
+    if (rst_n) begin
+      if (evt.start) begin
+        starts.push_back('{base: int'(evt.start_row), missing: evt.start_missing,
+                         realigned: evt.start_realigned});
+      end
+      if (evt.data_end) begin
+        data_ends.push_back(int'(evt.data_end_row));
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (evt.port_lost[p]) lost_count[p]++;
+      end
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        if (ctl.pattern_error[ch]) pattern_errors[ch]++;
+      end
+    end
+  end
+
+  task automatic frames(input int unsigned count);
+    repeat (count) @(adc_rise);
+  endtask
+
+  task automatic core_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    starts.delete();
+    triggers.delete();
+    data_ends.delete();
+    stored_rows.delete();
+    rows_taken = 0;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      offset[ch] = '0;
+    end
+    @(negedge clk);
+    write_offsets();
+  endtask
+
+  // offsets, some large enough to saturate
+  task automatic write_offsets();
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      sample_t value;
+      value = ($urandom % 8 == 0) ? sample_t'(-8192 + int'($urandom % 1000)) : sample_t'(int'($urandom % 1000) - 500);
+      @(negedge clk);
+      ctl.tbl_valid = 1'b1;
+      ctl.tbl_id = TBL_OFFSET;
+      ctl.tbl_index = TBL_INDEX_W'(ch);
+      ctl.tbl_data = 32'(value);
+      offset[ch] = value;
+    end
+    @(negedge clk);
+    ctl.tbl_valid = 1'b0;
+  endtask
+
+  task automatic set_rate(input int unsigned new_period);
+    adc_running = 1'b0;
+    #(200000);
+    period = new_period;
+    for (int p = 0; p < PORTS; p++) begin
+      skew[p] = $urandom % (period / 4 - 1000);
+    end
+    ctl.loss_cycles = 8'((period * 5) / (2 * 2 * CORE_HALF));
+    #($urandom % 3000);
+    adc_running = 1'b1;
+  endtask
+
+  // the trigger rises on a falling adc edge and stays high for two periods
+  task automatic trigger(input logic [PORTS-1:0] missing, input logic [PORTS-1:0] realigned);
+    trigger_t item;
+    @(adc_fall);
+    tx_trigger = 1'b1;
+    item.mark = adc_index + 1;
+    item.missing = missing;
+    item.realigned = realigned;
+    foreach (item.disturbed[p]) item.disturbed[p] = QUIET;
+    triggers.push_back(item);
+    repeat (2) @(adc_fall);
+    tx_trigger = 1'b0;
+  endtask
+
+  function automatic void disturb(input int unsigned port, input int unsigned kind);
+    triggers[triggers.size()-1].disturbed[port] = kind;
+  endfunction
+
+  task automatic afe_reset(input int unsigned port, input int unsigned cycles);
+    @(negedge afe_clk[port]);
+    afe_rst_n[port] = 1'b0;
+    repeat (cycles) @(negedge afe_clk[port]);
+    afe_rst_n[port] = 1'b1;
+  endtask
+
+  // rows of every event against the adc model
+  task automatic check_events();
+    checked_events += starts.size();
+    if (starts.size() != triggers.size()) begin
+      $fatal(1, "%0d event starts for %0d triggers", starts.size(), triggers.size());
+    end
+    foreach (starts[i]) begin
+      int signed last;
+      last = rows_taken;
+      if (i + 1 < starts.size()) last = starts[i+1].base;
+      foreach (data_ends[j]) begin
+        if (data_ends[j] >= starts[i].base && data_ends[j] < last) last = data_ends[j];
+      end
+      if (starts[i].missing != triggers[i].missing) begin
+        $fatal(1, "event %0d: missing %b, expected %b", i, starts[i].missing, triggers[i].missing);
+      end
+      if (starts[i].realigned != triggers[i].realigned) begin
+        $fatal(1, "event %0d: realigned %b, expected %b", i, starts[i].realigned,
+               triggers[i].realigned);
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        bit zeroed;
+        zeroed = 1'b0;
+        if (triggers[i].disturbed[p] == SKIP) continue;
+        for (int r = starts[i].base; r < last; r++) begin
+          bit all_zero;
+          bit any_expected;
+          all_zero = 1'b1;
+          any_expected = 1'b0;
+          for (int l = 0; l < LANES; l++) begin
+            if (stored_rows[r][p*LANES+l] != '0) all_zero = 1'b0;
+            if (processed(p, l, triggers[i].mark + r - starts[i].base) != '0) any_expected = 1'b1;
+          end
+          if (triggers[i].missing[p]) begin
+            if (!all_zero) $fatal(1, "event %0d row %0d: missing port %0d not zero", i, r, p);
+            continue;
+          end
+          if (all_zero && any_expected && triggers[i].disturbed[p] == LOSSY) zeroed = 1'b1;
+          for (int l = 0; l < LANES; l++) begin
+            sample_t want;
+            want = zeroed ? '0 : processed(p, l, triggers[i].mark + r - starts[i].base);
+            if (stored_rows[r][p*LANES+l] != want) begin
+              $fatal(1, "event %0d row %0d (k %0d) port %0d lane %0d: %0d, expected %0d", i, r,
+                     r - starts[i].base, p, l, stored_rows[r][p*LANES+l], want);
+            end
+            checked_samples++;
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic run_event(input int unsigned samples);
+    frames(samples);
+  endtask
+
+  initial begin
+    logic [PORTS-1:0] none;
+    none = '0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    core_cycle = 0;
+    adc_running = 1'b0;
+    pattern_source = 0;
+    glitch_port = -1;
+    glitch_index = -1;
+    checked_samples = 0;
+    checked_events = 0;
+    tx_trigger = 1'b0;
+    afe_rst_n = '1;
+    afe_data = '0;
+    foreach (port_stopped[p]) port_stopped[p] = 1'b0;
+    foreach (lost_count[p]) lost_count[p] = 0;
+    foreach (pattern_errors[ch]) pattern_errors[ch] = 0;
+    ctl.glb = '0;
+    ctl.glb.gather_cycles = 8'(GATHER);
+    ctl.tbl_valid = 1'b0;
+    ctl.tbl_id = TBL_OFFSET;
+    ctl.tbl_index = '0;
+    ctl.tbl_data = '0;
+    for (int ch = 0; ch < CHANNELS; ch++) ctl.chan_mask[ch] = ($urandom % 16 == 0);
+    rst_n = 1'b0;
+    row.take = 1'b0;
+
+    // 40 MS/s, first trigger after core reset with port 3 dead
+    port_stopped[3] = 1'b1;
+    set_rate(25000);
+    frames(40);
+    core_reset();
+    frames(40);
+    trigger(8'b0000_1000, none);
+    run_event(200);
+    port_stopped[3] = 1'b0;
+    frames(40);
+
+    // port 3 joins, then clean events with the trigger at any phase
+    for (int i = 0; i < 12; i++) begin
+      trigger(none, none);
+      run_event(60 + $urandom % 40);
+      #($urandom % 7000);
+    end
+
+    // lost frame clock and rejoin at 40 MS/s
+    trigger(none, none);
+    run_event(50);
+    port_stopped[5] = 1'b1;
+    disturb(5, LOSSY);
+    run_event(60);
+    port_stopped[5] = 1'b0;
+    run_event(60);
+    trigger(none, none);
+    run_event(100);
+
+    // each afe domain reset alone, short and long
+    afe_reset(1, 2);
+    disturb(1, LOSSY);
+    run_event(60);
+    trigger(none, none);
+    run_event(30);
+    afe_reset(6, 30);
+    disturb(6, LOSSY);
+    run_event(80);
+    trigger(none, none);
+    run_event(100);
+
+    // a stopped clock restarts one edge after the marked edge, with the
+    // trigger still high, and must not take that edge as its mark
+    port_stopped[6] = 1'b1;
+    disturb(6, LOSSY);
+    run_event(60);
+    fork
+      trigger(8'b0100_0000, none);
+      begin
+        @(adc_fall);
+        @(adc_rise);
+        #(period / 2);
+        port_stopped[6] = 1'b0;
+      end
+    join
+    run_event(60);
+    trigger(none, none);
+    run_event(60);
+
+    // every frame clock stops, then the next event runs
+    for (int p = 0; p < PORTS; p++) begin
+      disturb(p, LOSSY);
+    end
+    adc_running = 1'b0;
+    #(3000000);
+    adc_running = 1'b1;
+    frames(40);
+    trigger(none, none);
+    run_event(100);
+    if (data_ends.size() != 1)
+      $fatal(1, "%0d data ends after every clock stopped, expected 1", data_ends.size());
+
+    // no port delivers a mark, so the fallback starts an empty event
+    for (int p = 0; p < PORTS; p++) begin
+      disturb(p, LOSSY);
+      port_stopped[p] = 1'b1;
+    end
+    frames(20);
+    trigger('1, none);
+    frames(160);
+    if (data_ends.size() != 3)
+      $fatal(1, "%0d data ends after the fallback start, expected 3", data_ends.size());
+    if (data_ends[2] != starts[starts.size()-1].base) $fatal(1, "fallback event is not empty");
+    for (int p = 0; p < PORTS; p++) begin
+      port_stopped[p] = 1'b0;
+    end
+    frames(20);
+
+    // a loss timeout longer than the fifo: the other ports overflow and
+    // leave through the gap flag instead of slipping a sample
+    trigger(none, none);
+    run_event(60);
+    ctl.loss_cycles = 8'd255;
+    for (int p = 0; p < PORTS; p++) begin
+      disturb(p, LOSSY);
+    end
+    port_stopped[0] = 1'b1;
+    run_event(80);
+    if (data_ends.size() != 4) begin
+      $fatal(1, "%0d data ends after the overflow, expected 4", data_ends.size());
+    end
+    port_stopped[0] = 1'b0;
+    ctl.loss_cycles = 8'((period * 5) / (2 * 2 * CORE_HALF));
+    frames(20);
+
+    // 10 MS/s: rejoin, then a port that gains a sample
+    for (int p = 0; p < PORTS; p++) begin
+      disturb(p, LOSSY);
+    end
+    set_rate(100000);
+    frames(20);
+    trigger(none, none);
+    run_event(60);
+    port_stopped[2] = 1'b1;
+    disturb(2, LOSSY);
+    run_event(30);
+    port_stopped[2] = 1'b0;
+    run_event(30);
+    trigger(none, none);
+    run_event(60);
+    for (int i = 0; i < 4; i++) begin
+      trigger(none, none);
+      run_event(40 + $urandom % 20);
+      #($urandom % 7000);
+    end
+    // with a short gather window the late mark of a joining port misses its
+    // marked row, goes stale and must not start the next event early
+    for (int p = 0; p < PORTS; p++) begin
+      skew[p] = 0;
+    end
+    skew[7] = period / 4 - 1000;
+    trigger(none, none);
+    run_event(20);
+    port_stopped[7] = 1'b1;
+    disturb(7, LOSSY);
+    run_event(30);
+    port_stopped[7] = 1'b0;
+    run_event(20);
+    ctl.glb.gather_cycles = 8'd1;
+    trigger(8'b1000_0000, none);
+    run_event(40);
+    ctl.glb.gather_cycles = 8'(GATHER);
+    trigger(none, none);
+    run_event(40);
+
+    // an extra edge in the low phase gives port 4 a duplicate sample
+    @(adc_fall);
+    #(period * 3 / 10);
+    afe_clk[4] = 1'b1;
+    #(period / 20);
+    afe_clk[4] = 1'b0;
+    disturb(4, SKIP);
+    run_event(40);
+    trigger(none, 8'b0001_0000);
+    run_event(60);
+    check_events();
+
+    // each test pattern with one bad sample
+    set_rate(25000);
+    frames(20);
+    trigger(none, none);
+    run_event(40);
+    ctl.glb.pattern_word = PATTERN_WORD;
+    for (int mode = 1; mode <= 3; mode++) begin
+      pattern_source = mode;
+      frames(10);
+      foreach (pattern_errors[ch]) pattern_errors[ch] = 0;
+      ctl.glb.pattern_mode = 2'(mode);
+      run_event(100);
+      glitch_port  = 2;
+      glitch_index = adc_index + 5;
+      run_event(100);
+      ctl.glb.pattern_mode = 2'd0;
+      frames(10);
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        if (pattern_errors[ch] != ((ch == 2 * LANES) ? 1 : 0)) begin
+          $fatal(1, "pattern mode %0d channel %0d: %0d pattern errors", mode, ch,
+                 pattern_errors[ch]);
+        end
+      end
+    end
+
+    // a core reset alone in mid-traffic
+    pattern_source = 0;
+    core_reset();
+    frames(30);
+    trigger(none, none);
+    run_event(100);
+    check_events();
+
+    if (checked_samples < 100000) $fatal(1, "only %0d samples checked", checked_samples);
+    $display("checked %0d samples in %0d events, port losses %p", checked_samples, checked_events,
+             lost_count);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // watchdog
+  initial begin
+    #(400000000);
+    $fatal(1, "watchdog: ingress test did not finish");
+  end
+
+endmodule

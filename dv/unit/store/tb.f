@@ -1,0 +1,11 @@
+rtl/pkg/hbf_pkg.sv
+rtl/if/hbf_sched_if.sv
+rtl/if/hbf_row_if.sv
+rtl/if/hbf_ring_if.sv
+rtl/lib/hbf_ram_1rw.sv
+rtl/top/hbf_timebase.sv
+-f rtl/store/store.f
+-f rtl/xbar/xbar.f
+-f rtl/store/store_chk.f
+-f rtl/xbar/xbar_chk.f
+dv/unit/store/hbf_tb_store.sv

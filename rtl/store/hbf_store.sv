@@ -1,0 +1,214 @@
+module hbf_store
+  import hbf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    hbf_sched_if.ring     sched,
+    hbf_row_if.store      row,
+    hbf_ring_if.responder ring
+);
+
+  localparam int unsigned DIST_W = BANK_ADDR_W + 1;
+  localparam int unsigned FILL_W = $clog2(RING_DEPTH + 1);
+  localparam logic [BANK_ADDR_W-1:0] LAST_WORD = BANK_ADDR_W'(BANK_WORDS - 1);
+
+  row_t committed;
+  logic [BANK_ADDR_W-1:0] block;
+  logic [BANK_ADDR_W-1:0] block_next;
+  logic [FILL_W-1:0] filled;
+  logic [FILL_W:0] filled_sum;
+  logic [BANK_W:0] batch_end;
+
+  sample_t [BANKS-1:0][CHANNELS-1:0] write_data;
+  logic [BANKS-1:0] write_bank;
+  logic [BANKS-1:0][BANK_ADDR_W-1:0] write_addr;
+  logic write_wait;
+  logic write_now;
+
+  logic [BANK_ADDR_W-1:0] read_block;
+  logic [BANKS-1:0] next_block_banks;
+
+  // batch commit
+  assign row.take = sched.ring_write;
+  assign block_next = (block == LAST_WORD) ? '0 : block + 1'b1;
+  assign batch_end = {1'b0, committed[BANK_W-1:0]} + row.count;
+  assign next_block_banks = ~({BANKS{1'b1}} << committed[BANK_W-1:0]);
+  assign filled_sum = {1'b0, filled} + (FILL_W + 1)'(row.count);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      committed <= '0;
+      block <= '0;
+      filled <= '0;
+      write_wait <= 1'b0;
+      write_now <= 1'b0;
+      write_bank <= '0;
+    end else begin
+      write_wait <= sched.ring_write;
+      write_now  <= write_wait;
+      if (sched.ring_write) begin
+        committed <= committed + ROW_W'(row.count);
+        filled <= (filled_sum > (FILL_W + 1)'(RING_DEPTH)) ? FILL_W'(RING_DEPTH) : filled_sum[FILL_W-1:0];
+        if (batch_end[BANK_W]) begin
+          block <= block_next;
+        end
+        for (int b = 0; b < BANKS; b++) begin
+          write_bank[b] <= ({1'b0, BANK_W'(b) - committed[BANK_W-1:0]} < row.count);
+        end
+      end
+    end
+  end
+
+  // write the batch two cycles after the take, in the bank slot that the write
+  // cycle leaves free. the capture lets the ingress refill its batch meanwhile.
+  always_ff @(posedge clk) begin
+    if (sched.ring_write) begin
+      write_data <= row.data;
+      for (int b = 0; b < BANKS; b++) begin
+        write_addr[b] <= next_block_banks[b] ? block_next : block;
+      end
+    end
+  end
+
+  // block counter as seen by the requests of this cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_block <= '0;
+    end else begin
+      read_block <= block;
+    end
+  end
+
+  assign ring.committed_row = committed;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    for (genvar l = 0; l < LANES; l++) begin : g_lane
+      localparam int unsigned CH = g * LANES + l;
+
+      row_t request_row;
+      row_t distance;
+      row_t limit_gap;
+      logic [DIST_W-1:0] block_distance;
+      ring_status_e status;
+
+      logic first_read;
+      logic first_valid;
+      ring_status_e first_status;
+      logic [BANK_W-1:0] first_bank;
+      logic [DIST_W-1:0] first_distance;
+
+      logic signed [DIST_W:0] word_low;
+      logic signed [DIST_W:0] word_high;
+      logic [BANK_ADDR_W-1:0] addr_low;
+      logic [BANK_ADDR_W-1:0] addr_high;
+      logic [BANKS-1:0] high_banks;
+
+      logic second_read;
+      logic second_valid;
+      ring_status_e second_status;
+      logic [BANK_W-1:0] second_bank;
+
+      sample_t [BANKS-1:0] bank_data;
+
+      // window status
+      assign request_row = ring.req_row[g][l];
+      assign distance = committed - request_row;
+      assign limit_gap = ring.req_limit[g] - request_row;
+      assign block_distance = committed[BANK_W+:DIST_W] - request_row[BANK_W+:DIST_W];
+
+      always_comb begin
+        if (ring.req_limit_valid[g] && ($signed(limit_gap) <= $signed(ROW_W'(TAPS - 1)))) begin
+          status = RING_DATA_END;
+        end else if ($signed(distance) > $signed(ROW_W'(filled))) begin
+          status = RING_OVERWRITTEN;
+        end else if ($signed(distance) < $signed(ROW_W'(TAPS))) begin
+          status = RING_UNWRITTEN;
+        end else begin
+          status = RING_OK;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          first_valid <= 1'b0;
+          first_read  <= 1'b0;
+        end else begin
+          first_valid <= ring.req_valid[g] && ring.req_enable[g][l];
+          first_read  <= ring.req_valid[g] && ring.req_enable[g][l] && (status == RING_OK);
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        first_status <= status;
+        first_bank <= request_row[BANK_W-1:0];
+        first_distance <= block_distance;
+      end
+
+      // bank word addresses
+      assign word_low = $signed({2'b00, read_block}) - $signed({1'b0, first_distance});
+      assign word_high = $signed(
+          {2'b00, read_block}
+      ) - $signed(
+          {1'b0, first_distance}
+      ) + $signed(
+          (DIST_W + 1)'(1)
+      );
+      assign addr_low = (word_low < 0) ? BANK_ADDR_W'(word_low + $signed(
+          (DIST_W + 1)'(BANK_WORDS)
+      )) : BANK_ADDR_W'(word_low);
+      assign addr_high = (word_high < 0) ? BANK_ADDR_W'(word_high + $signed(
+          (DIST_W + 1)'(BANK_WORDS)
+      )) : BANK_ADDR_W'(word_high);
+
+      assign high_banks = ~({BANKS{1'b1}} << first_bank);
+
+      for (genvar b = 0; b < BANKS; b++) begin : g_bank
+        logic enable;
+        logic [BANK_ADDR_W-1:0] addr;
+
+        assign enable = write_now ? write_bank[b] : first_read;
+        assign addr   = write_now ? write_addr[b] : (high_banks[b] ? addr_high : addr_low);
+
+        hbf_ram_1rw #(
+            .WORDS(BANK_WORDS),
+            .WIDTH(SAMPLE_W)
+        ) u_bank (
+            .clk  (clk),
+            .en   (enable),
+            .we   (write_now),
+            .addr (addr),
+            .wdata(write_data[b][CH]),
+            .rdata(bank_data[b])
+        );
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          second_valid <= 1'b0;
+          second_read  <= 1'b0;
+        end else begin
+          second_valid <= first_valid;
+          second_read  <= first_read;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        second_status <= first_status;
+        second_bank   <= first_bank;
+      end
+
+      // taps in row order
+      assign ring.rsp_valid[g][l]  = second_valid;
+      assign ring.rsp_status[g][l] = second_valid ? second_status : RING_OK;
+
+      for (genvar i = 0; i < TAPS; i++) begin : g_tap
+        logic [BANK_W-1:0] tap_bank;
+
+        assign tap_bank = second_bank + BANK_W'(i);
+        assign ring.rsp_data[g][l][i] = second_read ? bank_data[tap_bank] : '0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,15 @@
+bind hbf_store hbf_store_chk u_store_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ring_write   (sched.ring_write),
+    .write_now    (write_now),
+    .take         (row.take),
+    .count        (row.count),
+    .first_row    (row.first_row),
+    .committed_row(ring.committed_row),
+    .req_valid    (ring.req_valid),
+    .req_enable   (ring.req_enable),
+    .req_row      (ring.req_row),
+    .rsp_valid    (ring.rsp_valid),
+    .rsp_status   (ring.rsp_status)
+);

@@ -1,0 +1,1 @@
+rtl/store/hbf_store.sv

@@ -1,0 +1,2 @@
+rtl/store/hbf_store_chk.sv
+rtl/store/hbf_store_bind.sv

@@ -1,0 +1,1 @@
+rtl/xbar/hbf_xbar.sv

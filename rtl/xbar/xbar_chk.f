@@ -1,0 +1,2 @@
+rtl/xbar/hbf_xbar_chk.sv
+rtl/xbar/hbf_xbar_bind.sv
