@@ -1,0 +1,453 @@
+Beam engine and lanes
+=====================
+
+A beam engine (``hbf_engine``) forms one line-sample per frame. A frame is
+``GROUPS`` consecutive read cycles, and in read cycle ``k`` of the frame the
+engine's 16 lanes work on channel group ``g = (k + e) mod GROUPS``, where
+``e`` is the engine index. Lane ``j`` of group ``g`` handles channel and
+element ``i = 16 g + j``. Each lane gets its delay from ``hbf_dly``, its
+weight from ``hbf_apod``, reads an 8-sample window from its ring, filters it
+in ``hbf_interp`` and multiplies the result by the weight. The 16 products of
+each cycle go to ``hbf_sum``, which adds the frame.
+
+The engine decides at each frame boundary whether to start a frame. Once a
+frame has started nothing stalls it, so every latency below is fixed.
+
+In this page ``>>`` is an arithmetic shift right (rounding toward minus
+infinity), ``floor`` rounds toward minus infinity, ``satW(v)`` clamps ``v`` to
+the range of a ``W``-bit two's complement number, and every other operation is
+exact integer arithmetic. Row numbers are compared through their wrapped
+difference (``row_diff``).
+
+Frames, lines and contexts
+--------------------------
+
+Lines and slots
+~~~~~~~~~~~~~~~
+
+Line ``l`` of an event is formed by engine ``l mod ENGINES`` in slot
+``l div ENGINES``. For an event with ``L = ctx_cfg[c].lines`` lines, engine
+``e`` owns the slots ``s = 0 .. S - 1`` with
+
+.. code-block:: text
+
+   S = min(SLOTS, floor((L + ENGINES - 1 - e) / ENGINES))    if L > e
+   S = 0                                                     otherwise
+
+Every line runs over depth samples ``n = 0 .. N - 1`` with
+``N = max(ctx_cfg[c].samples, 1)``, unless it ends early at the data end.
+
+Frame order
+~~~~~~~~~~~
+
+An engine steps depth ``n`` through its slots in increasing order before it
+moves to ``n + 1``. A slot whose line has ended is passed over. The engine
+never reorders frames: when the next frame in this order cannot start, the
+engine waits at the frame boundary.
+
+Context order
+~~~~~~~~~~~~~
+
+After reset an engine works on context 0, and it takes the contexts in cyclic
+order 0, 1, 2, 3, 0 and so on. The context it works on or waits for is
+``eng_ctx``. Context ``c`` becomes runnable for the engine when
+``ctx_allocated[c]`` is set, ``ctx_run[c].triggered`` or
+``ctx_run[c].skipped`` is set, and the engine has not already finished the
+allocation. The engine marks a context finished when it leaves it and clears
+the mark while ``ctx_allocated[c]`` is low, so a context must be seen free for
+at least one cycle between its release and its next allocation.
+
+Once a context is runnable:
+
+* If ``ctx_run[c].skipped`` is set or ``S = 0``, the engine has no lines in
+  the event. It leaves the context in the next cycle without raising
+  ``eng_busy``.
+* Otherwise ``eng_busy`` is asserted and the frames are started in frame
+  order. The engine leaves the context once every one of its lines has ended
+  on the issue side. A line has ended on the issue side when its frame at
+  ``n = N - 1`` has started or when its data end has been detected.
+
+On leaving a context the engine deasserts ``eng_busy``, moves ``eng_ctx`` to
+the next context, and pulses ``release_valid`` on ``hbf_dly_if`` with
+``release_buf = c mod 2`` after the last command of the context has passed
+``hbf_dly``. Frames of the old context still in the pipeline complete
+normally, and frames of the next context may start at the following frame
+boundary.
+
+Start conditions
+~~~~~~~~~~~~~~~~
+
+The next frame (context ``c``, slot ``s``, depth ``n``) starts at a frame
+boundary (``sched.issue_frame_start``) only if all three conditions hold.
+
+#. The ring holds every window the sample can need.
+#. A result credit is free.
+#. At a seed sample, the seeds are present.
+
+**Readiness.** The window of lane ``i`` covers rows ``B + I - 3`` to
+``B + I + 4``, so its end (the first row past it) is ``I + 5`` relative to
+the base row ``B = ctx_run[c].base``. Only lanes with a nonzero weight count.
+The engine keeps, per slot, a reference end ``R_end`` and depth ``R_n``.
+When a line starts, ``R_end = setup.first_bound`` and ``R_n = 0``. When the
+delays and weights of a frame of the line are complete and at least one lane
+of the frame has a nonzero weight, ``R_end`` becomes the largest ``I + 5`` of
+the frame and ``R_n`` its depth. The bound for depth ``n`` is
+
+.. code-block:: text
+
+   bound = setup.first_bound                                     if n = 0
+   bound = R_end + (n - R_n) + 1 + setup.entry_step + jump       if n > 0
+   jump  = setup.focal_jump   if R_n < setup.focal_sample <= n, else 0
+
+The term ``n - R_n`` allows the delay to grow by one sample per depth step,
+and the extra row covers the rounding of the delay to 1/16 sample, which can
+move the integer part by two samples in one step. The sample is ready when
+``row_diff(ring.committed_row, B + bound) >= 0``, or at once when
+``ctx_run[c].end_valid`` is set.
+
+``first_bound``, ``entry_step``, ``focal_sample`` and ``focal_jump`` come from
+the slot's line setup (``line_setup_t``) in ``hbf_dly_if.setup[c mod 2][s]``,
+in rows and depth samples. ``first_bound`` must be at least the largest
+``I + 5`` of the lanes that can have a nonzero weight at ``n = 0``.
+
+**Credits.** The engine has ``SUM_CREDITS`` credits after reset, takes one at
+every frame start and gets one back for every cycle with ``prod.credit``
+asserted and for every frame it drops at a data end.
+
+**Seeds.** At ``n = 256 b`` the frame starts only if
+``seed_valid[c mod 2][s]`` is set and ``seed_block[c mod 2][s] = b``. At
+``n = 0`` the engine also needs ``setup_valid[c mod 2][s]``.
+
+The conditions are evaluated from registered copies that may be up to four
+cycles old, and after every frame start, context change or data end the
+engine lets four cycles pass before it starts again. Each condition only
+becomes easier to meet with time, so the delay can cost a frame but never
+starts one early.
+
+Lane pipeline
+~~~~~~~~~~~~~
+
+In every read cycle of a started frame the engine issues one command on
+``hbf_dly_if``: ``cmd_ctx = c``, ``cmd_slot = s``, ``cmd_depth = n`` and
+``cmd_group = g``. The command cycle is the cycle in which ``sched.issue_k``
+equals ``k``. The cycles below are counted from the command of the same
+group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - 0
+     - command to ``hbf_dly`` and ``hbf_apod``
+   * - ``DLY_LAT``
+     - delay ``I``, phase ``p`` and ``out_dir_ok`` from ``hbf_dly``
+   * - ``max(DLY_LAT, 13) + 1``
+     - weight ``w`` complete
+   * - ``RING_REQ_LAT`` (20)
+     - window request for every lane with ``w != 0``
+   * - ``RING_REQ_LAT + RING_RSP_LAT`` (24)
+     - window data and status
+   * - 29
+     - interpolator output
+   * - 30
+     - weighted product
+   * - ``PROD_LAT`` (33)
+     - product on ``hbf_prod_if``
+
+``PROD_LAT`` is ``RING_REQ_LAT + RING_RSP_LAT + max(GROUPS + 1, 7)``, so at
+full size the first product of a frame leaves 33 cycles after the frame's
+first command. The frame's statuses are all known by then, which lets the
+engine turn the frame into a tag-only frame before its first product leaves.
+``hbf_apod`` forms the weight 13 cycles after the command, and the weight
+then waits for ``out_dir_ok``. The request point therefore needs
+``max(DLY_LAT, 13) <= RING_REQ_LAT - 2``.
+
+Ring requests
+-------------
+
+At cycle ``RING_REQ_LAT`` the engine asserts ``req_valid`` and, for each lane
+with ``w != 0``, ``req_enable`` with
+
+.. code-block:: text
+
+   req_row = B + I - 3        (modulo 2^ROW_W)
+
+``req_limit_valid`` is ``ctx_run[c].end_valid`` and ``req_limit`` is
+``ctx_run[c].end_row``, both sampled one cycle before the request. A lane with
+``w = 0`` issues no request, adds nothing to the readiness bound and reports
+no status.
+
+Data end
+--------
+
+The store blocks a window that contains the end row or any row after it,
+that is one with ``row_diff(B + I + 4, end_row) >= 0``, and returns
+``RING_DATA_END`` for it. The store blocks a window this way only when the
+request carries the limit, and ``hbf_ctl`` must set ``end_valid`` no later
+than the ring write cycle that commits the end row. With that, whether a
+window reaches the data end depends only on its delay and the end row.
+
+A line ends at the first depth ``n`` at which any lane with ``w != 0``, in any
+group of the frame, gets ``RING_DATA_END``. That frame becomes a tag-only
+frame: it keeps its ``GROUPS`` valid cycles but carries zero products, with
+``tag_only = 1``, ``line_end = 1``, ``depth = n`` (the number of valid samples
+of the line) and ``ended_early`` and ``invalid`` set. The frames of the same
+line that had already started after it are dropped. They leave no cycle on
+``hbf_prod_if``, and their credits return to the engine in the cycle their
+first product would have left. No further frame of the line is started.
+
+A model can therefore predict the end of every line from the delays, the
+weights and the end row alone. If the data end first falls in the last frame
+(``n = N - 1``), the line ends there with the same tag-only frame.
+
+Output frames
+-------------
+
+Every started frame that is not dropped leaves as ``GROUPS`` consecutive
+cycles with ``prod.valid``, ``first`` on the first and ``last`` on the last.
+Cycle ``k`` carries the products of group ``(k + e) mod GROUPS``, lane ``j``
+in ``prod.lane[j]``. The tags hold for the whole frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tag
+     - Value
+   * - ``ctx``, ``slot``, ``depth``
+     - ``c``, ``s`` and ``n`` of the frame
+   * - ``line_end``
+     - 1 for the frame at ``n = N - 1`` and for a tag-only frame
+   * - ``tag_only``
+     - 1 when the frame met the data end
+   * - ``flags``
+     - flags of this frame alone, see below
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - Set when
+   * - ``overrun``
+     - a lane with ``w != 0`` got ``RING_OVERWRITTEN``
+   * - ``unwritten``
+     - a lane with ``w != 0`` got ``RING_UNWRITTEN``
+   * - ``ended_early``, ``invalid``
+     - the frame met the data end
+   * - ``read_error``
+     - never set by the engine
+
+Flags of every group of the frame are combined. The engine does not add
+``ctx_run[c].invalid``, which ``hbf_sum`` adds at the line end.
+
+Aperture and weight
+-------------------
+
+``hbf_apod`` computes the weight of every lane from the line setup of the
+slot, the depth and the probe's element count. Its arithmetic is the same
+for every group of a frame, so the aperture is fixed per line and depth.
+
+Setup fields
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Format
+     - Meaning
+   * - ``ap_center0``
+     - signed, 16 fraction bits
+     - aperture centre at ``n = 0``, in elements
+   * - ``ap_center_step``
+     - signed, 24 fraction bits
+     - centre movement per depth sample, in elements
+   * - ``ap_half_step``
+     - unsigned, 24 fraction bits
+     - half-width growth per depth sample, in elements
+
+The element count ``E`` is bits 7:0 of ``TBL_PROBE`` word ``probe * 4 + 1`` for
+``probe = ctx_cfg[c].probe``, with values above 128 taken as 128. The element
+counts reset to zero.
+
+Centre and half-width
+~~~~~~~~~~~~~~~~~~~~~
+
+All positions are in units of ``2^-24`` element.
+
+.. code-block:: text
+
+   C    = ap_center0 * 2^8 + n * ap_center_step
+   Hraw = n * ap_half_step
+   H    = max(2^23, min(Hraw, E * 2^23))
+
+The half-width is therefore at least half an element and never more than half
+the array, so the aperture is never wider than the probe.
+
+Reciprocal
+~~~~~~~~~~
+
+The reciprocal of the half-width is formed from its normalized mantissa with
+a seed table and one Newton-Raphson step.
+
+.. code-block:: text
+
+   k  = floor(log2(H))                 23 <= k <= 30
+   sh = k - 15
+   X  = H >> sh                        2^15 <= X < 2^16
+   j  = (X >> 9) mod 64
+   Y0 = floor(2^23 / (129 + 2 j))      seed, 32896 .. 65027
+   T  = (X * Y0) >> 15
+   U  = 2^17 - T
+   Rc = (Y0 * U) >> 16                 32768 .. 65532
+
+``Rc`` approximates ``2^31 / X`` within a relative error of ``7.3e-5`` and
+always fits 16 bits. The seed table is a constant of the RTL.
+
+Window index
+~~~~~~~~~~~~
+
+For lane element ``i``:
+
+.. code-block:: text
+
+   D      = i * 2^24 - C
+   inside = (i < E) and (-H <= D <= H)
+   Dn     = D >> sh
+   idx    = min(255, max(0, ((Dn * Rc) >> 24) + 128))
+
+``idx`` maps the aperture from ``-H`` to ``+H`` onto the 256 window entries,
+with the element at the centre on entry 128. It is used only when ``inside``
+is true, and then ``Dn`` lies between ``-2^16 - 1`` and ``2^16``.
+
+Weight
+~~~~~~
+
+.. code-block:: text
+
+   w = W[idx]     if inside and out_dir_ok
+   w = 0          otherwise
+
+``W`` is the window table (``TBL_WINDOW``, 256 entries of bits 15:0,
+unsigned, 1.0 is 0x8000). Each lane holds its own copy in a 256 x 16
+single-port RAM, so a weight read that meets a table write in the same cycle
+returns stale data. Tables must therefore be written while no context is
+allocated. The window RAMs are not reset.
+
+A lane whose table entry is zero counts as a lane with ``w = 0`` everywhere in
+this page.
+
+Interpolator
+------------
+
+``hbf_interp`` filters the window of each lane with the 8 coefficients of the
+lane's phase ``p`` (the 4-bit fraction of the delay, in 1/16 sample).
+
+.. code-block:: text
+
+   x[t] = sample at row B + I - 3 + t          t = 0 .. 7, 14-bit signed
+   S    = sum over t = 0 .. 7 of h[p][t] * x[t]
+   y    = sat16((S + 2^12) >> 13)
+
+``h[p][t]`` is ``TBL_INTERP`` word ``p * 8 + t``, bits 15:0, signed Q1.14, and
+the coefficients are shared by all lanes of an engine. Tap 0 multiplies
+sample ``I - 3``. ``S`` needs 33 bits and is exact. The output rounds half up
+and is twice the sample scale for a filter of unit gain. The coefficients
+reset to zero and must be loaded before the first event.
+
+The default coefficients are a weighted least-squares fit of a delay of
+``3 + p / 16`` samples over 0 to 0.275 fs, rounded to Q1.14. They are written
+by ``scripts/design_interp.py`` to ``dv/tests/cases/interp_coefs.txt``, one
+value per line in table order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Band
+     - Worst error over the 16 phases
+     - Target
+   * - 0 to fs/8
+     - -69.1 dB
+     - -50 dB
+   * - 0 to fs/4
+     - -56.4 dB
+     - -40 dB
+
+The error is the magnitude of the difference between the quantized filter's
+response and an ideal delay, relative to the signal.
+
+Weighting and product
+---------------------
+
+.. code-block:: text
+
+   P = y * w      if w != 0 and the window status is RING_OK
+   P = 0          otherwise
+
+``y`` is signed and ``w`` unsigned, and every product fits 32 bits, so ``P``
+is exact. A tag-only frame carries ``P = 0`` in every lane.
+
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``sched`` (``hbf_sched_if.engine``)
+     - in
+     - frame boundaries and the group of each read cycle
+   * - ``ctl`` (``hbf_ctl_if.engine``)
+     - in
+     - contexts, run state and table writes
+   * - ``seed`` (``hbf_seed_if.engine``)
+     - in
+     - seeds and line setup, taken by ``hbf_dly``
+   * - ``ring`` (``hbf_ring_if.requester``)
+     - out, in
+     - window requests, responses and ``committed_row``
+   * - ``prod`` (``hbf_prod_if.engine``)
+     - out, in
+     - frames to ``hbf_sum``, credits back
+   * - ``eng_ctx``, ``eng_busy``
+     - out
+     - context progress
+   * - ``loaded_block``
+     - out
+     - seed block loaded per slot, from ``hbf_dly``
+
+Verification
+------------
+
+Each unit has its own testbench with a reference written from this page.
+Every test is self-checking and runs with a fixed seed (``+seed=N``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``make unit-interp``
+     - every lane output against the reference filter, for coefficients reset
+       to zero, random tables, a table that saturates the output and a table
+       near unit gain, with extreme samples
+   * - ``make unit-apod``
+     - every weight against the reference aperture, reciprocal and window
+       index, over random centres, steps, depths, element counts (0 to 255)
+       and window tables
+   * - ``make unit-engine``
+     - frame order, tags, flags and every lane product of five events
+       (f-number 4 apertures with a data end just past their windows, a data
+       end that cuts two lines, a focal jump, a skipped event, an event without
+       lines for the engine and a reused context), with rows arriving more
+       slowly than the engine can use them so that readiness decides most
+       starts, windows reported overwritten, late credits, credit stalls and
+       a reset in mid-event
+
+The engine testbench replaces ``hbf_dly`` with a behavioural stand-in whose
+delays follow a simple rule known to the reference, and it drives the ring
+responses and the context state itself. A window that is read before it is
+written fails the test through its ``unwritten`` flag. The testbench selects
+the engine index with ``+define+HBF_TB_ENGINE=e`` (1 by default).

@@ -1,0 +1,52 @@
+package hbf_lane_ref_pkg;
+
+  function automatic int apod_weight(
+      input longint center0, input longint center_step, input longint half_step,
+      input longint depth, input int elements, input int element, const ref int window[256]);
+    longint centre;
+    longint half;
+    longint offset;
+    longint mant;
+    longint seed;
+    longint correction;
+    longint recip;
+    longint index;
+    int count;
+    int k;
+    int shift;
+    count  = (elements > 128) ? 128 : elements;
+    centre = center0 * 256 + depth * center_step;
+    half   = depth * half_step;
+    if (half > longint'(count) * (1 << 23)) half = longint'(count) * (1 << 23);
+    if (half < (1 << 23)) half = 1 << 23;
+    k = 0;
+    for (int b = 0; b < 40; b++) begin
+      if ((half >> b) != 0) k = b;
+    end
+    shift = k - 15;
+    mant = half >> shift;
+    seed = (longint'(1) << 23) / (129 + 2 * ((mant >> 9) % 64));
+    correction = (longint'(1) << 17) - ((mant * seed) >> 15);
+    recip = (seed * correction) >> 16;
+    offset = longint'(element) * (1 << 24) - centre;
+    if (element >= count || offset > half || offset < -half) return 0;
+    index = (((offset >>> shift) * recip) >>> 24) + 128;
+    if (index < 0) index = 0;
+    if (index > 255) index = 255;
+    return window[int'(index)];
+  endfunction
+
+  function automatic int interp(const ref int coef[16][8], input int phase, input int data[8]);
+    longint sum;
+    longint scaled;
+    sum = 0;
+    for (int t = 0; t < 8; t++) begin
+      sum += longint'(coef[phase][t]) * longint'(data[t]);
+    end
+    scaled = (sum + 4096) >>> 13;
+    if (scaled > 32767) return 32767;
+    if (scaled < -32768) return -32768;
+    return int'(scaled);
+  endfunction
+
+endpackage

@@ -1,0 +1,6 @@
+rtl/pkg/hbf_pkg.sv
+rtl/pkg/hbf_geom_pkg.sv
+rtl/if/hbf_ctl_if.sv
+-f rtl/interp/interp.f
+-f rtl/interp/interp_chk.f
+dv/unit/interp/hbf_tb_interp.sv

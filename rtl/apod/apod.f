@@ -1,0 +1,1 @@
+rtl/apod/hbf_apod.sv

@@ -1,0 +1,33 @@
+bind hbf_engine hbf_engine_chk #(
+    .CREDIT_W($clog2(hbf_pkg::SUM_CREDITS + 1))
+) u_engine_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .issue_read       (sched.issue_read),
+    .issue_frame_start(sched.issue_frame_start),
+    .cmd_valid        (tag[0].valid),
+    .cmd_first        (tag[0].first),
+    .start            (u_seq.start),
+    .credits          (u_seq.credits),
+    .dly_valid        (dly_bus.out_valid),
+    .dly_expected     (tag[hbf_geom_pkg::DLY_LAT].valid),
+    .apod_valid       (apod_valid),
+    .apod_expected    (tag[APOD_LAT].valid),
+    .interp_valid     (interp_valid),
+    .interp_expected  (tag[INTERP_AT].valid),
+    .req_valid        (ring.req_valid[0]),
+    .req_enable       (ring.req_enable[0]),
+    .rsp_valid        (ring.rsp_valid[0]),
+    .rsp_expected     (response_enable),
+    .prod_valid       (prod.valid[0]),
+    .prod_first       (prod.first[0]),
+    .prod_last        (prod.last[0]),
+    .prod_ctx         (prod.ctx[0]),
+    .prod_slot        (prod.slot[0]),
+    .prod_depth       (prod.depth[0]),
+    .prod_line_end    (prod.line_end[0]),
+    .prod_tag_only    (prod.tag_only[0]),
+    .prod_flags       (prod.flags[0]),
+    .prod_lane        (prod.lane[0]),
+    .credit           (prod.credit[0])
+);

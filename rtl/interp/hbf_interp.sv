@@ -1,0 +1,102 @@
+module hbf_interp
+  import hbf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    hbf_ctl_if.engine ctl,
+
+    input logic in_valid,
+    input logic [LANES-1:0][PHASE_W-1:0] in_phase,
+    input sample_t [LANES-1:0][TAPS-1:0] in_data,
+
+    output logic out_valid,
+    output interp_t [LANES-1:0] out_sample
+);
+
+  localparam int unsigned PRODUCT_W = SAMPLE_W + COEF_W;
+  localparam int unsigned HALF_W = PRODUCT_W + 2;
+  localparam int unsigned SUM_W = PRODUCT_W + 3;
+  localparam int unsigned SHIFT = 13;
+  localparam int unsigned TBL_ENTRIES = PHASES * TAPS;
+  localparam int unsigned STAGES = 5;
+
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [HALF_W-1:0] half_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  localparam sum_t ROUND = sum_t'(1) <<< (SHIFT - 1);
+  localparam sum_t OUT_MAX = sum_t'(2 ** (INTERP_W - 1) - 1);
+  localparam sum_t OUT_MIN = -sum_t'(2 ** (INTERP_W - 1));
+
+  coef_t coef[PHASES][TAPS];
+
+  // coefficient table
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < PHASES; p++) begin
+        for (int t = 0; t < TAPS; t++) begin
+          coef[p][t] <= '0;
+        end
+      end
+    end else if (ctl.tbl_valid && ctl.tbl_id == TBL_INTERP
+        && ctl.tbl_index < TBL_INDEX_W'(TBL_ENTRIES)) begin
+      coef[ctl.tbl_index[6:3]][ctl.tbl_index[2:0]] <= ctl.tbl_data[COEF_W-1:0];
+    end
+  end
+
+  logic [STAGES-1:0] valid_q;
+  coef_t coef_q[LANES][TAPS];
+  sample_t data_q[LANES][TAPS];
+  product_t product_q[LANES][TAPS];
+  half_t half_q[LANES][2];
+  sum_t sum_q[LANES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-2:0], in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      // phase select
+      for (int t = 0; t < TAPS; t++) begin
+        coef_q[l][t] <= coef[in_phase[l]][t];
+        data_q[l][t] <= in_data[l][t];
+      end
+
+      // taps
+      for (int t = 0; t < TAPS; t++) begin
+        product_q[l][t] <= product_t'(coef_q[l][t]) * product_t'(data_q[l][t]);
+      end
+
+      // two adder levels
+      for (int h = 0; h < 2; h++) begin
+        half_q[l][h] <= (half_t'(product_q[l][4*h]) + half_t'(product_q[l][4*h+1]))
+            + (half_t'(product_q[l][4*h+2]) + half_t'(product_q[l][4*h+3]));
+      end
+
+      // last level with the rounding constant
+      sum_q[l] <= sum_t'(half_q[l][0]) + sum_t'(half_q[l][1]) + ROUND;
+
+      // scale and saturate
+      out_sample[l] <= saturate(sum_q[l] >>> SHIFT);
+    end
+  end
+
+  assign out_valid = valid_q[STAGES-1];
+
+  function automatic interp_t saturate(input sum_t value);
+    if (value > OUT_MAX) begin
+      return OUT_MAX[INTERP_W-1:0];
+    end
+    if (value < OUT_MIN) begin
+      return OUT_MIN[INTERP_W-1:0];
+    end
+    return value[INTERP_W-1:0];
+  endfunction
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/interp/hbf_interp.sv
