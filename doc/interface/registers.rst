@@ -1,0 +1,752 @@
+Registers and event sequencing
+==============================
+
+Software programs the block through an AXI4-Lite slave with a 16-bit byte
+address and 32-bit data. The space holds the control and status registers, six
+write-only coefficient and position tables, and the shadow copy of the event
+sequence table. ``hbf_ctl`` decodes the space, broadcasts table writes to the
+units that keep their own copies, runs the event sequencer and the
+configuration checker, and drives the interrupt. The C header ``sw/hbf_regs.h``
+carries every offset, field and code given here.
+
+Bus
+---
+
+Addresses are byte addresses and every register is one aligned 32-bit word.
+Address bits 1 and 0 are ignored, as are ``AWPROT`` and ``ARPROT``. The slave
+handles one write and one read at a time, and the two run independently.
+
+A write is accepted when ``AWVALID`` and ``WVALID`` are both high, in the same
+cycle, with ``AWREADY`` and ``WREADY`` raised together. The write takes effect
+at the clock edge at which ``BVALID`` rises, which is two cycles after the
+handshake. A read is accepted with ``ARREADY``. Its data are sampled in the
+cycle after the handshake, and ``RVALID`` rises two cycles after the handshake
+for a register or three cycles after it for the event table. A new request is
+accepted only after the previous response of the same direction has been taken.
+
+An access to an unmapped address gets ``SLVERR`` and has no side effect. A read
+of an unmapped address returns zero. Writes to read-only registers are ignored
+and answered ``OKAY``. Read-write registers honour ``WSTRB`` byte by byte, and
+a write-one-to-clear register clears only bits in enabled bytes. Table and
+event-table writes ignore ``WSTRB`` and write the whole word, because the
+tables are held in RAMs without a write mask.
+
+When a read and a write of the same address are accepted in the same cycle, the
+read returns the value from before the write.
+
+Register map
+------------
+
+Offsets are relative to the block base. Access types are RO (read-only), RW
+(read-write), W1C (write one to clear) and W1S (write one to start, reads as
+zero). Unlisted bits read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 10 58
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x48424600
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000 (major 1 in bits 31:16, minor 0)
+   * - 0x0008
+     - ``CONFIG``
+     - RO
+     - build sizes ``GROUPS``, ``ENGINES``, ``SLOTS``, ``CONTEXTS``
+   * - 0x0010
+     - ``CTRL``
+     - RW, W1S
+     - enable and swap request
+   * - 0x0014
+     - ``STATUS``
+     - W1C
+     - event bits
+   * - 0x0018
+     - ``IRQ_MASK``
+     - RW
+     - interrupt enable per ``STATUS`` bit
+   * - 0x0020
+     - ``PATTERN``
+     - RW
+     - ADC test pattern mode and word
+   * - 0x0024
+     - ``TIMING``
+     - RW
+     - gather window and default loss timeout
+   * - 0x0030
+     - ``FB_BASE_LO``
+     - RW
+     - frame buffer base, bits 31:0
+   * - 0x0034
+     - ``FB_BASE_HI``
+     - RW
+     - frame buffer base, bits 39:32 in bits 7:0
+   * - 0x0038
+     - ``FB_SLOT_STRIDE``
+     - RW
+     - bytes between frame buffer slots
+   * - 0x003C
+     - ``FB_LINE_STRIDE``
+     - RW
+     - bytes between lines, bits 23:0
+   * - 0x0040
+     - ``FB_SLOTS``
+     - RW
+     - frame buffer and descriptor ring entries, bits 5:0
+   * - 0x0044
+     - ``DESC_BASE_LO``
+     - RW
+     - descriptor ring base, bits 31:0
+   * - 0x0048
+     - ``DESC_BASE_HI``
+     - RW
+     - descriptor ring base, bits 39:32 in bits 7:0
+   * - 0x004C
+     - ``DESC_READ_INDEX``
+     - RW
+     - software's read index of the descriptor ring, bits 5:0
+   * - 0x0050
+     - ``DESC_WRITE_INDEX``
+     - RO
+     - last ``out_desc_write_index`` reported by ``hbf_out``, bits 5:0
+   * - 0x0060
+     - ``SEQ_LEN``
+     - RW
+     - length of the shadow sequence, bits 6:0
+   * - 0x0064
+     - ``SEQ_STATUS``
+     - RO
+     - active sequence length, pointer and table state
+   * - 0x0070
+     - ``SWAP_STATUS``
+     - RO
+     - checker and swap state, result, event index and reason
+   * - 0x0074
+     - ``SWAP_TRIGGER``
+     - RO
+     - trigger count at which the last accepted table took effect
+   * - 0x0080
+     - ``TRIGGER_COUNT``
+     - RO
+     - triggers counted since reset
+   * - 0x0084
+     - ``SKIP_COUNT``
+     - RO
+     - skipped triggers
+   * - 0x0088
+     - ``DROP_COUNT``
+     - RO
+     - frames dropped by ``hbf_out``
+   * - 0x008C
+     - ``FRAME_COUNT``
+     - RO
+     - frame descriptors written by ``hbf_out``
+   * - 0x0090
+     - ``CTX_STATE``
+     - RO
+     - context and sequencer state
+   * - 0x0094
+     - ``ENGINE_STATE``
+     - RO
+     - engine progress
+   * - 0x00A0 + 4n
+     - ``CHAN_MASK[n]``
+     - RW
+     - channel mask, channel ``32n + i`` in bit ``i``, n = 0 to 3
+   * - 0x00B0 + 4n
+     - ``PATTERN_CHAN[n]``
+     - W1C
+     - test pattern mismatch, channel ``32n + i`` in bit ``i``, n = 0 to 3
+
+Counters are 32 bits wide, wrap at 2^32 and are cleared only by reset. In a
+build with fewer than 128 channels, the bits of ``CHAN_MASK`` and
+``PATTERN_CHAN`` above the last channel read as zero and ignore writes.
+
+Fields
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 10 12 40
+
+   * - Register
+     - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``CONFIG``
+     - ``groups``
+     - 7:0
+     - build
+     - channel groups of 16
+   * -
+     - ``engines``
+     - 15:8
+     - build
+     - beam engines
+   * -
+     - ``slots``
+     - 23:16
+     - 4
+     - lines per engine
+   * -
+     - ``contexts``
+     - 31:24
+     - 4
+     - contexts
+   * - ``CTRL``
+     - ``enable``
+     - 0
+     - 0
+     - allows allocation and trigger binding (``glb.enable``)
+   * -
+     - ``swap``
+     - 1
+     - 0
+     - writing 1 requests a swap, reads as 0
+   * - ``PATTERN``
+     - ``mode``
+     - 1:0
+     - 0
+     - 0 off, 1 ramp, 2 toggle, 3 fixed (``glb.pattern_mode``)
+   * -
+     - ``word``
+     - 29:16
+     - 0
+     - ``glb.pattern_word``
+   * - ``TIMING``
+     - ``gather``
+     - 7:0
+     - 16
+     - ``glb.gather_cycles``, core cycles
+   * -
+     - ``loss``
+     - 15:8
+     - 128
+     - ``glb.loss_cycles``, core cycles, used before the first event
+   * - ``SEQ_STATUS``
+     - ``length``
+     - 6:0
+     - 0
+     - length of the active sequence
+   * -
+     - ``pointer``
+     - 13:8
+     - 0
+     - entry of the active table that is staged or allocated next
+   * -
+     - ``valid``
+     - 16
+     - 0
+     - an accepted table is active
+   * -
+     - ``bank``
+     - 17
+     - 0
+     - RAM bank holding the active copy
+   * -
+     - ``staged``
+     - 18
+     - 0
+     - the next entry has been copied and waits for a free context
+   * - ``SWAP_STATUS``
+     - ``checking``
+     - 0
+     - 0
+     - the checker is walking the shadow copy
+   * -
+     - ``pending``
+     - 1
+     - 0
+     - accepted, not yet in effect
+   * -
+     - ``result``
+     - 5:4
+     - 0
+     - result of the last request: 0 none, 1 accepted, 2 refused
+   * -
+     - ``index``
+     - 13:8
+     - 0
+     - entry that failed, on refusal
+   * -
+     - ``reason``
+     - 19:16
+     - 0
+     - reason code, on refusal
+   * - ``CTX_STATE``
+     - per context c
+     - 4c+3:4c
+     - 0
+     - bit 0 allocated, 1 triggered, 2 skipped, 3 invalid
+   * -
+     - ``next``
+     - 17:16
+     - 0
+     - next context to allocate
+   * -
+     - ``newest``
+     - 19:18
+     - 0
+     - newest triggered context
+   * -
+     - ``newest_valid``
+     - 20
+     - 0
+     - the newest triggered context is still allocated
+   * -
+     - ``waiting``
+     - 21
+     - 0
+     - an allocated context waits for its trigger
+   * -
+     - ``pending``
+     - 22
+     - 0
+     - the newest triggered context has not been started by every engine
+   * -
+     - ``prep``
+     - 25:24
+     - 0
+     - ``prep_ctx``
+   * -
+     - ``prep_valid``
+     - 26
+     - 0
+     - ``prep_valid``
+   * - ``ENGINE_STATE``
+     - per engine e
+     - 4e+3:4e
+     - 0
+     - bits 1:0 ``eng_ctx``, bit 2 started the newest context, bit 3
+       ``eng_busy``
+
+A write to ``CTRL`` sets ``enable`` from bit 0, so a swap request must be
+written together with the current enable value. Every other read-write register
+resets to zero. ``CTRL.enable`` is ``glb.enable``, and the remaining fields of
+``global_cfg_t`` are taken from the registers of the same name.
+
+Status and interrupt
+--------------------
+
+A ``STATUS`` bit is set by a one-cycle cause and stays set until software
+writes one to it. When a cause sets a bit in the same cycle as a write clears
+it, the bit stays set. ``irq`` is the OR of ``STATUS & IRQ_MASK``, registered,
+so it rises one cycle after the status bit and falls one cycle after the last
+enabled bit is cleared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - ``PATTERN_ERROR``
+     - any bit of ``pattern_error``, which also sets the channel's
+       ``PATTERN_CHAN`` bit
+   * - 1
+     - ``PORT_LOST``
+     - any bit of ``evt.port_lost``
+   * - 2
+     - ``REALIGNED``
+     - a trigger with any bit of ``start_realigned``
+   * - 3
+     - ``SKIPPED``
+     - a skipped trigger
+   * - 4
+     - ``SWAP_REFUSED``
+     - the checker refusing a swap
+   * - 5
+     - ``SWAP_DONE``
+     - the first trigger counted for the new table
+   * - 6
+     - ``FRAME_WRITTEN``
+     - ``out_desc_written``
+   * - 7
+     - ``FRAME_DROPPED``
+     - ``out_frame_dropped``
+   * - 8
+     - ``READ_ERROR``
+     - ``out_read_error`` (DRAM read error response)
+   * - 9
+     - ``WRITE_ERROR``
+     - ``out_write_error`` (DRAM write error response)
+   * - 10
+     - ``PORT_MISSING``
+     - a trigger whose marked row lacks a port with an unmasked channel
+
+The status causes are taken whether or not ``CTRL.enable`` is set, except those
+that come from a trigger, because triggers are ignored while the block is
+disabled.
+
+Tables
+------
+
+Each table is a window of word addresses. A write to word ``i`` of a window is
+broadcast on ``tbl_valid``, ``tbl_id``, ``tbl_index`` and ``tbl_data`` for one
+cycle, the cycle in which ``BVALID`` rises, with ``tbl_index`` = ``i`` and
+``tbl_data`` the whole written word. There is no backpressure. The units keep
+their own copies, so the table windows are write-only and read as zero. A word
+beyond a table's size is unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 10 58
+
+   * - Table
+     - Offset
+     - Words
+     - Index and format
+   * - ``TBL_INTERP``
+     - 0x1000
+     - 128
+     - ``phase * 8 + tap``, bits 15:0 signed Q1.14
+   * - ``TBL_WINDOW``
+     - 0x2000
+     - 256
+     - window index, bits 15:0 unsigned, 1.0 is 0x8000
+   * - ``TBL_OFFSET``
+     - 0x3000
+     - ``CHANNELS``
+     - channel, bits 13:0 signed
+   * - ``TBL_PROBE``
+     - 0x4000
+     - 16
+     - ``probe * 4 + field``: 0 kind (``probe_kind_e``), 1 element count
+       (1 to 128), 2 pitch and 3 convex radius (1/8 um)
+   * - ``TBL_IQ``
+     - 0x5000
+     - 256
+     - ``set * 64 + tap``, bits 15:0 signed
+   * - ``TBL_ELEMENT``
+     - 0x6000
+     - 2048
+     - ``probe * 512 + element * 4 + field``: 0 x and 1 z (24-bit signed,
+       1/8 um, sign-extended to 32 bits), 2 normal x and 3 normal z (Q1.15)
+
+A table write takes effect in a unit for the samples that unit processes after
+the broadcast. No order against the pipeline is promised, so tables should be
+written while no context is allocated. Register writes, the channel mask
+included, reach the units at the clock edge at which ``BVALID`` rises and are
+seen by them at once.
+
+Event table
+-----------
+
+The event sequence table has 64 entries of ``event_cfg_t`` in an active and a
+shadow copy, held in two RAM banks of 1,024 words. Software writes and reads
+the shadow copy only, at offset 0x8000. Entry ``e`` occupies 16 words, and word
+``w`` is at ``0x8000 + 64 e + 4 w``. Words 13 to 15 are stored and read back
+but not used. Sequence length is set in ``SEQ_LEN`` (1 to 64) and belongs to
+the shadow copy. While ``SWAP_STATUS.checking`` or ``pending`` is set, every
+access to the event table window gets ``SLVERR`` and has no effect, because the
+shadow bank is in use by the checker or the sequencer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 22 60
+
+   * - Word
+     - Bits
+     - Field
+     - Format and range
+   * - 0
+     - 5:0
+     - ``lines``
+     - lines of the event, 1 to ``ENGINES * SLOTS``
+   * -
+     - 9:8
+     - ``probe``
+     - probe of the element and probe tables, 0 to 3
+   * -
+     - 13:12
+     - ``tx_mode``
+     - 0 focused, 1 plane, 2 diverging
+   * -
+     - 16
+     - ``frame_first``
+     - first event of a frame
+   * -
+     - 17
+     - ``frame_last``
+     - last event of a frame
+   * -
+     - 18
+     - ``out_iq``
+     - 1 for I/Q output, 0 for RF
+   * -
+     - 31:24
+     - ``loss_cycles``
+     - port loss timeout while the event is the newest, core cycles
+   * - 1
+     - 14:0
+     - ``samples``
+     - depth samples per line, 1 to 16384
+   * -
+     - 31:16
+     - ``fs_khz``
+     - sample rate in kHz, 10000 to 40000
+   * - 2
+     - 7:0
+     - ``fnum``
+     - f-number, unsigned Q3.5, 16 to 128 (0.5 to 4)
+   * -
+     - 12:8
+     - ``decim``
+     - I/Q decimation, 1 to 16
+   * -
+     - 22:16
+     - ``iq_taps``
+     - I/Q filter taps, 1 to 64
+   * -
+     - 25:24
+     - ``iq_set``
+     - I/Q coefficient set
+   * - 3
+     - 11:0
+     - ``sound_mps``
+     - speed of sound, m/s
+   * -
+     - 31:16
+     - ``dir_cos``
+     - directivity cutoff, cosine of the angle, Q1.15
+   * - 4
+     - 15:0
+     - ``line_pos0``
+     - line origin of line 0, element index, signed Q8.8
+   * -
+     - 31:16
+     - ``line_pos_step``
+     - origin step per line, signed Q8.8
+   * - 5
+     - 15:0
+     - ``steer0``
+     - steering of line 0, signed, 2^-14 rad
+   * -
+     - 31:16
+     - ``steer_step``
+     - steering step per line, signed, 2^-14 rad
+   * - 6
+     - 23:0
+     - ``tx_origin_x``
+     - transmit origin, signed, 1/8 um
+   * - 7
+     - 23:0
+     - ``tx_source_x``
+     - virtual source x, signed, 1/8 um
+   * - 8
+     - 23:0
+     - ``tx_source_z``
+     - virtual source z, signed, 1/8 um
+   * - 9
+     - 15:0
+     - ``tx_angle``
+     - plane wave angle, signed, 2^-14 rad
+   * -
+     - 31:16
+     - ``delay_offset``
+     - added to every applied delay, signed, 1/16 sample
+   * - 10
+     - 31:0
+     - ``nco_step``
+     - mixer phase step per sample, fraction of a turn
+   * - 11
+     - 4:0
+     - ``rf_shift``
+     - RF output shift
+   * -
+     - 12:8
+     - ``iq_shift``
+     - I/Q output shift
+   * - 12
+     - 4:0
+     - ``angle``
+     - angle index within the compound set
+   * -
+     - 13:8
+     - ``angles``
+     - angles in the compound set
+   * -
+     - 25:16
+     - ``line_base``
+     - frame line of the event's line 0
+
+Each unit defines the use of its own fields. ``hbf_ctl`` only checks the ranges
+given below, stores the fields and passes them on in ``ctx_cfg``.
+
+Configuration checker
+---------------------
+
+Setting ``CTRL.swap`` while ``SWAP_STATUS.checking`` and ``pending`` are both
+clear starts the checker and sets ``checking``. The value of ``SEQ_LEN`` is
+taken at that moment. A swap request while either bit is set is ignored. The
+checker first tests the length and then reads words 0, 1 and 2 of entries 0 to
+``SEQ_LEN - 1`` in order. It stops at the first entry that breaks a rule and
+refuses the swap with that entry's index and the lowest reason code that
+applies to it. Otherwise the swap is accepted. The result is posted within ``3
+* SEQ_LEN + 8`` cycles of the request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Code
+     - Name
+     - Refused when
+   * - 1
+     - ``SEQ_LEN``
+     - ``SEQ_LEN`` is 0 or above 64 (index 0)
+   * - 2
+     - ``LINES``
+     - ``lines`` is 0 or above ``ENGINES * SLOTS``
+   * - 3
+     - ``RATE``
+     - ``ceil(lines / ENGINES) * fs_khz`` is above 40,984
+   * - 4
+     - ``SAMPLES``
+     - ``samples`` is outside 1 to 16384
+   * - 5
+     - ``FS``
+     - ``fs_khz`` is outside 10000 to 40000
+   * - 6
+     - ``FNUM``
+     - ``fnum`` is outside 16 to 128
+   * - 7
+     - ``DECIM``
+     - ``decim`` is outside 1 to 16
+   * - 8
+     - ``TAPS``
+     - ``iq_taps`` is outside 1 to 64
+   * - 9
+     - ``TX_MODE``
+     - ``tx_mode`` is 3
+
+The rate limit is the engines' frame rate, f_core x 64/65 / 8 with f_core = 333
+MHz, in kHz and rounded down. It is the ``RATE_LIMIT_KHZ`` parameter of
+``hbf_ctl``. ``decim`` and ``iq_taps`` are checked whether or not ``out_iq`` is
+set.
+
+A refusal sets ``STATUS.SWAP_REFUSED`` and leaves the shadow copy and the
+active copy unchanged. An acceptance sets ``pending``.
+
+The delay-span rule (an event whose delay span exceeds 2,048 samples is
+refused) is not implemented yet. It needs the square-root units of
+``hbf_geom``, and until it is built software is responsible for the span.
+
+Swap
+----
+
+An accepted swap takes effect at the first allocation after acceptance whose
+entry, taken from the active sequence at the sequence pointer, has
+``frame_first`` set. That allocation, and every one after it, takes its entry
+from the new table, starting at entry 0. Until then allocation continues from
+the old table. A frame therefore never mixes tables, and every frame that has
+started completes from the table it started with. When no table is active yet
+(after reset), the next allocation takes effect at once.
+
+At the moment the swap takes effect the banks change roles, ``pending`` clears,
+the new length becomes the active length and ``SEQ_STATUS.valid`` sets. The
+shadow copy then holds the old table, so software must rewrite every entry it
+wants changed before the next swap. When the first event from the new table is
+bound to a trigger, ``STATUS.SWAP_DONE`` is set and ``SWAP_TRIGGER`` holds that
+trigger's count.
+
+A sequence with no ``frame_first`` entry never reaches a point at which a
+pending swap can take effect.
+
+A swap request and a trigger in the same cycle do not interact. The trigger is
+handled with the table active before the request, and the swap cannot take
+effect before the checker has finished.
+
+Sequencer and contexts
+----------------------
+
+The sequence pointer walks the active table from entry 0 to ``length - 1`` and
+wraps. While the next entry is not yet staged, ``hbf_ctl`` copies the entry at
+the pointer (or entry 0 of the new table when a pending swap takes effect
+there) into a staging register, which takes 14 cycles. A context is allocated
+in one cycle when all of these hold:
+
+* ``CTRL.enable`` is set and an entry is staged.
+* The next context in cyclic order (``CTX_STATE.next``) is free.
+* No allocated context is waiting for its trigger.
+
+Allocation copies the staged entry into ``ctx_cfg[c]``, sets
+``ctx_allocated[c]``, clears ``ctx_run[c]`` apart from ``seq_index``, which is
+set to the entry index, and advances the pointer. ``prep_valid`` is raised with
+``prep_ctx = c`` and held until ``prep_start``. ``ctx_allocated[c]``,
+``ctx_cfg[c]`` and ``prep_valid`` all change at the allocation edge. Contexts
+are prepared in allocation order. A context is freed, and its run state
+cleared, on ``release_valid``.
+
+Triggers
+~~~~~~~~
+
+A trigger is one ``evt.start`` pulse while ``CTRL.enable`` is set. Triggers,
+data ends and port losses act at the clock edge that samples them, so the run
+state they change is seen in the next cycle. Triggers while the block is
+disabled are ignored and not counted. Every trigger increments
+``TRIGGER_COUNT``. The count bound to a context is the value before the
+increment, so the first trigger after reset has count 0, and
+``ctx_run.trigger_count`` holds its low 16 bits.
+
+The newest triggered context, if it is still allocated, gets ``end_row`` =
+``evt.start_row`` and ``end_valid``, unless its end row is already set. Then
+the trigger is bound to the context that waits for it. When none waits but the
+allocation conditions above hold apart from the wait, the next context is
+allocated and bound in the same cycle. The bound context gets ``triggered``,
+``base`` = ``evt.start_row`` and ``trigger_count``, and becomes the newest
+triggered context. Its ``invalid`` flag is set when ``start_realigned`` has any
+bit set, or when ``start_missing`` includes a port with any channel whose
+``CHAN_MASK`` bit is clear.
+
+An engine has started a context when it shows it in ``eng_ctx`` with
+``eng_busy`` set, or when its ``eng_ctx`` moves from that context to another.
+At most one triggered event is pending, so a trigger that arrives while the
+newest triggered context is allocated and not yet started by every engine is
+skipped. The waiting context is then bound as above, with ``skipped`` also set,
+so that it passes through the pipeline with no lines and the sequence stays in
+step with the transmit sequence.
+
+When a trigger finds no context waiting and none can be allocated, it is
+skipped as well, and the event that would have been allocated next is consumed.
+The pointer advances past it, and if a pending swap would have taken effect at
+that entry, the swap takes effect there and this trigger's count is reported in
+``SWAP_TRIGGER``. When no table is active and no swap is pending, nothing is
+consumed. Every skipped trigger increments ``SKIP_COUNT`` and sets
+``STATUS.SKIPPED``.
+
+Data end and loss
+~~~~~~~~~~~~~~~~~
+
+``evt.data_end`` sets ``end_row`` = ``data_end_row`` and ``end_valid`` of the
+newest triggered context if its end row is not yet set. When a data end and a
+trigger arrive in the same cycle, the data end row is used. ``evt.port_lost``
+sets ``invalid`` of the newest triggered context while it is allocated, if the
+lost port has a channel whose ``CHAN_MASK`` bit is clear. A loss in the same
+cycle as a trigger flags the context that was newest before that trigger.
+
+``loss_cycles`` is the ``loss_cycles`` field of the newest triggered event,
+taken when it is bound, or ``TIMING.loss`` until the first event after reset
+has been bound.
+
+Reset
+-----
+
+A core reset returns every register to its reset value, frees every context,
+clears the staging register and the swap state, and marks the active table as
+not valid, so nothing is allocated until a swap has been accepted. The RAM
+contents of both banks are undefined after reset and must be written again. The
+slave keeps every ready low while ``rst_n`` is low and until the first clock
+edge at which ``rst_n`` is sampled high. A request presented in the first cycle
+after reset, or held through reset, is accepted at the following edge.

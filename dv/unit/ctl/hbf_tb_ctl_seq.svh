@@ -1,0 +1,373 @@
+// sequencer reference
+event_cfg_t ref_active[64];
+event_cfg_t ref_new[64];
+event_cfg_t bank_cfg[2][64];
+words_t bank_words[2][64];
+bit bank_known[2][64];
+int unsigned tb_shadow;
+int unsigned ref_len;
+int unsigned ref_new_len;
+bit ref_valid;
+bit ref_pending;
+int unsigned ref_ptr;
+int unsigned ref_next_ctx;
+bit ref_alloc[CONTEXTS];
+bit ref_trig[CONTEXTS];
+bit ref_end[CONTEXTS];
+row_t ref_end_row[CONTEXTS];
+bit ref_flip_of[CONTEXTS];
+int unsigned ref_entry_of[CONTEXTS];
+event_cfg_t ref_cfg_of[CONTEXTS];
+bit ref_waiting;
+bit alloc_bind_expected;
+int unsigned ref_waiting_ctx;
+bit ref_newest_live;
+int unsigned ref_newest;
+bit ref_started;
+int unsigned ref_triggers;
+int unsigned swap_write_cycle;
+int unsigned ref_skips;
+int unsigned ref_swaps_done;
+logic [31:0] ref_swap_trigger;
+logic [7:0] ref_loss;
+bit ref_loss_set;
+int unsigned prep_expect[$];
+bit auto_prep;
+int unsigned prep_wait;
+logic [CONTEXTS-1:0] alloc_prev;
+int unsigned allocations;
+
+function automatic void ref_reset();
+  ref_len = 0;
+  ref_new_len = 0;
+  ref_valid = 0;
+  ref_pending = 0;
+  ref_ptr = 0;
+  ref_next_ctx = 0;
+  for (int c = 0; c < CONTEXTS; c++) begin
+    ref_alloc[c] = 0;
+    ref_trig[c] = 0;
+    ref_end[c] = 0;
+    ref_flip_of[c] = 0;
+    ref_entry_of[c] = 0;
+  end
+  ref_waiting = 0;
+  alloc_bind_expected = 0;
+  ref_waiting_ctx = 0;
+  ref_newest_live = 0;
+  ref_newest = 0;
+  ref_started = 0;
+  ref_triggers = 0;
+  ref_skips = 0;
+  ref_swaps_done = 0;
+  ref_swap_trigger = 0;
+  ref_loss_set = 0;
+  ref_loss = 0;
+  prep_expect = {};
+  alloc_prev = '0;
+  tb_shadow = 1;
+  for (int i = 0; i < 64; i++) begin
+    bank_known[0][i] = 0;
+    bank_known[1][i] = 0;
+  end
+endfunction
+
+// next entry of the sequence, with the swap taking effect at a frame start
+function automatic bit ref_take_next(output int unsigned entry, output bit flipped,
+                                     output event_cfg_t cfg);
+  flipped = 0;
+  entry = 0;
+  cfg = '0;
+  if (ref_pending && (!ref_valid || ref_active[ref_ptr].frame_first)) begin
+    ref_active = ref_new;
+    ref_len = ref_new_len;
+    ref_valid = 1;
+    ref_pending = 0;
+    flipped = 1;
+    tb_shadow ^= 1;
+    entry = 0;
+  end else if (ref_valid) begin
+    entry = ref_ptr;
+  end else begin
+    return 0;
+  end
+  cfg = ref_active[entry];
+  ref_ptr = (entry + 1) % ref_len;
+  return 1;
+endfunction
+
+function automatic logic [PORTS-1:0] unmasked_ports();
+  logic [PORTS-1:0] ports;
+  for (int p = 0; p < PORTS; p++) begin
+    ports[p] = 0;
+    for (int l = 0; l < LANES; l++) begin
+      if (!mirror[CHAN_MASK0+16'(4*((p*LANES+l)/32))][(p*LANES+l)%32]) ports[p] = 1;
+    end
+  end
+  return ports;
+endfunction
+
+// allocation monitor
+always @(negedge clk) begin
+  if (!rst_n) begin
+    alloc_prev = '0;
+  end else begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (ctl.ctx_allocated[c] && !alloc_prev[c]) begin
+        int unsigned entry;
+        bit flipped;
+        event_cfg_t cfg;
+        allocations++;
+        expect_eq("allocated context", 64'(c), 64'(ref_next_ctx));
+        expect_eq("allocation while a context waits", 64'(ref_waiting), 0);
+        expect_eq("allocation of a busy context", 64'(ref_alloc[c]), 0);
+        if (!ref_take_next(entry, flipped, cfg)) $fatal(1, "allocation with no table");
+        checks++;
+        if (ctl.ctx_cfg[c] !== cfg) begin
+          $fatal(1, "ctx_cfg[%0d] differs from entry %0d: got %h expected %h", c, entry,
+                 ctl.ctx_cfg[c], cfg);
+        end
+        expect_eq("seq_index at allocation", 64'(ctl.ctx_run[c].seq_index), 64'(entry));
+        expect_eq("triggered at allocation", 64'(ctl.ctx_run[c].triggered),
+                  64'(alloc_bind_expected));
+        ref_alloc[c] = 1;
+        ref_trig[c] = 0;
+        ref_end[c] = 0;
+        ref_flip_of[c] = flipped;
+        ref_entry_of[c] = entry;
+        ref_cfg_of[c] = cfg;
+        ref_waiting = 1;
+        ref_waiting_ctx = c;
+        ref_next_ctx = (c + 1) % CONTEXTS;
+        prep_expect.push_back(c);
+      end
+      if (!ctl.ctx_allocated[c] && alloc_prev[c] && ref_alloc[c]) begin
+        $fatal(1, "context %0d freed without a release", c);
+      end
+    end
+    alloc_prev = ctl.ctx_allocated;
+  end
+end
+
+// geometry model: takes every prepared context after a random wait
+always @(negedge clk) begin
+  #1;
+  ctl.prep_start = 1'b0;
+  if (rst_n && auto_prep && ctl.prep_valid) begin
+    if (prep_wait == 0) begin
+      if (prep_expect.size() == 0) $fatal(1, "prep_valid with no allocation");
+      expect_eq("prep_ctx order", 64'(ctl.prep_ctx), 64'(prep_expect[0]));
+      void'(prep_expect.pop_front());
+      ctl.prep_start = 1'b1;
+      prep_wait = $urandom_range(0, 6);
+    end else begin
+      prep_wait--;
+    end
+  end
+end
+
+task automatic wait_waiting();
+  int unsigned limit = 200;
+  do begin
+    @(negedge clk);
+    #2;
+    limit--;
+    if (limit == 0) $fatal(1, "no allocation within 200 cycles");
+  end while (!ref_waiting);
+endtask
+
+// every engine works through a context
+task automatic engines_run(input int unsigned c, input logic [ENGINES-1:0] which = '1);
+  @(negedge clk);
+  #2;
+  for (int e = 0; e < ENGINES; e++) begin
+    if (which[e]) begin
+      ctl.eng_ctx[e]  = ctx_t'(c);
+      ctl.eng_busy[e] = 1'b1;
+    end
+  end
+  @(negedge clk);
+  #2;
+  if (ref_newest_live && ref_newest == c && (&which)) ref_started = 1;
+endtask
+
+task automatic engines_leave(input int unsigned c);
+  @(negedge clk);
+  #2;
+  for (int e = 0; e < ENGINES; e++) ctl.eng_ctx[e] = ctx_t'((c + 1) % CONTEXTS);
+  ctl.eng_busy = '0;
+  @(negedge clk);
+  #2;
+  if (ref_newest_live && ref_newest == c) ref_started = 1;
+endtask
+
+task automatic release_ctx(input int unsigned c);
+  @(negedge clk);
+  #2;
+  ctl.release_valid = 1'b1;
+  ctl.release_ctx = ctx_t'(c);
+  ref_alloc[c] = 0;
+  ref_trig[c] = 0;
+  ref_end[c] = 0;
+  if (ref_newest == c) ref_newest_live = 0;
+  @(negedge clk);
+  #2;
+  ctl.release_valid = 1'b0;
+  expect_eq("released context", 64'(ctl.ctx_allocated[c]), 0);
+  expect_eq("released run state", 64'(ctl.ctx_run[c]), 0);
+endtask
+
+// one trigger, checked against the reference in the cycle after it
+task automatic trigger(input row_t row, input logic [PORTS-1:0] missing,
+                       input logic [PORTS-1:0] realigned, input bit aligned = 0,
+                       input bit alloc_now = 0, input bit with_end = 0, input row_t end_row = '0,
+                       input logic [PORTS-1:0] lost = '0);
+  int unsigned count;
+  int unsigned bound;
+  bit binds;
+  bit skip;
+  bit flipped;
+  bit invalid;
+  bit end_prev;
+  int unsigned prev;
+  int unsigned entry;
+  event_cfg_t cfg;
+
+  if (!aligned) begin
+    @(negedge clk);
+    #2;
+  end
+  count = ref_triggers;
+  ref_triggers++;
+  prev = ref_newest;
+  end_prev = ref_newest_live && !ref_end[prev];
+  invalid = (|realigned) || (|(missing & unmasked_ports()));
+  flipped = 0;
+  bound = 0;
+  if (ref_waiting) begin
+    binds = 1;
+    bound = ref_waiting_ctx;
+    skip = ref_newest_live && !ref_started;
+    flipped = ref_flip_of[bound];
+  end else if (alloc_now) begin
+    binds = 1;
+    bound = ref_next_ctx;
+    skip = ref_newest_live && !ref_started;
+    alloc_bind_expected = 1;
+  end else begin
+    binds = 0;
+    skip  = 1;
+    void'(ref_take_next(entry, flipped, cfg));
+  end
+  if (skip) ref_skips++;
+
+  evt.start = 1'b1;
+  evt.start_row = row;
+  evt.start_missing = missing;
+  evt.start_realigned = realigned;
+  evt.data_end = with_end;
+  evt.data_end_row = end_row;
+  evt.port_lost = lost;
+  @(negedge clk);
+  #2;
+  evt.start = 1'b0;
+  evt.start_missing = '0;
+  evt.start_realigned = '0;
+  evt.data_end = 1'b0;
+  evt.port_lost = '0;
+
+  if (end_prev) begin
+    expect_eq("previous end_valid", 64'(ctl.ctx_run[prev].end_valid), 1);
+    expect_eq("previous end_row", 64'(ctl.ctx_run[prev].end_row),
+              with_end ? 64'(end_row) : 64'(row));
+    ref_end[prev] = 1;
+    ref_end_row[prev] = with_end ? end_row : row;
+  end else if (ref_newest_live && ref_end[prev]) begin
+    expect_eq("end row kept", 64'(ctl.ctx_run[prev].end_row), 64'(ref_end_row[prev]));
+  end
+  if (ref_newest_live && (|(lost & unmasked_ports()))) begin
+    expect_eq("loss with a trigger flags the older event", 64'(ctl.ctx_run[prev].invalid), 1);
+  end
+  if (alloc_now) begin
+    alloc_bind_expected = 0;
+    expect_eq("allocated with its trigger", 64'(ref_waiting && ref_waiting_ctx == bound), 1);
+    flipped = ref_flip_of[bound];
+  end
+  if (binds) begin
+    expect_eq("triggered", 64'(ctl.ctx_run[bound].triggered), 1);
+    expect_eq("skipped", 64'(ctl.ctx_run[bound].skipped), 64'(skip));
+    expect_eq("base", 64'(ctl.ctx_run[bound].base), 64'(row));
+    expect_eq("trigger_count", 64'(ctl.ctx_run[bound].trigger_count), 64'(count[15:0]));
+    expect_eq("invalid", 64'(ctl.ctx_run[bound].invalid), 64'(invalid));
+    expect_eq("end_valid of a new event", 64'(ctl.ctx_run[bound].end_valid), 0);
+    ref_trig[bound] = 1;
+    ref_waiting = 0;
+    ref_newest = bound;
+    ref_newest_live = 1;
+    ref_started = 0;
+    ref_loss = ref_cfg_of[bound].loss_cycles;
+    ref_loss_set = 1;
+  end
+  if (flipped) begin
+    ref_swaps_done++;
+    ref_swap_trigger = count;
+  end
+endtask
+
+// shadow table writes; only words that changed are written again
+task automatic write_entry(input int unsigned entry, input event_cfg_t ev);
+  words_t w;
+  w = pack_event(ev, entry);
+  for (int i = 0; i < 16; i++) begin
+    if (!bank_known[tb_shadow][entry] || bank_words[tb_shadow][entry][i] !== w[i]) begin
+      write_ok(EVT_BASE + 16'(64 * entry + 4 * i), w[i]);
+    end
+  end
+  bank_words[tb_shadow][entry] = w;
+  bank_cfg[tb_shadow][entry]   = ev;
+  bank_known[tb_shadow][entry] = 1;
+endtask
+
+task automatic wait_swap_idle(output logic [31:0] swap);
+  int unsigned limit = 100;
+  do begin
+    read_reg(SWAP_STATUS, swap);
+    limit--;
+    if (limit == 0) $fatal(1, "checker did not finish");
+  end while (swap[0]);
+endtask
+
+// checker reference over the shadow copy
+task automatic expect_check(input int unsigned length, output bit accepted);
+  int unsigned index;
+  int unsigned reason;
+  logic [31:0] swap;
+  index  = 0;
+  reason = 0;
+  if (length == 0 || length > 64) begin
+    reason = 1;
+  end else begin
+    for (int i = 0; i < int'(length); i++) begin
+      reason = check_event(bank_cfg[tb_shadow][i]);
+      if (reason != 0) begin
+        index = i;
+        break;
+      end
+    end
+  end
+  wait_swap_idle(swap);
+
+  // the result is sampled one cycle after the last poll's handshake, and the
+  // request takes effect two cycles after its own; the slack covers one poll
+  checks++;
+  if (ar_cycle + 1 - (swap_write_cycle + 2) > 3 * length + 8 + 12) begin
+    $fatal(1, "checker took %0d cycles for length %0d", ar_cycle - 1 - swap_write_cycle, length);
+  end
+  accepted = (reason == 0);
+  expect_eq("swap result", 64'(swap[5:4]), accepted ? 64'd1 : 64'd2);
+  expect_eq("swap pending", 64'(swap[1]), 64'(accepted));
+  if (!accepted) begin
+    expect_eq("refused index", 64'(swap[13:8]), 64'(index));
+    expect_eq("refused reason", 64'(swap[19:16]), 64'(reason));
+  end
+endtask

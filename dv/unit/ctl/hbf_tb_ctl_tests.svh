@@ -1,0 +1,889 @@
+// reset release with requests already waiting
+task automatic test_access_after_reset();
+  logic [31:0] data;
+  logic [31:0] mask;
+
+  mask = 32'($urandom()) & 32'h7FF;
+  @(negedge clk);
+  rst_n = 1'b0;
+  axil.arvalid = 1'b1;
+  axil.araddr = ID;
+  axil.awvalid = 1'b1;
+  axil.awaddr = IRQ_MASK;
+  axil.wvalid = 1'b1;
+  axil.wdata = mask;
+  axil.wstrb = 4'hF;
+  repeat ($urandom_range(
+      2, 6
+  )) begin
+    @(negedge clk);
+    #1;
+    expect_eq("arready in reset", 64'(axil.arready), 0);
+    expect_eq("awready in reset", 64'(axil.awready), 0);
+    expect_eq("wready in reset", 64'(axil.wready), 0);
+  end
+
+  // the edge after this negedge is the first one that sees rst_n high
+  rst_n = 1'b1;
+  #1;
+  expect_eq("arready before the first edge", 64'(axil.arready), 0);
+  expect_eq("awready before the first edge", 64'(axil.awready), 0);
+  @(negedge clk);
+  #1;
+  expect_eq("arready in the first cycle", 64'(axil.arready), 1);
+  expect_eq("awready in the first cycle", 64'(axil.awready), 1);
+  @(negedge clk);
+  axil.arvalid = 1'b0;
+  axil.awvalid = 1'b0;
+  axil.wvalid  = 1'b0;
+  axil.rready  = 1'b1;
+  axil.bready  = 1'b1;
+  #1;
+  while (!axil.rvalid) begin
+    @(negedge clk);
+    #1;
+  end
+  data = axil.rdata;
+  expect_eq("first read response", 64'(axil.rresp), 64'(OKAY));
+  expect_eq("first read data", 64'(data), 64'(32'h4842_4600));
+  while (!axil.bvalid) begin
+    @(negedge clk);
+    #1;
+  end
+  expect_eq("first write response", 64'(axil.bresp), 64'(OKAY));
+  @(negedge clk);
+  axil.rready = 1'b0;
+  axil.bready = 1'b0;
+  mirror[IRQ_MASK] = mask;
+  read_expect(IRQ_MASK, mask);
+  write_ok(IRQ_MASK, 32'h0);
+  mirror[IRQ_MASK] = 32'h0;
+endtask
+
+task automatic test_reset_values();
+  logic [15:0] zero_regs[11] = '{
+      STATUS,
+      DESC_WRITE_INDEX,
+      SEQ_STATUS,
+      SWAP_STATUS,
+      SWAP_TRIGGER,
+      TRIGGER_COUNT,
+      SKIP_COUNT,
+      DROP_COUNT,
+      FRAME_COUNT,
+      CTX_STATE,
+      16'h0094
+  };
+  read_expect(ID, 32'h4842_4600);
+  read_expect(VERSION, 32'h0001_0000);
+  read_expect(CONFIG, {8'(CONTEXTS), 8'(SLOTS), 8'(ENGINES), 8'(GROUPS)});
+  check_rw_regs();
+  foreach (zero_regs[i]) read_expect(zero_regs[i], 32'h0);
+  for (int n = 0; n < 4; n++) read_expect(PATTERN_CHAN0 + 16'(4 * n), 32'h0);
+  expect_eq("ctx_allocated after reset", 64'(ctl.ctx_allocated), 0);
+  expect_eq("prep_valid after reset", 64'(ctl.prep_valid), 0);
+  expect_eq("loss_cycles after reset", 64'(ctl.loss_cycles), 64'(8'd128));
+  expect_eq("irq after reset", 64'(irq), 0);
+  for (int c = 0; c < CONTEXTS; c++) begin
+    expect_eq("ctx_run after reset", 64'(ctl.ctx_run[c]), 0);
+  end
+endtask
+
+// random read-write traffic with byte strobes
+task automatic test_rw_registers();
+  logic [15:0] ro_regs[$] = '{
+      ID,
+      VERSION,
+      CONFIG,
+      DESC_WRITE_INDEX,
+      SEQ_STATUS,
+      SWAP_STATUS,
+      SWAP_TRIGGER,
+      TRIGGER_COUNT,
+      SKIP_COUNT,
+      DROP_COUNT,
+      FRAME_COUNT,
+      CTX_STATE,
+      16'h0094
+  };
+  for (int i = 0; i < 400; i++) begin
+    int unsigned pick;
+    logic [31:0] data;
+    logic [3:0] strb;
+    logic [1:0] resp;
+    rw_reg_t r;
+    pick = $urandom_range(0, 9);
+    if (pick < 6) begin
+      r = rw_regs[$urandom_range(0, rw_regs.size()-1)];
+      data = $urandom();
+      strb = 4'($urandom());
+      if (r.addr == CTRL) data[1] = 1'b0;
+      axi_write(r.addr, data, strb, resp);
+      expect_eq("rw write response", 64'(resp), 64'(OKAY));
+      mirror[r.addr] = (mirror[r.addr] & ~(byte_mask(strb) & r.mask)) |
+          (data & byte_mask(strb) & r.mask);
+      check_glb();
+    end else if (pick < 8) begin
+      r = rw_regs[$urandom_range(0, rw_regs.size()-1)];
+      read_expect(r.addr, mirror[r.addr]);
+    end else begin
+      logic [15:0] addr;
+      logic [31:0] old_value;
+      addr = ro_regs[$urandom_range(0, ro_regs.size()-1)];
+      read_reg(addr, old_value);
+      axi_write(addr, $urandom(), 4'hF, resp);
+      expect_eq("read-only write response", 64'(resp), 64'(OKAY));
+      read_expect(addr, old_value);
+    end
+  end
+  check_rw_regs();
+  write_ok(CTRL, 32'h0);
+  mirror[CTRL] = 32'h0;
+  for (int n = 0; n < 4; n++) begin
+    write_ok(CHAN_MASK0 + 16'(4 * n), 32'h0);
+    mirror[CHAN_MASK0+16'(4*n)] = 32'h0;
+  end
+endtask
+
+// a read and a write of one register in flight together
+task automatic test_read_write_overlap();
+  for (int k = 0; k < 60; k++) begin
+    rw_reg_t r;
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] data;
+    logic [1:0] wresp;
+    logic [1:0] rresp;
+    r = rw_regs[$urandom_range(1, rw_regs.size()-1)];
+    old_value = mirror[r.addr];
+    new_value = $urandom() & r.mask;
+    fork
+      axi_write(r.addr, new_value, 4'hF, wresp);
+      axi_read(r.addr, data, rresp);
+    join
+    mirror[r.addr] = new_value;
+    expect_eq("overlap write response", 64'(wresp), 64'(OKAY));
+    expect_eq("overlap read response", 64'(rresp), 64'(OKAY));
+    checks++;
+    if (aw_cycle == ar_cycle) begin
+      expect_eq("read beside a write in the same cycle", 64'(data), 64'(old_value));
+    end else if (data !== old_value && data !== new_value) begin
+      $fatal(1, "overlapping read returned 0x%0h, neither 0x%0h nor 0x%0h", data, old_value,
+             new_value);
+    end
+  end
+  check_rw_regs();
+endtask
+
+// unmapped addresses answer SLVERR and change nothing
+task automatic test_unmapped();
+  logic [15:0] edges[$] = '{
+      16'h000C,
+      16'h001C,
+      16'h0028,
+      16'h0054,
+      16'h0068,
+      16'h0078,
+      16'h0098,
+      16'h00C0,
+      16'h0FFC,
+      16'h1200,
+      16'h2400,
+      16'h3000 + 16'(4 * CHANNELS),
+      16'h4040,
+      16'h5400,
+      16'h9000,
+      16'hFFFC
+  };
+  int unsigned tried = 0;
+  tbl_seen = {};
+  while (tried < 200) begin
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    if (tried < edges.size()) begin
+      addr = edges[tried];
+    end else begin
+      addr = 16'($urandom());
+      if ($urandom_range(0, 1) != 0) addr[15:8] = 8'($urandom_range(0, 0));
+    end
+    if (is_mapped(addr, 0)) continue;
+    tried++;
+    axi_write(addr, $urandom(), 4'($urandom()), resp);
+    expect_eq($sformatf("write response at unmapped 0x%04h", addr), 64'(resp), 64'(SLVERR));
+    axi_read(addr, data, resp);
+    expect_eq($sformatf("read response at unmapped 0x%04h", addr), 64'(resp), 64'(SLVERR));
+    expect_eq("unmapped read data", 64'(data), 0);
+  end
+  expect_eq("table writes from unmapped accesses", 64'(tbl_seen.size()), 0);
+  check_rw_regs();
+  read_expect(STATUS, 32'h0);
+  read_expect(SWAP_STATUS, 32'h0);
+endtask
+
+// table windows broadcast every word once and read as zero
+task automatic test_tables();
+  logic [15:0] bases[6] = '{16'h1000, 16'h2000, 16'h3000, 16'h4000, 16'h5000, 16'h6000};
+  int unsigned sizes[6] = '{128, 256, CHANNELS, 16, 256, 2048};
+  table_e ids[6] = '{TBL_INTERP, TBL_WINDOW, TBL_OFFSET, TBL_PROBE, TBL_IQ, TBL_ELEMENT};
+  tbl_seen = {};
+  for (int i = 0; i < 300; i++) begin
+    int unsigned t;
+    int unsigned index;
+    logic [31:0] data;
+    logic [1:0] resp;
+    tbl_word_t got;
+    t = $urandom_range(0, 5);
+    index = (i < 12) ? ((i % 2 == 0) ? 0 : sizes[i/2] - 1) : $urandom_range(0, sizes[t] - 1);
+    if (i < 12) t = i / 2;
+    data = $urandom();
+    axi_write(bases[t] + 16'(4 * index), data, 4'($urandom()), resp);
+    expect_eq("table write response", 64'(resp), 64'(OKAY));
+    expect_eq("table broadcasts per write", 64'(tbl_seen.size()), 1);
+    got = tbl_seen.pop_front();
+    expect_eq("tbl_id", 64'(got.id), 64'(ids[t]));
+    expect_eq("tbl_index", 64'(got.index), 64'(index));
+    expect_eq("tbl_data", 64'(got.data), 64'(data));
+    if ($urandom_range(0, 3) == 0) begin
+      read_expect(bases[t] + 16'(4 * index), 32'h0);
+    end
+  end
+  expect_eq("table broadcasts from reads", 64'(tbl_seen.size()), 0);
+endtask
+
+// status causes, interrupt, counters and the set-against-clear rule
+task automatic pulse_cause(input int unsigned bit_index, input bit aligned = 0);
+  if (!aligned) begin
+    @(negedge clk);
+    #2;
+  end
+  case (bit_index)
+    ST_PATTERN: ctl.pattern_error[$urandom_range(0, CHANNELS-1)] = 1'b1;
+    ST_PORT_LOST: evt.port_lost[$urandom_range(0, PORTS-1)] = 1'b1;
+    ST_FRAME_WRITTEN: ctl.out_desc_written = 1'b1;
+    ST_FRAME_DROPPED: ctl.out_frame_dropped = 1'b1;
+    ST_READ_ERROR: ctl.out_read_error = 1'b1;
+    ST_WRITE_ERROR: ctl.out_write_error = 1'b1;
+    default: $fatal(1, "no direct cause for status bit %0d", bit_index);
+  endcase
+  @(negedge clk);
+  #2;
+  ctl.pattern_error = '0;
+  evt.port_lost = '0;
+  ctl.out_desc_written = 1'b0;
+  ctl.out_frame_dropped = 1'b0;
+  ctl.out_read_error = 1'b0;
+  ctl.out_write_error = 1'b0;
+endtask
+
+task automatic test_status();
+  int unsigned causes[6] = '{
+      ST_PATTERN,
+      ST_PORT_LOST,
+      ST_FRAME_WRITTEN,
+      ST_FRAME_DROPPED,
+      ST_READ_ERROR,
+      ST_WRITE_ERROR
+  };
+  logic [31:0] data;
+  logic [1:0] resp;
+  int unsigned drops = 0;
+  int unsigned frames = 0;
+  logic [5:0] index;
+
+  foreach (causes[i]) begin
+    int unsigned b = causes[i];
+    write_ok(IRQ_MASK, 32'(1) << b);
+    @(negedge clk);
+    #2;
+    if (b == ST_FRAME_WRITTEN) begin
+      index = 6'($urandom());
+      ctl.out_desc_write_index = index;
+    end
+    pulse_cause(b, 1);
+    if (b == ST_FRAME_WRITTEN) frames++;
+    if (b == ST_FRAME_DROPPED) drops++;
+    expect_eq("irq one cycle after the status bit", 64'(irq), 0);
+    @(negedge clk);
+    #2;
+    expect_eq("irq", 64'(irq), 1);
+    read_expect(STATUS, 32'(1) << b);
+    write_ok(STATUS, 32'(1) << b);
+    read_expect(STATUS, 32'h0);
+    expect_eq("irq after clear", 64'(irq), 0);
+    if (b == ST_FRAME_WRITTEN) read_expect(DESC_WRITE_INDEX, 32'(index));
+  end
+
+  // masked bits do not reach irq
+  write_ok(IRQ_MASK, 32'h0);
+  pulse_cause(ST_READ_ERROR);
+  repeat (3) @(negedge clk);
+  expect_eq("masked irq", 64'(irq), 0);
+  read_expect(STATUS, 32'(1) << ST_READ_ERROR);
+
+  // a clear with its byte strobe off leaves the bit
+  axi_write(STATUS, 32'hFFFF_FFFF, 4'b1101, resp);
+  read_expect(STATUS, 32'(1) << ST_READ_ERROR);
+  write_ok(STATUS, 32'hFFFF_FFFF);
+  read_expect(STATUS, 32'h0);
+
+  // set wins against a clear in the same cycle
+  for (int k = 0; k < 4; k++) begin
+    int unsigned b = causes[$urandom_range(0, 5)];
+    pulse_cause(b);
+    if (b == ST_FRAME_WRITTEN) frames++;
+    if (b == ST_FRAME_DROPPED) drops++;
+    fork
+      begin
+        @(write_accepted);
+        pulse_cause(b, 1);
+      end
+    join_none
+    axi_write(STATUS, 32'(1) << b, 4'hF, resp);
+    if (b == ST_FRAME_WRITTEN) frames++;
+    if (b == ST_FRAME_DROPPED) drops++;
+    read_expect(STATUS, 32'(1) << b);
+    write_ok(STATUS, 32'(1) << b);
+    read_expect(STATUS, 32'h0);
+  end
+
+  // counters
+  repeat ($urandom_range(
+      1, 5
+  )) begin
+    pulse_cause(ST_FRAME_DROPPED);
+    drops++;
+  end
+  read_expect(DROP_COUNT, 32'(drops));
+  read_expect(FRAME_COUNT, 32'(frames));
+  write_ok(STATUS, 32'hFFFF_FFFF);
+
+  // per-channel pattern errors
+  for (int n = 0; n < 4; n++) write_ok(PATTERN_CHAN0 + 16'(4 * n), 32'hFFFF_FFFF);
+  begin
+    logic [127:0] want;
+    want = '0;
+    @(negedge clk);
+    #2;
+    for (int k = 0; k < 6; k++) begin
+      int unsigned ch = $urandom_range(0, CHANNELS - 1);
+      ctl.pattern_error[ch] = 1'b1;
+      want[ch] = 1'b1;
+    end
+    @(negedge clk);
+    #2;
+    ctl.pattern_error = '0;
+    for (int n = 0; n < 4; n++) read_expect(PATTERN_CHAN0 + 16'(4 * n), want[32*n+:32]);
+    for (int n = 0; n < 4; n++) write_ok(PATTERN_CHAN0 + 16'(4 * n), want[32*n+:32]);
+    for (int n = 0; n < 4; n++) read_expect(PATTERN_CHAN0 + 16'(4 * n), 32'h0);
+  end
+  write_ok(STATUS, 32'hFFFF_FFFF);
+  read_expect(STATUS, 32'h0);
+endtask
+
+// checker refusals with index and reason, and event table readback
+
+task automatic request_swap(input int unsigned length);
+  write_ok(SEQ_LEN, 32'(length));
+  mirror[SEQ_LEN] = 32'(length) & 32'h7F;
+  write_ok(CTRL, mirror[CTRL] | 32'h2);
+  swap_write_cycle = aw_cycle;
+endtask
+
+task automatic test_checker();
+  int unsigned bad_lengths[3] = '{0, 65, 127};
+  bit accepted;
+  logic [31:0] data;
+  logic [1:0] resp;
+
+  for (int i = 0; i < 64; i++) write_entry(i, random_event());
+  for (int k = 0; k < 30; k++) begin
+    int unsigned length = (k < 4) ? 64 : $urandom_range(1, 64);
+    int unsigned bad = (k < 4) ? length - 1 : $urandom_range(0, length - 1);
+    int unsigned rule = (k < 8) ? 2 + k : $urandom_range(2, 9);
+    event_cfg_t  ev;
+    for (int i = 0; i < int'(length); i++) begin
+      if (check_event(bank_cfg[tb_shadow][i]) != 0) write_entry(i, random_event());
+    end
+    ev = break_rule(bank_cfg[tb_shadow][bad], rule);
+    if ($urandom_range(0, 2) == 0) ev = break_rule(ev, $urandom_range(2, 9));
+    write_entry(bad, ev);
+    if (bad + 1 < length && $urandom_range(0, 1) != 0) begin
+      write_entry(bad + 1, break_rule(bank_cfg[tb_shadow][bad+1], $urandom_range(2, 9)));
+    end
+    request_swap(length);
+
+    // the event window is closed while the checker walks it
+    if (k < 4) begin
+      axi_write(EVT_BASE, 32'h0, 4'hF, resp);
+      expect_eq("event write while checking", 64'(resp), 64'(SLVERR));
+      axi_read(EVT_BASE + 16'h10, data, resp);
+      expect_eq("event read while checking", 64'(resp), 64'(SLVERR));
+    end
+    expect_check(length, accepted);
+    if (accepted) $fatal(1, "refusal case was accepted");
+    read_expect(STATUS, 32'(1) << ST_SWAP_REFUSED);
+    write_ok(STATUS, 32'(1) << ST_SWAP_REFUSED);
+  end
+
+  // rule precedence within one entry, and an entry exactly at the rate limit
+  for (int first = 2; first <= 8; first++) begin
+    for (int second = first + 1; second <= 9; second++) begin
+      event_cfg_t  ev;
+      int unsigned length = $urandom_range(2, 6);
+      ev = random_event();
+      ev.lines = 6'(2 * ENGINES);
+      ev.fs_khz = 16'(40984 / 2);
+      write_entry(0, ev);
+      for (int i = 1; i < int'(length); i++) begin
+        if (check_event(bank_cfg[tb_shadow][i]) != 0) write_entry(i, random_event());
+      end
+      write_entry(length - 1, break_rule(break_rule(bank_cfg[tb_shadow][length-1], second), first));
+      request_swap(length);
+      expect_check(length, accepted);
+      if (accepted) $fatal(1, "precedence case was accepted");
+    end
+  end
+  write_ok(STATUS, 32'hFFFF_FFFF);
+
+  // length out of range
+  foreach (bad_lengths[i]) begin
+    request_swap(bad_lengths[i]);
+    expect_check(bad_lengths[i], accepted);
+  end
+  write_ok(STATUS, 32'hFFFF_FFFF);
+
+  // readback of the shadow copy
+  for (int k = 0; k < 40; k++) begin
+    int unsigned entry = $urandom_range(0, 63);
+    int unsigned word = $urandom_range(0, 15);
+    read_expect(EVT_BASE + 16'(64 * entry + 4 * word), bank_words[tb_shadow][entry][word]);
+  end
+endtask
+
+function automatic bit listed(input int unsigned values[$], input int unsigned value);
+  foreach (values[i]) if (values[i] == value) return 1;
+  return 0;
+endfunction
+
+// a table of the given length with frame starts at the listed entries
+task automatic load_table(input int unsigned length, input int unsigned frame_starts[$]);
+  for (int i = 0; i < int'(length); i++) begin
+    event_cfg_t ev;
+    ev = random_event();
+    ev.frame_first = listed(frame_starts, i);
+    ev.frame_last = listed(frame_starts, i + 1) || (i == int'(length) - 1);
+    write_entry(i, ev);
+  end
+endtask
+
+task automatic accept_swap(input int unsigned length);
+  bit accepted;
+  request_swap(length);
+  expect_check(length, accepted);
+  if (!accepted) $fatal(1, "valid table refused");
+  ref_new = bank_cfg[tb_shadow];
+  ref_new_len = length;
+  ref_pending = 1;
+endtask
+
+// one imaging step: trigger, start and finish the previous event, release old contexts
+row_t next_row;
+
+task automatic step(input logic [PORTS-1:0] missing = '0, input logic [PORTS-1:0] realigned = '0);
+  wait_waiting();
+  trigger(next_row, missing, realigned);
+  next_row = next_row + row_t'($urandom_range(200, 3000));
+  engines_run(ref_newest);
+  engines_leave(ref_newest);
+  for (int c = 0; c < CONTEXTS; c++) begin
+    if (ref_alloc[c] && ref_trig[c] && c != ref_newest) release_ctx(c);
+  end
+endtask
+
+task automatic step_hold();
+  trigger(next_row, '0, '0);
+  next_row = next_row + row_t'($urandom_range(200, 3000));
+  engines_run(ref_newest);
+  engines_leave(ref_newest);
+endtask
+
+function automatic int unsigned allocated_count();
+  int unsigned count = 0;
+  for (int c = 0; c < CONTEXTS; c++) count += ref_alloc[c];
+  return count;
+endfunction
+
+task automatic check_counts();
+  logic [31:0] data;
+  read_expect(TRIGGER_COUNT, 32'(ref_triggers));
+  read_expect(SKIP_COUNT, 32'(ref_skips));
+  read_reg(SEQ_STATUS, data);
+  expect_eq("sequence length", 64'(data[6:0]), 64'(ref_len));
+  expect_eq("table valid", 64'(data[16]), 64'(ref_valid));
+endtask
+
+
+task automatic test_sequencer();
+  logic [31:0] data;
+  logic [1:0] resp;
+  int unsigned starts[$] = '{0, 3};
+
+  load_table(6, starts);
+  accept_swap(6);
+
+  // pending with the block disabled: the event window stays closed
+  axi_write(EVT_BASE + 16'h40, 32'h0, 4'hF, resp);
+  expect_eq("event write while pending", 64'(resp), 64'(SLVERR));
+  axi_read(EVT_BASE, data, resp);
+  expect_eq("event read while pending", 64'(resp), 64'(SLVERR));
+  read_reg(SEQ_STATUS, data);
+  expect_eq("no active table while pending", 64'(data[17:0]), 0);
+  expect_eq("loss_cycles before the first event", 64'(ctl.loss_cycles), 64'(mirror[TIMING][15:8]));
+
+  // port 1 fully masked, so its absence does not mark events
+  write_ok(CHAN_MASK0, 32'hFFFF_0000);
+  mirror[CHAN_MASK0] = 32'hFFFF_0000;
+
+  auto_prep = 1;
+  next_row = row_t'($urandom());
+  write_ok(CTRL, 32'h1);
+  mirror[CTRL] = 32'h1;
+  wait_waiting();
+  read_reg(SWAP_STATUS, data);
+  expect_eq("pending after the first allocation", 64'(data[1]), 0);
+
+  step();
+  expect_eq("swap done count", 64'(ref_swaps_done), 1);
+  read_expect(SWAP_TRIGGER, ref_swap_trigger);
+  read_reg(STATUS, data);
+  expect_eq("swap done status", 64'(data[ST_SWAP_DONE]), 1);
+  expect_eq("loss_cycles of the newest event", 64'(ctl.loss_cycles), 64'(ref_loss));
+
+  step(.realigned(PORTS'(1) << $urandom_range(0, PORTS - 1)));
+  read_reg(STATUS, data);
+  expect_eq("realigned status", 64'(data[ST_REALIGNED]), 1);
+  step(.missing(PORTS'(2)));
+  read_reg(STATUS, data);
+  expect_eq("missing status for a masked port", 64'(data[ST_PORT_MISSING]), 0);
+  if (PORTS > 2) begin
+    step(.missing(PORTS'(4)));
+    read_reg(STATUS, data);
+    expect_eq("missing status", 64'(data[ST_PORT_MISSING]), 1);
+  end
+  write_ok(STATUS, 32'hFFFF_FFFF);
+
+  // port loss and data end of the running event
+  wait_waiting();
+  trigger(next_row, '0, '0);
+  next_row = next_row + 500;
+  @(negedge clk);
+  #2;
+  evt.port_lost = PORTS'(2);
+  @(negedge clk);
+  #2;
+  evt.port_lost = '0;
+  expect_eq("masked port loss", 64'(ctl.ctx_run[ref_newest].invalid), 0);
+  evt.port_lost = PORTS'(1);
+  @(negedge clk);
+  #2;
+  evt.port_lost = '0;
+  expect_eq("port loss", 64'(ctl.ctx_run[ref_newest].invalid), 1);
+  evt.data_end = 1'b1;
+  evt.data_end_row = next_row - 100;
+  @(negedge clk);
+  #2;
+  evt.data_end = 1'b0;
+  expect_eq("data end valid", 64'(ctl.ctx_run[ref_newest].end_valid), 1);
+  expect_eq("data end row", 64'(ctl.ctx_run[ref_newest].end_row), 64'(next_row - 100));
+  ref_end[ref_newest] = 1;
+  ref_end_row[ref_newest] = next_row - 100;
+  engines_run(ref_newest);
+  engines_leave(ref_newest);
+
+  // data end and port loss in the cycle of a trigger belong to the older event
+  wait_waiting();
+  trigger(next_row, '0, '0, 0, 0, 1, next_row - 37, PORTS'(1));
+  expect_eq("new event not flagged by the loss", 64'(ctl.ctx_run[ref_newest].invalid), 0);
+  next_row += 800;
+  engines_run(ref_newest);
+  engines_leave(ref_newest);
+  for (int c = 0; c < CONTEXTS; c++) begin
+    if (ref_alloc[c] && ref_trig[c] && c != ref_newest) release_ctx(c);
+  end
+
+  for (int i = 0; i < 14; i++) begin
+    step(.missing(PORTS'($urandom_range(0, 3) == 0 ? $urandom() : 0)),
+         .realigned(PORTS'($urandom_range(0, 5) == 0 ? $urandom() : 0)));
+    if (i % 5 == 0) expect_eq("loss_cycles", 64'(ctl.loss_cycles), 64'(ref_loss));
+  end
+  check_counts();
+  write_ok(STATUS, 32'hFFFF_FFFF);
+endtask
+
+// a trigger while the newest event is pending, and triggers with no context
+task automatic test_skips();
+  logic [31:0] data;
+  int unsigned first;
+  int unsigned skips_before;
+
+  wait_waiting();
+  first = ref_waiting_ctx;
+  trigger(next_row, '0, '0);
+  next_row += 700;
+  for (int c = 0; c < CONTEXTS; c++) begin
+    if (ref_alloc[c] && ref_trig[c] && c != ref_newest) release_ctx(c);
+  end
+
+  // some engines have not started the newest context yet
+  engines_run(first, ENGINES'($urandom_range(0, (1 << ENGINES) - 2)));
+  skips_before = ref_skips;
+  wait_waiting();
+  trigger(next_row, '0, '0);
+  next_row += 700;
+  expect_eq("pending skip counted", 64'(ref_skips), 64'(skips_before + 1));
+  expect_eq("skipped flag", 64'(ctl.ctx_run[ref_newest].skipped), 1);
+  read_reg(STATUS, data);
+  expect_eq("skipped status", 64'(data[ST_SKIPPED]), 1);
+  read_expect(SKIP_COUNT, 32'(ref_skips));
+  engines_run(first);
+  engines_leave(first);
+  engines_leave(ref_newest);
+  release_ctx(first);
+
+  // fill every context, then trigger with none free
+  while (1) begin
+    int unsigned busy = 0;
+    for (int c = 0; c < CONTEXTS; c++) busy += ref_alloc[c];
+    if (busy == CONTEXTS && !ref_waiting) break;
+    wait_waiting();
+    trigger(next_row, '0, '0);
+    next_row += 900;
+    engines_run(ref_newest);
+    engines_leave(ref_newest);
+  end
+  repeat (30) @(negedge clk);
+  for (int k = 0; k < 3; k++) begin
+    trigger(next_row, '0, '0);
+    next_row += 900;
+    read_reg(SEQ_STATUS, data);
+    expect_eq("pointer after a consumed event", 64'(data[13:8]), 64'(ref_ptr));
+  end
+  read_expect(SKIP_COUNT, 32'(ref_skips));
+
+  // a trigger right after a context frees is allocated and bound at once
+  repeat (30) @(negedge clk);
+  release_ctx(ref_next_ctx);
+  trigger(next_row, '0, '0, 1, 1);
+  next_row += 900;
+  engines_run(ref_newest);
+  engines_leave(ref_newest);
+  for (int c = 0; c < CONTEXTS; c++) begin
+    if (ref_alloc[c] && c != ref_newest) release_ctx(c);
+  end
+  for (int i = 0; i < 6; i++) step();
+  check_counts();
+  write_ok(STATUS, 32'hFFFF_FFFF);
+endtask
+
+// swaps accepted at different points of a frame
+task automatic test_swap_boundary();
+  logic [31:0] data;
+
+  for (int round = 0; round < 6; round++) begin
+    int unsigned length = $urandom_range(2, 8);
+    int unsigned starts[$];
+    int unsigned done_before;
+    int unsigned lead;
+    event_cfg_t new_cfg[64];
+
+    // the shadow still holds the previous table
+    for (int k = 0; k < 4; k++) begin
+      int unsigned entry = $urandom_range(0, 5);
+      if (bank_known[tb_shadow][entry]) begin
+        read_expect(EVT_BASE + 16'(64 * entry + 4 * (k + 1)), bank_words[tb_shadow][entry][k+1]);
+      end
+    end
+
+    starts = '{0};
+    for (int i = 1; i < int'(length); i++) if ($urandom_range(0, 2) == 0) starts.push_back(i);
+    load_table(length, starts);
+    new_cfg = bank_cfg[tb_shadow];
+    lead = $urandom_range(0, 5);
+    for (int i = 0; i < int'(lead); i++) step();
+    wait_waiting();
+    done_before = ref_swaps_done;
+    if (round == 2) begin
+      // every context busy, so nothing is allocated while the checker runs
+      while (allocated_count() < CONTEXTS) begin
+        step_hold();
+        wait_waiting();
+      end
+      fork
+        begin
+          @(write_accepted);
+          trigger(next_row, '0, '0, 1);
+        end
+      join_none
+      request_swap(length);
+      next_row += 800;
+      begin
+        bit accepted;
+        expect_check(length, accepted);
+        if (!accepted) $fatal(1, "valid table refused");
+        ref_new = new_cfg;
+        ref_new_len = length;
+        ref_pending = 1;
+      end
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (ref_alloc[c] && ref_trig[c] && c != ref_newest) begin
+          engines_run(c);
+          engines_leave(c);
+        end
+      end
+      engines_run(ref_newest);
+      engines_leave(ref_newest);
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (ref_alloc[c] && c != ref_newest) release_ctx(c);
+      end
+    end else if (round == 4) begin
+      // every context busy, so the swap can only take effect at a consumed event
+      while (allocated_count() < CONTEXTS) begin
+        step_hold();
+        wait_waiting();
+      end
+      step_hold();
+      accept_swap(length);
+      repeat (30) @(negedge clk);
+      while (ref_swaps_done == done_before) begin
+        trigger(next_row, '0, '0);
+        next_row += 900;
+        if (ref_triggers > 100000) $fatal(1, "swap never took effect");
+      end
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (ref_alloc[c] && c != ref_newest) release_ctx(c);
+      end
+      release_ctx(ref_newest);
+    end else begin
+      accept_swap(length);
+    end
+    while (ref_swaps_done == done_before) step();
+    read_expect(SWAP_TRIGGER, ref_swap_trigger);
+    read_reg(STATUS, data);
+    expect_eq("swap done status", 64'(data[ST_SWAP_DONE]), 1);
+    write_ok(STATUS, 32'(1) << ST_SWAP_DONE);
+    read_reg(SEQ_STATUS, data);
+    expect_eq("active length after swap", 64'(data[6:0]), 64'(length));
+    for (int i = 0; i < 3; i++) step();
+  end
+  check_counts();
+endtask
+
+// reset in the middle of register and trigger traffic
+task automatic test_reset_mid_traffic();
+  logic [31:0] data;
+  int unsigned starts[$] = '{0};
+
+  fork
+    begin
+      forever begin
+        logic [1:0] resp;
+        rw_reg_t r;
+        // enable and the channel mask stay as they are, so the sequencer keeps running
+        do begin
+          r = rw_regs[$urandom_range(0, rw_regs.size()-1)];
+        end while (r.addr == CTRL || (r.addr >= CHAN_MASK0 && r.addr < CHAN_MASK0 + 16));
+        axi_write(r.addr, $urandom(), 4'($urandom()), resp);
+        axi_read(16'h0080, data, resp);
+      end
+    end
+    begin
+      forever step();
+    end
+    begin
+      repeat ($urandom_range(50, 600)) @(negedge clk);
+    end
+  join_any
+  disable fork;
+
+  // one-cycle pulses of the stopped processes end here
+  ctl.release_valid = 1'b0;
+  evt.start = 1'b0;
+  evt.data_end = 1'b0;
+  evt.port_lost = '0;
+
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat ($urandom_range(
+      1, 8
+  )) begin
+    @(negedge clk);
+    #1;
+    expect_eq("arready in reset", 64'(axil.arready), 0);
+    expect_eq("awready in reset", 64'(axil.awready), 0);
+  end
+  idle_inputs();
+  ref_reset();
+  mirror_reset();
+  auto_prep = 0;
+  $display("%0d: access after reset", cycle);
+  test_access_after_reset();
+  $display("%0d: reset values", cycle);
+  test_reset_values();
+
+  // the block works again from a fresh table
+  load_table(3, starts);
+  accept_swap(3);
+  auto_prep = 1;
+  write_ok(CTRL, 32'h1);
+  mirror[CTRL] = 32'h1;
+  for (int i = 0; i < 5; i++) step();
+  check_counts();
+endtask
+
+initial begin
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  process::self().srandom(seed);
+  checks = 0;
+  cycle = 0;
+  allocations = 0;
+  prep_wait = 0;
+  auto_prep = 0;
+  idle_inputs();
+  build_rw_list();
+  mirror_reset();
+  ref_reset();
+  rst_n = 1'b0;
+  repeat (4) @(negedge clk);
+
+  $display("%0d: access after reset", cycle);
+  test_access_after_reset();
+  $display("%0d: reset values", cycle);
+  test_reset_values();
+  $display("%0d: rw registers", cycle);
+  test_rw_registers();
+  $display("%0d: read write overlap", cycle);
+  test_read_write_overlap();
+  $display("%0d: unmapped", cycle);
+  test_unmapped();
+  $display("%0d: tables", cycle);
+  test_tables();
+  $display("%0d: status", cycle);
+  test_status();
+  $display("%0d: checker", cycle);
+  test_checker();
+  $display("%0d: sequencer", cycle);
+  test_sequencer();
+  $display("%0d: skips", cycle);
+  test_skips();
+  $display("%0d: swap boundary", cycle);
+  test_swap_boundary();
+  $display("%0d: reset mid traffic", cycle);
+  test_reset_mid_traffic();
+
+  if (checks == 0 || allocations == 0) $fatal(1, "no checks ran");
+  $display("checks %0d, allocations %0d, triggers %0d, cycles %0d", checks, allocations,
+           ref_triggers, cycle);
+  $display("TEST PASSED");
+  $finish;
+end

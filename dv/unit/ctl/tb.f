@@ -1,0 +1,11 @@
++incdir+dv/unit/ctl
+rtl/pkg/hbf_pkg.sv
+rtl/pkg/hbf_geom_pkg.sv
+rtl/if/hbf_evt_if.sv
+rtl/if/hbf_ctl_if.sv
+rtl/if/hbf_axil_if.sv
+rtl/lib/hbf_ram_1r1w.sv
+-f rtl/ctl/ctl.f
+-f rtl/ctl/ctl_chk.f
+dv/unit/ctl/hbf_tb_ctl_pkg.sv
+dv/unit/ctl/hbf_tb_ctl.sv

@@ -1,0 +1,5 @@
+rtl/ctl/hbf_ctl_pkg.sv
+rtl/ctl/hbf_ctl_regs.sv
+rtl/ctl/hbf_ctl_check.sv
+rtl/ctl/hbf_ctl_seq.sv
+rtl/ctl/hbf_ctl.sv

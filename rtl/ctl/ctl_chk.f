@@ -1,0 +1,2 @@
+rtl/ctl/hbf_ctl_chk.sv
+rtl/ctl/hbf_ctl_bind.sv

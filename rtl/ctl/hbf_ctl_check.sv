@@ -1,0 +1,240 @@
+module hbf_ctl_check
+  import hbf_pkg::*;
+  import hbf_ctl_pkg::*;
+#(
+    parameter int unsigned RATE_LIMIT_KHZ = 40984
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic start,
+    input logic [SEQ_LEN_W-1:0] length,
+
+    // shadow bank read port
+    output logic re,
+    output logic [EVT_ADDR_W-1:0] raddr,
+    input logic [31:0] rdata,
+
+    output logic busy,
+    output logic done,
+    output logic accepted,
+    output logic [ENTRY_W-1:0] fail_index,
+    output check_reason_e fail_reason
+);
+
+  localparam int unsigned ENGINE_SHIFT = $clog2(ENGINES);
+  localparam int unsigned PER_ENGINE_W = 7 - ENGINE_SHIFT;
+  localparam int unsigned RATE_W = PER_ENGINE_W + 16;
+  localparam int unsigned CHECK_WORDS = 3;
+
+  typedef struct packed {
+    logic lines;
+    logic rate;
+    logic samples;
+    logic fs;
+    logic fnum;
+    logic decim;
+    logic taps;
+    logic tx_mode;
+  } fail_t;
+
+  // issue side
+  logic issuing;
+  logic [ENTRY_W-1:0] issue_entry;
+  logic [1:0] issue_word;
+  logic [SEQ_LEN_W-1:0] last_entry;
+  logic issue_last;
+
+  // return side
+  logic ret_valid;
+  logic [1:0] ret_word;
+  logic [ENTRY_W-1:0] ret_entry;
+  logic ret_last;
+  logic [5:0] first_lines;
+  logic [1:0] first_tx_mode;
+  logic [DEPTH_W-1:0] first_samples;
+  logic [15:0] first_fs;
+
+  // evaluation stages
+  logic eval_valid;
+  logic [ENTRY_W-1:0] eval_entry;
+  logic eval_last;
+  logic [5:0] eval_lines;
+  logic [1:0] eval_tx_mode;
+  logic [DEPTH_W-1:0] eval_samples;
+  logic [15:0] eval_fs;
+  logic [7:0] eval_fnum;
+  logic [4:0] eval_decim;
+  logic [6:0] eval_taps;
+  logic [PER_ENGINE_W-1:0] eval_per_engine;
+
+  logic judge_valid;
+  logic [ENTRY_W-1:0] judge_entry;
+  logic judge_last;
+  fail_t judge_fail;
+  logic [RATE_W-1:0] rate_khz;
+  check_reason_e first_reason;
+  logic unused_reserved;
+
+  assign issue_last = (SEQ_LEN_W'(issue_entry) == last_entry) && (issue_word == 2'(CHECK_WORDS - 1));
+  // word 1 bit 15 is reserved
+  assign unused_reserved = rdata[15];
+  assign re = issuing;
+  assign raddr = {issue_entry, EVENT_WORD_W'(issue_word)};
+
+  // address walk
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issuing <= 1'b0;
+      issue_entry <= '0;
+      issue_word <= '0;
+      last_entry <= '0;
+      busy <= 1'b0;
+    end else begin
+      if (start && !busy) begin
+        busy <= 1'b1;
+        issue_entry <= '0;
+        issue_word <= '0;
+        last_entry <= length - SEQ_LEN_W'(1);
+        issuing <= (length != '0) && (length <= SEQ_LEN_W'(SEQ_ENTRIES));
+      end else if (issuing) begin
+        if (issue_last) begin
+          issuing <= 1'b0;
+        end else if (issue_word == 2'(CHECK_WORDS - 1)) begin
+          issue_word  <= '0;
+          issue_entry <= issue_entry + 1'b1;
+        end else begin
+          issue_word <= issue_word + 1'b1;
+        end
+      end
+
+      if (done) begin
+        busy <= 1'b0;
+        issuing <= 1'b0;
+      end
+    end
+  end
+
+  // collect the three words of an entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ret_valid <= 1'b0;
+      ret_word <= '0;
+      ret_entry <= '0;
+      ret_last <= 1'b0;
+      first_lines <= '0;
+      first_tx_mode <= '0;
+      first_samples <= '0;
+      first_fs <= '0;
+    end else begin
+      ret_valid <= issuing && !done;
+      ret_word  <= issue_word;
+      ret_entry <= issue_entry;
+      ret_last  <= issue_last;
+      if (ret_valid && ret_word == 2'd0) begin
+        first_lines   <= rdata[5:0];
+        first_tx_mode <= rdata[13:12];
+      end
+      if (ret_valid && ret_word == 2'd1) begin
+        first_samples <= rdata[DEPTH_W-1:0];
+        first_fs <= rdata[31:16];
+      end
+    end
+  end
+
+  // stage one: fields of the entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eval_valid <= 1'b0;
+      eval_entry <= '0;
+      eval_last <= 1'b0;
+      eval_lines <= '0;
+      eval_tx_mode <= '0;
+      eval_samples <= '0;
+      eval_fs <= '0;
+      eval_fnum <= '0;
+      eval_decim <= '0;
+      eval_taps <= '0;
+      eval_per_engine <= '0;
+    end else begin
+      eval_valid <= ret_valid && (ret_word == 2'd2) && !done;
+      eval_entry <= ret_entry;
+      eval_last <= ret_last;
+      eval_lines <= first_lines;
+      eval_tx_mode <= first_tx_mode;
+      eval_samples <= first_samples;
+      eval_fs <= first_fs;
+      eval_fnum <= rdata[7:0];
+      eval_decim <= rdata[12:8];
+      eval_taps <= rdata[22:16];
+      eval_per_engine <= PER_ENGINE_W'((7'(first_lines) + 7'(ENGINES - 1)) >> ENGINE_SHIFT);
+    end
+  end
+
+  assign rate_khz = RATE_W'(eval_per_engine) * RATE_W'(eval_fs);
+
+  // stage two: rule outcomes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      judge_valid <= 1'b0;
+      judge_entry <= '0;
+      judge_last  <= 1'b0;
+      judge_fail  <= '0;
+    end else begin
+      judge_valid <= eval_valid && !done;
+      judge_entry <= eval_entry;
+      judge_last <= eval_last;
+      judge_fail.lines <= (eval_lines == '0) || (32'(eval_lines) > MAX_LINES);
+      judge_fail.rate <= (32'(rate_khz) > RATE_LIMIT_KHZ);
+      judge_fail.samples <= (eval_samples == '0) || (32'(eval_samples) > SAMPLES_MAX);
+      judge_fail.fs <= (32'(eval_fs) < FS_KHZ_MIN) || (32'(eval_fs) > FS_KHZ_MAX);
+      judge_fail.fnum <= (32'(eval_fnum) < FNUM_MIN) || (32'(eval_fnum) > FNUM_MAX);
+      judge_fail.decim <= (eval_decim == '0) || (32'(eval_decim) > DECIM_MAX);
+      judge_fail.taps <= (eval_taps == '0) || (32'(eval_taps) > TAPS_MAX);
+      judge_fail.tx_mode <= (eval_tx_mode == 2'd3);
+    end
+  end
+
+  always_comb begin
+    first_reason = REASON_NONE;
+    if (judge_fail.tx_mode) first_reason = REASON_TX_MODE;
+    if (judge_fail.taps) first_reason = REASON_TAPS;
+    if (judge_fail.decim) first_reason = REASON_DECIM;
+    if (judge_fail.fnum) first_reason = REASON_FNUM;
+    if (judge_fail.fs) first_reason = REASON_FS;
+    if (judge_fail.samples) first_reason = REASON_SAMPLES;
+    if (judge_fail.rate) first_reason = REASON_RATE;
+    if (judge_fail.lines) first_reason = REASON_LINES;
+  end
+
+  // result
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done <= 1'b0;
+      accepted <= 1'b0;
+      fail_index <= '0;
+      fail_reason <= REASON_NONE;
+    end else begin
+      done <= 1'b0;
+      if (start && !busy && ((length == '0) || (length > SEQ_LEN_W'(SEQ_ENTRIES)))) begin
+        done <= 1'b1;
+        accepted <= 1'b0;
+        fail_index <= '0;
+        fail_reason <= REASON_SEQ_LEN;
+      end else if (judge_valid && !done && busy) begin
+        if (first_reason != REASON_NONE) begin
+          done <= 1'b1;
+          accepted <= 1'b0;
+          fail_index <= judge_entry;
+          fail_reason <= first_reason;
+        end else if (judge_last) begin
+          done <= 1'b1;
+          accepted <= 1'b1;
+          fail_index <= '0;
+          fail_reason <= REASON_NONE;
+        end
+      end
+    end
+  end
+
+endmodule

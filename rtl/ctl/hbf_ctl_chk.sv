@@ -1,0 +1,101 @@
+module hbf_ctl_chk
+  import hbf_pkg::*;
+  import hbf_ctl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic awvalid,
+    input logic awready,
+    input logic wready,
+    input logic arvalid,
+    input logic arready,
+    input logic bvalid,
+    input logic bready,
+    input logic [1:0] bresp,
+    input logic rvalid,
+    input logic rready,
+    input logic [31:0] rdata,
+    input logic [1:0] rresp,
+
+    input logic stage_re,
+    input logic stage_bank,
+    input logic check_re,
+    input logic evt_re,
+    input logic evt_we,
+    input logic active_bank,
+    input logic table_busy,
+
+    input logic [CONTEXTS-1:0] ctx_allocated,
+    input event_cfg_t ctx_cfg[CONTEXTS],
+    input logic prep_valid,
+    input ctx_t prep_ctx,
+    input logic prep_start,
+    input logic release_valid,
+    input ctx_t release_ctx
+);
+
+  // bus handshakes
+  a_reset_ready :
+  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready);
+
+  a_aw_w_together :
+  assert property (@(posedge clk) disable iff (!rst_n) awready == wready);
+
+  a_ready_needs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) awready |-> awvalid);
+
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ));
+
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      rdata
+  ) && $stable(
+      rresp
+  ));
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) arready |-> arvalid && !rvalid);
+
+  // bank ports
+  a_shadow_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_re && stage_bank != active_bank |-> !check_re && !evt_re);
+
+  a_checker_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(check_re && evt_re));
+
+  a_no_write_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_we |-> !table_busy);
+
+  // contexts
+  a_prep_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prep_valid && !prep_start |=> prep_valid && $stable(
+      prep_ctx
+  ));
+
+  a_prep_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) prep_valid |-> ctx_allocated[prep_ctx]);
+
+  a_release_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> ctx_allocated[release_ctx]);
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
+    event_cfg_t cfg_prev;
+    logic allocated_prev;
+
+    always_ff @(posedge clk) begin
+      cfg_prev <= ctx_cfg[c];
+      allocated_prev <= ctx_allocated[c];
+    end
+
+    a_cfg_fixed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_allocated[c] && allocated_prev |-> ctx_cfg[c] == cfg_prev);
+  end
+
+endmodule

@@ -1,0 +1,454 @@
+module hbf_ctl_seq
+  import hbf_pkg::*;
+  import hbf_ctl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic enable,
+    input logic [CHANNELS-1:0] chan_mask,
+    input logic [7:0] glb_loss_cycles,
+    input logic [SEQ_LEN_W-1:0] seq_len,
+    input logic swap_request,
+
+    // shadow writes, for the frame_first copies
+    input logic evt_we,
+    input logic [EVT_ADDR_W-1:0] evt_waddr,
+    input logic evt_frame_first,
+
+    // staging read port, on either bank
+    output logic stage_re,
+    output logic stage_bank,
+    output logic [EVT_ADDR_W-1:0] stage_raddr,
+    input logic [31:0] bank_rdata[2],
+
+    // checker
+    output logic check_start,
+    output logic [SEQ_LEN_W-1:0] check_length,
+    input logic check_busy,
+    input logic check_done,
+    input logic check_accepted,
+    input logic [ENTRY_W-1:0] check_index,
+    input check_reason_e check_reason,
+
+    // triggers and port events
+    input logic evt_start,
+    input row_t evt_start_row,
+    input logic [PORTS-1:0] evt_start_missing,
+    input logic [PORTS-1:0] evt_start_realigned,
+    input logic evt_data_end,
+    input row_t evt_data_end_row,
+    input logic [PORTS-1:0] evt_port_lost,
+
+    // contexts
+    output logic [CONTEXTS-1:0] ctx_allocated,
+    output event_cfg_t ctx_cfg[CONTEXTS],
+    output ctx_run_t ctx_run[CONTEXTS],
+    output logic [7:0] loss_cycles,
+    output logic prep_valid,
+    output ctx_t prep_ctx,
+    input logic prep_start,
+    input ctx_t eng_ctx[ENGINES],
+    input logic [ENGINES-1:0] eng_busy,
+    input logic release_valid,
+    input ctx_t release_ctx,
+
+    // status
+    output logic active_bank,
+    output logic table_busy,
+    output logic realigned,
+    output logic port_missing,
+    output logic skipped,
+    output logic swap_refused,
+    output logic swap_done,
+    output logic [31:0] trigger_count,
+    output logic [31:0] swap_trigger,
+    output logic [31:0] seq_status,
+    output logic [31:0] swap_status,
+    output logic [31:0] ctx_state,
+    output logic [31:0] engine_state
+);
+
+  typedef enum logic [1:0] {
+    SWAP_IDLE = 2'd0,
+    SWAP_CHECKING = 2'd1,
+    SWAP_PENDING = 2'd2
+  } swap_state_e;
+
+  // swap and table state
+  swap_state_e swap_state;
+  swap_result_e swap_result;
+  logic [ENTRY_W-1:0] swap_index;
+  check_reason_e swap_reason;
+  logic [SEQ_LEN_W-1:0] pending_len;
+  logic [SEQ_LEN_W-1:0] active_len;
+  logic table_valid;
+  logic [SEQ_ENTRIES-1:0] frame_first[2];
+  logic [ENTRY_W-1:0] seq_ptr;
+  logic flip_here;
+  logic can_stage;
+
+  // staging
+  logic staging;
+  logic staged_valid;
+  logic stage_flip;
+  logic [ENTRY_W-1:0] stage_entry;
+  logic [EVENT_WORD_W-1:0] issue_word;
+  logic issue_done;
+  logic ret_valid;
+  logic [EVENT_WORD_W-1:0] ret_word;
+  logic ret_bank;
+  event_cfg_t staged_cfg;
+  logic stage_kill;
+
+  // contexts
+  ctx_t next_ctx;
+  ctx_t newest_ctx;
+  logic newest_live;
+  logic waiting_valid;
+  ctx_t waiting_ctx;
+  ctx_t prep_ptr;
+  logic [CONTEXTS-1:0] prep_pending;
+  logic [CONTEXTS-1:0] swap_first;
+  logic [7:0] newest_loss;
+  logic newest_seen;
+  logic [ENGINES-1:0] eng_started;
+  ctx_t eng_ctx_prev[ENGINES];
+
+  // per-cycle decisions
+  logic trigger;
+  logic alloc_ready;
+  logic alloc_fire;
+  logic bind_fire;
+  ctx_t bind_ctx;
+  logic bind_new_table;
+  logic consume;
+  logic pending_event;
+  logic bind_invalid;
+  logic [PORTS-1:0] port_unmasked;
+  logic lost_unmasked;
+  logic [SEQ_LEN_W-1:0] use_len;
+  logic [ENTRY_W-1:0] ptr_after;
+  logic [ENTRY_W-1:0] consume_ptr;
+  logic flip_now;
+
+  function automatic logic [ENTRY_W-1:0] wrap_next(input logic [ENTRY_W-1:0] entry,
+                                                   input logic [SEQ_LEN_W-1:0] length);
+    logic [SEQ_LEN_W-1:0] next;
+    next = SEQ_LEN_W'(entry) + SEQ_LEN_W'(1);
+    return (next >= length) ? '0 : next[ENTRY_W-1:0];
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      port_unmasked[p] = !(&chan_mask[p*LANES+:LANES]);
+    end
+  end
+
+  assign lost_unmasked = |(evt_port_lost & port_unmasked);
+  assign bind_invalid = (|evt_start_realigned) || (|(evt_start_missing & port_unmasked));
+
+  assign flip_here = (swap_state == SWAP_PENDING) && (!table_valid || frame_first[active_bank][seq_ptr]);
+  assign can_stage = table_valid || (swap_state == SWAP_PENDING);
+
+  // triggers and allocation
+  assign trigger = evt_start && enable;
+  assign alloc_ready = enable && staged_valid && !ctx_allocated[next_ctx];
+  assign alloc_fire = alloc_ready && !waiting_valid;
+  assign pending_event = newest_live && !(&eng_started);
+  assign bind_fire = trigger && (waiting_valid || alloc_fire);
+  assign bind_ctx = waiting_valid ? waiting_ctx : next_ctx;
+  assign bind_new_table = waiting_valid ? swap_first[waiting_ctx] : stage_flip;
+  assign consume = trigger && !bind_fire && can_stage;
+  assign flip_now = (alloc_fire && stage_flip) || (consume && flip_here);
+  assign use_len = flip_now ? pending_len : active_len;
+  assign ptr_after = wrap_next(stage_entry, use_len);
+  assign consume_ptr = flip_here ? wrap_next('0, pending_len) : wrap_next(seq_ptr, active_len);
+
+  // restage on acceptance, because the staged entry was chosen before the new
+  // table could take effect at the pointer
+  assign stage_kill = consume || (check_done && check_accepted);
+
+  // swap state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      swap_state <= SWAP_IDLE;
+      swap_result <= SWAP_NONE;
+      swap_index <= '0;
+      swap_reason <= REASON_NONE;
+      pending_len <= '0;
+      active_len <= '0;
+      table_valid <= 1'b0;
+      active_bank <= 1'b0;
+      seq_ptr <= '0;
+      check_start <= 1'b0;
+      check_length <= '0;
+      swap_refused <= 1'b0;
+    end else begin
+      check_start  <= 1'b0;
+      swap_refused <= 1'b0;
+
+      case (swap_state)
+        SWAP_IDLE: begin
+          if (swap_request) begin
+            swap_state   <= SWAP_CHECKING;
+            check_start  <= 1'b1;
+            check_length <= seq_len;
+            pending_len  <= seq_len;
+          end
+        end
+        SWAP_CHECKING: begin
+          if (check_done) begin
+            swap_index  <= check_index;
+            swap_reason <= check_reason;
+            if (check_accepted) begin
+              swap_state  <= SWAP_PENDING;
+              swap_result <= SWAP_ACCEPTED;
+            end else begin
+              swap_state   <= SWAP_IDLE;
+              swap_result  <= SWAP_REFUSED;
+              swap_refused <= 1'b1;
+            end
+          end
+        end
+        default: ;
+      endcase
+
+      if (flip_now) begin
+        swap_state  <= SWAP_IDLE;
+        active_bank <= !active_bank;
+        active_len  <= pending_len;
+        table_valid <= 1'b1;
+      end
+
+      if (alloc_fire) begin
+        seq_ptr <= ptr_after;
+      end else if (consume) begin
+        seq_ptr <= consume_ptr;
+      end
+    end
+  end
+
+  // frame_first copies of both banks
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_first[0] <= '0;
+      frame_first[1] <= '0;
+    end else if (evt_we && evt_waddr[EVENT_WORD_W-1:0] == '0) begin
+      frame_first[!active_bank][evt_waddr[EVT_ADDR_W-1:EVENT_WORD_W]] <= evt_frame_first;
+    end
+  end
+
+  // staging copy of the next entry
+  assign stage_re = staging && !issue_done && !stage_kill;
+  assign stage_raddr = {stage_entry, issue_word};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staging <= 1'b0;
+      staged_valid <= 1'b0;
+      stage_flip <= 1'b0;
+      stage_bank <= 1'b0;
+      stage_entry <= '0;
+      issue_word <= '0;
+      issue_done <= 1'b0;
+      ret_valid <= 1'b0;
+      ret_word <= '0;
+      ret_bank <= 1'b0;
+      staged_cfg <= '0;
+    end else begin
+      ret_valid <= stage_re;
+      ret_word  <= issue_word;
+      ret_bank  <= stage_bank;
+
+      if (stage_kill || alloc_fire) begin
+        staging <= 1'b0;
+        staged_valid <= 1'b0;
+        ret_valid <= 1'b0;
+      end else if (!staging && !staged_valid && can_stage) begin
+        staging <= 1'b1;
+        stage_flip <= flip_here;
+        stage_bank <= flip_here ? !active_bank : active_bank;
+        stage_entry <= flip_here ? '0 : seq_ptr;
+        issue_word <= '0;
+        issue_done <= 1'b0;
+      end else if (staging) begin
+        if (stage_re) begin
+          issue_word <= issue_word + 1'b1;
+          issue_done <= (issue_word == EVENT_WORD_W'(EVENT_USED_WORDS - 1));
+        end
+        if (ret_valid) begin
+          staged_cfg <= event_set_word(staged_cfg, ret_word, bank_rdata[ret_bank]);
+          if (ret_word == EVENT_WORD_W'(EVENT_USED_WORDS - 1)) begin
+            staging <= 1'b0;
+            staged_valid <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // contexts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_allocated <= '0;
+      next_ctx <= '0;
+      newest_ctx <= '0;
+      newest_live <= 1'b0;
+      waiting_valid <= 1'b0;
+      waiting_ctx <= '0;
+      prep_ptr <= '0;
+      prep_pending <= '0;
+      swap_first <= '0;
+      newest_loss <= '0;
+      newest_seen <= 1'b0;
+      trigger_count <= '0;
+      swap_trigger <= '0;
+      skipped <= 1'b0;
+      swap_done <= 1'b0;
+      realigned <= 1'b0;
+      port_missing <= 1'b0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        ctx_cfg[c] <= '0;
+        ctx_run[c] <= '0;
+      end
+    end else begin
+      skipped <= 1'b0;
+      swap_done <= 1'b0;
+      realigned <= trigger && (|evt_start_realigned);
+      port_missing <= trigger && (|(evt_start_missing & port_unmasked));
+
+      // release
+      if (release_valid) begin
+        ctx_allocated[release_ctx] <= 1'b0;
+        prep_pending[release_ctx] <= 1'b0;
+        swap_first[release_ctx] <= 1'b0;
+        ctx_run[release_ctx] <= '0;
+        if (newest_live && release_ctx == newest_ctx) begin
+          newest_live <= 1'b0;
+        end
+      end
+
+      // allocate
+      if (alloc_fire) begin
+        ctx_allocated[next_ctx] <= 1'b1;
+        ctx_cfg[next_ctx] <= staged_cfg;
+        ctx_run[next_ctx] <= '0;
+        ctx_run[next_ctx].seq_index <= stage_entry;
+        prep_pending[next_ctx] <= 1'b1;
+        swap_first[next_ctx] <= stage_flip;
+        next_ctx <= next_ctx + 1'b1;
+        waiting_valid <= 1'b1;
+        waiting_ctx <= next_ctx;
+      end
+
+      // preparation handshake
+      if (prep_start && prep_valid) begin
+        prep_pending[prep_ptr] <= 1'b0;
+        prep_ptr <= prep_ptr + 1'b1;
+      end
+
+      // end of the newest event
+      if (newest_live && !ctx_run[newest_ctx].end_valid && (evt_data_end || trigger)) begin
+        ctx_run[newest_ctx].end_valid <= 1'b1;
+        ctx_run[newest_ctx].end_row   <= evt_data_end ? evt_data_end_row : evt_start_row;
+      end
+      if (newest_live && lost_unmasked) begin
+        ctx_run[newest_ctx].invalid <= 1'b1;
+      end
+
+      // trigger
+      if (trigger) begin
+        trigger_count <= trigger_count + 32'd1;
+      end
+      if (bind_fire) begin
+        ctx_run[bind_ctx].triggered <= 1'b1;
+        ctx_run[bind_ctx].skipped <= pending_event;
+        ctx_run[bind_ctx].base <= evt_start_row;
+        ctx_run[bind_ctx].invalid <= bind_invalid;
+        ctx_run[bind_ctx].trigger_count <= trigger_count[15:0];
+        newest_ctx <= bind_ctx;
+        newest_live <= 1'b1;
+        newest_seen <= 1'b1;
+        newest_loss <= waiting_valid ? ctx_cfg[waiting_ctx].loss_cycles : staged_cfg.loss_cycles;
+        waiting_valid <= 1'b0;
+        skipped <= pending_event;
+        if (bind_new_table) begin
+          swap_done <= 1'b1;
+          swap_trigger <= trigger_count;
+        end
+      end else if (trigger) begin
+        skipped <= 1'b1;
+        if (consume && flip_here) begin
+          swap_done <= 1'b1;
+          swap_trigger <= trigger_count;
+        end
+      end
+    end
+  end
+
+  assign prep_valid = prep_pending[prep_ptr];
+  assign prep_ctx = prep_ptr;
+  assign loss_cycles = newest_seen ? newest_loss : glb_loss_cycles;
+  assign table_busy = (swap_state != SWAP_IDLE) || check_busy;
+
+  // engine progress against the newest context
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eng_started <= '0;
+      for (int e = 0; e < ENGINES; e++) begin
+        eng_ctx_prev[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < ENGINES; e++) begin
+        eng_ctx_prev[e] <= eng_ctx[e];
+        if (bind_fire) begin
+          eng_started[e] <= 1'b0;
+        end else if ((eng_ctx[e] == newest_ctx && eng_busy[e])
+            || (eng_ctx_prev[e] == newest_ctx && eng_ctx[e] != newest_ctx)) begin
+          eng_started[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // debug views
+  always_comb begin
+    seq_status = '0;
+    seq_status[SEQ_LEN_W-1:0] = active_len;
+    seq_status[8+:ENTRY_W] = seq_ptr;
+    seq_status[16] = table_valid;
+    seq_status[17] = active_bank;
+    seq_status[18] = staged_valid;
+
+    swap_status = '0;
+    swap_status[0] = (swap_state == SWAP_CHECKING);
+    swap_status[1] = (swap_state == SWAP_PENDING);
+    swap_status[5:4] = swap_result;
+    swap_status[8+:ENTRY_W] = swap_index;
+    swap_status[19:16] = swap_reason;
+
+    ctx_state = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      ctx_state[4*c]   = ctx_allocated[c];
+      ctx_state[4*c+1] = ctx_run[c].triggered;
+      ctx_state[4*c+2] = ctx_run[c].skipped;
+      ctx_state[4*c+3] = ctx_run[c].invalid;
+    end
+    ctx_state[16+:CTX_W] = next_ctx;
+    ctx_state[18+:CTX_W] = newest_ctx;
+    ctx_state[20] = newest_live;
+    ctx_state[21] = waiting_valid;
+    ctx_state[22] = pending_event;
+    ctx_state[24+:CTX_W] = prep_ptr;
+    ctx_state[26] = prep_valid;
+
+    engine_state = '0;
+    for (int e = 0; e < ENGINES; e++) begin
+      engine_state[4*e+:CTX_W] = eng_ctx[e];
+      engine_state[4*e+2] = eng_started[e];
+      engine_state[4*e+3] = eng_busy[e];
+    end
+  end
+
+endmodule
