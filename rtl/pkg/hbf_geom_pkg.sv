@@ -2,35 +2,53 @@ package hbf_geom_pkg;
 
   import hbf_pkg::*;
 
-  // tracker arithmetic
+  // tracker arithmetic, distances in quarter units
   localparam int unsigned DIST_W = 22;
-  localparam int unsigned DIST2_W = 48;
-  localparam int unsigned DIFF_W = 32;
-  localparam int unsigned PROJ_W = 24;
+  localparam int unsigned DIST2_W = 58;
+  localparam int unsigned RESID_W = 42;
+  localparam int unsigned DIFF_W = 46;
+  localparam int unsigned DIFF2_W = 32;
+  localparam int unsigned PROJ_W = 36;
+  localparam int unsigned PSTEP_W = 24;
+  localparam int unsigned TX_W = 44;
   localparam int unsigned SEED_BLOCK = 256;
-  localparam int unsigned BLOCK_W = DEPTH_W - $clog2(SEED_BLOCK) + 1;
+  localparam int unsigned BLOCK_NUM_W = DEPTH_W - $clog2(SEED_BLOCK);
+  localparam int unsigned BLOCK_W = BLOCK_NUM_W + 1;
+  localparam logic [BLOCK_NUM_W-1:0] BLOCK_NONE = '1;
+
+  // fractional bits of the transmit terms and of the applied delay sum
+  localparam int unsigned TX_FRAC = 20;
+
+  // geometry formats
+  localparam int unsigned COORD_W = 32;
+  localparam int unsigned DIR_W = 26;
+  localparam int unsigned NORMAL_W = 16;
+
+  // command to lane delay
+  localparam int unsigned DLY_LAT = 13;
 
   // receive tracker seed of one lane state
   typedef struct packed {
-    logic [DIST2_W-1:0] dist2;
+    logic signed [RESID_W-1:0] resid;
     logic signed [DIFF_W-1:0] diff1;
     logic [DIST_W-1:0] distance;
     logic signed [PROJ_W-1:0] proj;
-    logic signed [PROJ_W-1:0] proj_step;
+    logic signed [PSTEP_W-1:0] proj_step;
   } rx_seed_t;
 
-  // transmit tracker seed of one slot
+  // transmit tracker seed of one slot; a plane wave keeps its distance in
+  // base and its step in diff1
   typedef struct packed {
-    logic [DIST2_W-1:0] dist2;
+    logic plane;
+    logic signed [RESID_W-1:0] resid;
     logic signed [DIFF_W-1:0] diff1;
     logic [DIST_W-1:0] distance;
-    logic signed [DIST_W+1:0] base;
-    logic negate;
+    logic signed [TX_W-1:0] base;
   } tx_seed_t;
 
   // what the engine needs of a line besides its seeds
   typedef struct packed {
-    logic signed [DIFF_W-1:0] diff2;
+    logic signed [DIFF2_W-1:0] diff2;
     logic signed [DELAY_W-1:0] first_bound;
     depth_t focal_sample;
     logic [DELAY_W-1:0] focal_jump;
@@ -39,5 +57,86 @@ package hbf_geom_pkg;
     logic signed [23:0] ap_center_step;
     logic [23:0] ap_half_step;
   } line_setup_t;
+
+  // work items of the seed pipeline in hbf_geom
+  typedef enum logic [2:0] {
+    ITEM_RX = 3'd0,
+    ITEM_TX = 3'd1,
+    ITEM_PLANE = 3'd2,
+    ITEM_FOCAL = 3'd3,
+    ITEM_BASE = 3'd4
+  } item_kind_e;
+
+  localparam int unsigned SCALE_W = 32;
+  localparam int unsigned S2_W = 28;
+  localparam int unsigned ROOT_IN_W = 60;
+
+  typedef struct packed {
+    logic [ENGINE_W-1:0] engine;
+    logic buffer;
+    logic [SLOT_W-1:0] slot;
+    logic [GROUP_W-1:0] group;
+    logic [3:0] lane;
+    logic [BLOCK_NUM_W-1:0] block;
+    logic in_aperture;
+  } seed_tag_t;
+
+  typedef struct packed {
+    item_kind_e kind;
+    seed_tag_t tag;
+    depth_t depth;
+    logic signed [COORD_W-1:0] origin_x;
+    logic signed [COORD_W-1:0] origin_z;
+    logic signed [DIR_W-1:0] dir_x;
+    logic signed [DIR_W-1:0] dir_z;
+    logic [S2_W-1:0] s2;
+    pos_t point_x;
+    pos_t point_z;
+    logic signed [DIR_W-1:0] normal_x;
+    logic signed [DIR_W-1:0] normal_z;
+    logic [SCALE_W-1:0] scale;
+  } seed_item_t;
+
+  typedef struct packed {
+    item_kind_e kind;
+    seed_tag_t tag;
+    logic [ROOT_IN_W/2-1:0] distance;
+    logic signed [RESID_W-1:0] resid;
+    logic signed [DIFF_W-1:0] diff1;
+    logic signed [PROJ_W-1:0] proj;
+    logic signed [PSTEP_W-1:0] proj_step;
+    logic signed [TX_W-1:0] plane_distance;
+  } seed_result_t;
+
+  // event parameters used by the line constants
+  typedef struct packed {
+    logic [1:0] probe;
+    tx_mode_e tx_mode;
+    logic [5:0] lines;
+    logic [DEPTH_W-1:0] samples;
+    logic [15:0] fs_khz;
+    logic [11:0] sound_mps;
+    logic signed [15:0] line_pos0;
+    logic signed [15:0] line_pos_step;
+    angle_t steer0;
+    angle_t steer_step;
+    pos_t tx_origin_x;
+    pos_t tx_source_x;
+    pos_t tx_source_z;
+    angle_t tx_angle;
+    logic [7:0] fnum;
+  } line_cfg_t;
+
+  // per-line constants kept by hbf_geom for re-seeds
+  typedef struct packed {
+    logic signed [COORD_W-1:0] origin_x;
+    logic signed [COORD_W-1:0] origin_z;
+    logic signed [DIR_W-1:0] dir_x;
+    logic signed [DIR_W-1:0] dir_z;
+    logic [S2_W-1:0] s2;
+    depth_t focal_sample;
+    logic signed [23:0] ap_center0;
+    logic signed [23:0] ap_center_step;
+  } line_const_t;
 
 endpackage

@@ -1,0 +1,632 @@
+Delay computation
+=================
+
+The applied delay of every lane is computed on the fly from the event's
+geometry. ``hbf_geom`` turns the event parameters and the element tables into
+a few constants per line and into seeds, one per element, line and block of
+256 depth samples. Each engine's ``hbf_dly`` keeps one tracker state per lane,
+slot and group. At a seed sample the state is loaded from the seeds, and at
+every other depth sample it is advanced by adds and shifts only. The tracker
+delivers the receive distance, and the slot's transmit tracker the transmit
+distance. Their sum is rounded once to 1/16 sample.
+
+Every value below is an integer. ``>>`` is an arithmetic shift right
+(rounding toward minus infinity), ``floor`` and ``ceil`` round a rational
+toward minus and plus infinity, ``isqrt(x)`` is the largest integer whose
+square does not exceed ``x``, and every other operation is exact. A model that
+uses 64-bit integers, and 128-bit integers where a product exceeds 63 bits,
+reproduces every bit.
+
+Units
+-----
+
+One unit ``u`` is ``c / (16 fs)``, so that a one-way distance in ``u`` equals
+a travel time in 1/16 sample. The datapath works in quarter units
+(``Q = u / 4``). Depth sample ``n`` of a line lies ``8 n`` units, or ``32 n``
+quarter units, from the line origin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Width
+   * - table position (``pos_t``)
+     - 1/8 um, signed
+     - 24
+   * - scaled position, line origin, sample point
+     - 2^-8 Q, signed
+     - 32
+   * - direction and transmit angle (sine, cosine)
+     - 2^-24, signed
+     - 26
+   * - angle inside the CORDIC
+     - 2^-29 rad, signed
+     - 32
+   * - squared distance ``D2``, first difference ``g``, second difference
+     - 2^-16 Q^2
+     - 58, 46, 32
+   * - tracked distance ``q``
+     - Q, unsigned
+     - 22 (``DIST_W``)
+   * - projection on the element normal, its step
+     - 2^-12 Q, signed
+     - 36, 24
+   * - transmit base, plane-wave transmit distance and step
+     - 2^-20 Q, signed
+     - 44, 46
+   * - applied delay ``D``
+     - u (1/16 sample), signed
+     - 24
+
+Event constants
+---------------
+
+``hbf_geom`` keeps its own copy of the probe and element tables, written from
+the table broadcast. It fixes the parameters of context ``c`` when it pulses
+``prep_start``: the probe entry is copied then, and ``ctx_cfg[c]`` does not
+change until the context is released. Element positions and normals are read
+from the table copy whenever seeds are formed, so the element table of a probe
+must not be rewritten while an event that uses the probe is in flight.
+
+The scale factor, in 2^-32 Q per 1/8 um, is
+
+.. code-block:: text
+
+   scale = floor(fs_khz * 2^32 / (125 * sound_mps))
+
+It is formed by a restoring division (one quotient bit per cycle). A position
+``v`` from a table or from the event parameters is scaled by
+
+.. code-block:: text
+
+   X(v) = (v * scale + 2^23) >> 24
+
+The element tables hold, per probe ``p`` and element ``e``, the position
+``x``, ``z`` (``pos_t`` in bits 23:0 of ``tbl_data``) and the normal ``nx``,
+``nz`` (signed Q1.15 in bits 15:0). For element ``e`` of the event's probe
+
+.. code-block:: text
+
+   Ex(e) = X(x(e))        Ez(e) = X(z(e))
+
+Every channel ``e = 0 .. 127`` is seeded, including channels at or beyond the
+probe's element count, from whatever the table holds there.
+
+The probe table holds the kind (bits 1:0), the element count ``N_el`` (bits
+7:0), the pitch (bits 23:0, 1/8 um) and the convex radius (bits 23:0, 1/8 um).
+A convex probe has its center of curvature at ``x = 0``, ``z = -radius``, and
+its elements lie on that circle on the side of positive ``z``.
+
+Sine and cosine
+---------------
+
+Sine and cosine come from a 28-iteration CORDIC. The rotation of an angle
+``theta`` (2^-29 rad) works as follows.
+
+.. code-block:: text
+
+   flip = 0
+   if theta >  843314857: theta = theta - 1686629713, flip = 1
+   if theta < -843314857: theta = theta + 1686629713, flip = 1
+   x = 652032874, y = 0, z = theta
+   for i = 0 .. 27:
+       if z >= 0: x, y, z = x - (y >> i), y + (x >> i), z - a[i]
+       else:      x, y, z = x + (y >> i), y - (x >> i), z + a[i]
+   if flip: x, y = -x, -y
+   ROT(theta) = ((y + 32) >> 6, (x + 32) >> 6)       (sine, cosine in 2^-24)
+
+The vectoring of a vector ``(X, Y)`` with ``X > 0`` returns its angle from the
+``X`` axis toward ``Y`` in 2^-29 rad.
+
+.. code-block:: text
+
+   z = 0
+   for i = 0 .. 27:
+       if Y >= 0: X, Y, z = X + (Y >> i), Y - (X >> i), z + a[i]
+       else:      X, Y, z = X - (Y >> i), Y + (X >> i), z - a[i]
+   VEC(X, Y) = z
+
+The intermediate values need 32 bits in the rotation and 52 bits in the
+vectoring. The constants are ``a[i] = round(2^29 atan(2^-i))``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - a[i]
+     - i
+     - a[i]
+   * - 0
+     - 421657428
+     - 14
+     - 32768
+   * - 1
+     - 248918915
+     - 15
+     - 16384
+   * - 2
+     - 131521918
+     - 16
+     - 8192
+   * - 3
+     - 66762579
+     - 17
+     - 4096
+   * - 4
+     - 33510843
+     - 18
+     - 2048
+   * - 5
+     - 16771758
+     - 19
+     - 1024
+   * - 6
+     - 8387925
+     - 20
+     - 512
+   * - 7
+     - 4194219
+     - 21
+     - 256
+   * - 8
+     - 2097141
+     - 22
+     - 128
+   * - 9
+     - 1048575
+     - 23
+     - 64
+   * - 10
+     - 524288
+     - 24
+     - 32
+   * - 11
+     - 262144
+     - 25
+     - 16
+   * - 12
+     - 131072
+     - 26
+     - 8
+   * - 13
+     - 65536
+     - 27
+     - 4
+
+Lines
+-----
+
+Line ``l`` of the event (``0 <= l < lines``) has the position and steering
+
+.. code-block:: text
+
+   pos   = line_pos0 + l * line_pos_step          Q8.8 element index
+   steer = steer0 + l * steer_step                2^-14 rad
+
+For a phased probe ``pos = line_pos0`` for every line. The origin is
+interpolated between the scaled positions of two neighbouring elements.
+
+.. code-block:: text
+
+   i  = min(max(pos >> 8, 0), N_el - 2)
+   f  = pos - 256 * i
+   Ox = Ex(i) + ((f * (Ex(i+1) - Ex(i)) + 128) >> 8)
+   Oz = Ez(i) + ((f * (Ez(i+1) - Ez(i)) + 128) >> 8)
+
+``f`` can leave 0..255 when ``pos`` lies beyond the end elements, and the
+origin is then extrapolated. The line angle ``theta`` is measured from the
+``z`` axis toward ``+x``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Probe
+     - theta (2^-29 rad)
+   * - linear, phased
+     - ``steer * 2^15``
+   * - convex
+     - ``VEC((Oz - Cz) * 2^16, Ox * 2^16) + steer * 2^15`` with
+       ``Cz = X(-radius)``
+
+The direction is ``(dx, dz) = ROT(theta)``. From it the line keeps
+
+.. code-block:: text
+
+   N2    = dx^2 + dz^2
+   S2    = (N2 + 2^21) >> 22
+   diff2 = 2 * S2                                   2^-16 Q^2
+
+The sample point of depth ``n`` is
+
+.. code-block:: text
+
+   Px(n) = Ox + ((n * dx + 2^10) >> 11)
+   Pz(n) = Oz + ((n * dz + 2^10) >> 11)
+
+Transmit
+--------
+
+The transmit origin is ``(Tx, 0)`` with ``Tx = X(tx_origin_x)``. The focused
+and diverging modes use the virtual source ``Sx = X(tx_source_x)``,
+``Sz = X(tx_source_z)``, which lies in front of the array (``Sz > 0``) when
+focused and behind it when diverging. The transmit distance of depth ``n`` is
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Transmit distance ``T(n)``, 2^-20 Q
+   * - focused, ``n < focal_sample``
+     - ``base - q_tx(n) * 2^20``
+   * - focused, ``n >= focal_sample``
+     - ``base + q_tx(n) * 2^20``
+   * - diverging
+     - ``base + q_tx(n) * 2^20``
+   * - plane
+     - ``T(n)`` from the plane-wave tracker
+
+where ``q_tx(n)`` is the tracked distance from the sample point to the virtual
+source, obtained exactly as a receive distance with the element replaced by
+``(Sx, Sz)``, and
+
+.. code-block:: text
+
+   DS   = (Sx - Tx)^2 + Sz^2
+   R8   = (isqrt(4 * DS) + 1) >> 1                 2^-8 Q
+   base = +R8 * 2^12   (focused)
+   base = -R8 * 2^12   (diverging)
+
+The plane wave leaves the transmit origin at the trigger with the angle
+``tx_angle``. With ``(ts, tc) = ROT(tx_angle * 2^15)`` its distance is linear
+in ``n``.
+
+.. code-block:: text
+
+   T(n0)  = ((Px(n0) - Tx) * ts + Pz(n0) * tc + 2^11) >> 12
+   tstep  = (dx * ts + dz * tc + 2^22) >> 23
+   T(n)   = T(n0) + (n - n0) * tstep
+
+Focal crossing
+~~~~~~~~~~~~~~
+
+A focused line crosses the focus where the sample point passes the plane
+through the virtual source normal to the line. With
+
+.. code-block:: text
+
+   A0 = (Ox - Sx) * dx + (Oz - Sz) * dz
+
+``focal_sample`` is 0 when ``A0 >= 0``, and otherwise the smaller of
+``samples`` and ``ceil(-2^11 * A0 / N2)``. It is 0 in the plane and diverging
+modes. The transmit distance jumps at ``focal_sample`` by about twice the
+distance from the sample point to the source. ``focal_jump`` bounds the jump.
+
+.. code-block:: text
+
+   focal_jump = (R(DF) >> 5) + 2     if 0 < focal_sample < samples
+   focal_jump = 0                    otherwise
+   DF = (Px(f) - Sx)^2 + (Pz(f) - Sz)^2  with f = focal_sample
+
+Seeds
+-----
+
+The seeds of block ``b`` hold the state of depth ``n0 = 256 b``. For element
+``e`` of line ``l``
+
+.. code-block:: text
+
+   Vx   = Px(n0) - Ex(e)
+   Vz   = Pz(n0) - Ez(e)
+   D2   = Vx^2 + Vz^2
+   q    = R(D2)
+   g    = 2 * ((Vx * dx + Vz * dz + 2^10) >> 11) + S2
+   proj = (Vx * nx(e) + Vz * nz(e) + 2^10) >> 11
+   pstep = (dx * nx(e) + dz * nz(e) + 2^21) >> 22
+
+``g`` is the first difference ``D2(n0 + 1) - D2(n0)``, ``proj`` the projection
+of the element-to-point vector on the element normal and ``pstep`` its change
+per depth sample. The transmit seed of a point-source mode is the same with
+``(Sx, Sz)`` in place of the element (its ``proj`` and ``pstep`` are unused).
+The plane-wave seed is ``T(n0)`` and ``tstep``.
+
+Square root
+~~~~~~~~~~~
+
+The tracked distance is the integer nearest the true root, ties up.
+
+.. code-block:: text
+
+   R(D2) = (isqrt(D2 >> 14) + 1) >> 1
+
+so ``R(D2)`` is the largest ``q >= 0`` with ``2^16 (q^2 - q) + 2^14 <= D2``,
+or 0 when ``D2 < 2^14``. ``hbf_geom`` has two seed pipelines, one for the
+even and one for the odd elements, and each ends in a pipelined
+digit-by-digit ``isqrt`` of 60-bit operands with one result bit per stage.
+The even pipeline also forms ``R8``, ``q_tx`` and the focal distance.
+
+Tracker
+-------
+
+Every command of ``hbf_dly`` at depth ``n`` with ``n mod 256 = 0`` loads the
+state from the seeds of block ``n / 256``. Every other command advances the
+state of depth ``n - 1``.
+
+.. code-block:: text
+
+   D2   = D2 + g
+   g    = g + diff2
+   proj = proj + pstep
+   q    = R(D2)
+
+Equivalently, with ``k = n - n0``,
+
+.. code-block:: text
+
+   D2(n)   = D2(n0) + k * g(n0) + k * (k - 1) / 2 * diff2
+   proj(n) = proj(n0) + k * pstep
+
+The transmit tracker of a slot does the same for ``q_tx`` (point-source modes)
+or ``T`` (plane wave) once per frame.
+
+The hardware holds ``q``, ``g``, ``proj``, ``pstep`` and the residual
+``r = D2 - 2^16 (q^2 - q) - 2^14`` instead of ``D2``. It finds the new ``q``
+by a binary search of 7 steps over the candidates ``q - 64 .. q + 63``. Each
+step adds ``2^j (2 c + 2^j - 1)``, a shift of the running candidate ``c``, to
+the polynomial ``c^2 - c`` and compares. A candidate at or below zero is
+always taken. The search result equals ``R(D2)`` whenever ``R(D2)`` lies in
+the candidate range. The distance moves by at most 32 Q per depth sample, and
+the range holds within the limits below.
+
+Applied delay
+-------------
+
+For lane ``e`` at depth ``n``
+
+.. code-block:: text
+
+   Z = T(n) + q(n) * 2^20                            2^-20 Q
+   D = RHE(Z / 2^22) + delay_offset                  u = 1/16 sample
+   out_index = D >> 4
+   out_phase = D - 16 * out_index
+
+``RHE`` rounds to the nearest integer, ties to even. ``delay_offset`` is the
+signed event parameter in 1/16 sample. ``out_index`` is the integer part of
+the delay in samples relative to the event base ``B`` and ``out_phase`` the
+interpolation phase.
+
+Directivity
+~~~~~~~~~~~
+
+A lane is inside the directivity cutoff when the angle between the element
+normal and the sample point does not exceed ``acos(dir_cos)``.
+
+.. code-block:: text
+
+   out_dir_ok = (q == 0) or (8 * proj >= dir_cos * q)
+
+``dir_cos`` is unsigned Q1.15 (0x8000 is 1.0). An element at zero distance is
+always inside.
+
+Line setup
+----------
+
+``hbf_geom`` delivers one ``line_setup_t`` per line with its block-0 seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``diff2``
+     - ``2 * S2`` (2^-16 Q^2)
+   * - ``first_bound``
+     - ``(RHE(Z0 / 2^22) + delay_offset) >> 4`` plus 5, where ``Z0`` is
+       ``Z`` at ``n = 0`` for the largest ``q(0)`` over the elements
+       ``0 <= e < N_el`` with ``|e * 2^16 - ap_center0| <= 3 * 2^15`` (0 if
+       there is none)
+   * - ``entry_step``
+     - ``min(255, (X(pitch) >> 14) + 2)`` samples
+   * - ``focal_sample``, ``focal_jump``
+     - see `Focal crossing`_
+   * - ``ap_center0``
+     - signed Q8.16 element index, see below
+   * - ``ap_center_step``
+     - signed, 2^-24 element per depth sample
+   * - ``ap_half_step``
+     - ``min(2^24 - 1, floor(64000 * sound_mps * 2^24 / (fnum * pitch * fs_khz)))``
+
+``first_bound`` is the end of the largest read window of the first sample
+(``I + 5``) over the aperture at depth 0 and one element on each side. A
+neighbouring element differs in delay by at most the pitch, so
+``entry_step`` bounds the growth of the largest window end when an element
+enters the aperture or the directivity cutoff.
+
+The aperture center follows the line as below. The half-width at depth ``n``
+is ``n * ap_half_step``, which gives a width of ``depth / F`` with
+``F = fnum / 32``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Probe
+     - ``ap_center0``
+     - ``ap_center_step``
+   * - linear, the lateral position of the sample point
+     - ``pos * 2^8``
+     - ``sgn(dx) * floor(4000 * sound_mps * |dx| / (pitch * fs_khz))``
+   * - convex, the element in the line direction seen from the center
+     - ``pos * 2^8 + sgn(steer) * floor(4 * |steer| * radius / pitch)``
+     - 0
+   * - phased, the array center
+     - ``(N_el - 1) * 2^15``
+     - 0
+
+``ap_center0`` is clamped to the signed 24-bit range.
+
+Seed interface
+--------------
+
+``hbf_geom`` writes seeds and setup into the engines over ``hbf_seed_if``.
+Context ``c`` uses buffer ``c mod 2``, and line ``l`` goes to engine
+``l mod ENGINES``, slot ``l div ENGINES``. For each block of a line it sends,
+in this order:
+
+#. one ``wr_valid`` row per group, with the 16 lane seeds (``rx_seed_t``),
+#. for block 0 only, ``setup_valid`` with the line setup,
+#. ``done_valid`` with the block number and the transmit seed (``tx_seed_t``).
+
+``hbf_dly`` presents the status to its engine on ``hbf_dly_if``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect in ``hbf_dly``
+   * - ``setup_valid``
+     - ``setup[buf][slot]`` is written and ``setup_valid[buf][slot]`` set
+   * - ``done_valid``
+     - ``seed_valid[buf][slot]`` set, ``seed_block[buf][slot]`` written
+   * - last command of a frame at ``n = 256 b``
+     - ``seed_valid[buf][slot]`` cleared, ``loaded_block[slot] = {buf, b}``
+   * - ``done_valid`` of block 0 while ``loaded_block[slot]`` shows ``buf``
+     - ``loaded_block[slot] = {buf, 127}`` (nothing loaded)
+   * - ``release_valid``
+     - ``setup_valid[release_buf][*]`` and ``seed_valid[release_buf][*]``
+       cleared
+
+``loaded_block`` holds the buffer in its top bit and the block in the other
+seven, and ``seed_block`` holds the block number. ``setup_valid`` of the seed
+interface is followed by the slot's ``done_valid`` in the next cycle, and rows
+of other lines can be written in between.
+
+``hbf_geom`` writes block ``b + 1`` of a line only when the slot's
+``loaded_block`` is ``{buf, b}`` and ``256 (b + 1) < samples``, so a seed row
+is never overwritten before it is loaded. It starts preparing context ``c``
+only when no engine has an ``eng_ctx`` of the same parity other than ``c`` and
+that has held for 32 cycles. The engine's ``release_valid`` for the older
+context must arrive within those 32 cycles, because it clears the status
+flags of the buffer. Re-seeds of a context being run have priority over the
+first seeds of the next one. ``prep_done`` is pulsed after the ``done_valid``
+of block 0 of the event's last line.
+
+Reset
+-----
+
+A reset clears every status flag of ``hbf_dly`` (``setup_valid``,
+``seed_valid``) and sets every ``loaded_block`` to ``{1, 127}``. It stops the
+preparation and the re-seeds of ``hbf_geom`` and returns its probe table to
+kind linear, 2 elements, pitch 1 and radius 0, so the probe table must be
+written again after a reset. The element table, the tracker state and the
+seed rows are RAMs and keep their contents, which are not used before new
+seeds arrive. Both units use the core reset and are never reset alone.
+
+Latency and throughput
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Figure
+   * - command to ``out_valid`` (``DLY_LAT``)
+     - 13 cycles
+   * - state update loop (read, update, search, write)
+     - 6 cycles, within the 8-cycle revisit
+   * - seeds
+     - two lanes per cycle, so a block of a line takes ``8 * GROUPS + 2``
+       cycles, and the first seed leaves about 45 cycles after its item
+   * - line constants
+     - about 250 cycles per line (one iterative CORDIC and one restoring
+       divider of 72 cycles)
+   * - event constants
+     - about 250 cycles before the first line
+
+The transmit state of a slot is advanced by the frame's first command (group
+``ENGINE_INDEX mod GROUPS``), and the other commands of the frame use it.
+
+Limits
+------
+
+The configuration must keep every receive and transmit distance below
+``2^21`` Q and every delay within 24 bits. ``N_el`` is at least 2, and
+``pitch``, ``fs_khz``, ``sound_mps`` and ``fnum`` are not zero. A convex line
+origin must lie above the center of curvature (``Oz > Cz``). The line and
+transmit angles must stay within 3/2 pi rad.
+
+Error budget
+------------
+
+The requirement is 1 u (1/16 sample) between the applied delay and the
+double-precision round-trip delay of the configured geometry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Bound
+   * - rounding of ``q`` and ``q_tx`` to Q
+     - 1/8 u each
+   * - final rounding to u
+     - 1/2 u
+   * - transmit base (2^-8 Q)
+     - 1/1024 u
+   * - scaled positions and origin (2^-8 Q)
+     - 1/512 u per coordinate
+   * - direction (CORDIC and 2^-24 rounding), times the distance from the
+       origin to the element
+     - below 2^-23 rad, 0.005 u at 2^16 Q
+   * - sample point rounding
+     - 1/512 u
+   * - tracker coefficients within a block
+     - 0.5 Q^2 in ``D2``, 0.004 u at 16 Q
+
+The roundings add up to 3/4 u, which leaves 1/4 u for the geometry. The
+final rounding is unbiased, but the rounding of ``q_tx`` is nearly the same at
+every depth of a line whose samples pass close to the virtual source, so the
+mean error of such a line can reach 1/8 u.
+
+Verification
+------------
+
+Three unit testbenches compare the RTL bit for bit with a C reference model of
+this page (``dv/unit/dly/hbf_delay_ref.c``), which also computes the
+double-precision round-trip delay of the configured geometry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+     - Result
+   * - ``make unit-dly``
+     - ``hbf_dly`` fed with seeds from the model. Linear probe (128 elements,
+       0.3 mm), convex probe (60 mm radius, 0.45 mm pitch) and phased probe
+       (64 elements, 0.2 mm). Focused, plane and diverging transmits, 10 to
+       40 MS/s, line steering from -0.6 to 0.6 rad, directivity cutoffs of 0,
+       0.5 and 0.71, depths to 16,384 samples. The first event has its line
+       origin on element 40 (zero distance at depth 0).
+     - 48,516,096 lane delays bit-exact. Error against double precision
+       at most 0.735 u, mean magnitude 0.260 u, mean -0.015 u, none above
+       1 u (1/16 sample).
+   * - ``make unit-geom``
+     - ``hbf_geom`` and one ``hbf_dly`` from table writes and
+       ``prep_valid``. Line constants, seed rows, line setup, transmit seeds
+       and the lane delays of engine 0 for linear (focused, plane,
+       diverging), phased (focused) and convex (focused) events, with
+       re-seeds, 32 lines at 10 MS/s and a focal crossing inside a line. A
+       reset in the middle of an event with a re-seed pending, and a table
+       write in the first cycle after it.
+     - 1,304 seed rows, 120 line setups, 163 transmit seeds and 1,579,312
+       lane delays bit-exact.
+   * - ``make unit-seed_load``
+     - ``hbf_geom`` with all eight ``hbf_dly`` over four events: 8 lines at
+       one depth sample per 8 cycles (above 40 MS/s), 32 lines at one per
+       33 cycles (10 MS/s), 16 lines at one per 16 cycles and 8 lines again.
+       Each event is prepared while the one before it runs.
+     - 6,451,200 lane delays, 1,920 seed rows and 240 transmit seeds
+       bit-exact. No frame waited for re-seeds, and no event waited for its
+       first seeds.
+
+Only the full size (``GROUPS = 8``) is simulated. The reduced size passes
+Verilator lint and slang. Timing has not been run through synthesis.

@@ -1,0 +1,12 @@
+rtl/pkg/hbf_pkg.sv
+rtl/pkg/hbf_geom_pkg.sv
+rtl/if/hbf_ctl_if.sv
+rtl/if/hbf_seed_if.sv
+rtl/if/hbf_dly_if.sv
+rtl/lib/hbf_ram_1r1w.sv
+-f rtl/geom/geom.f
+-f rtl/geom/geom_chk.f
+-f rtl/dly/dly.f
+-f rtl/dly/dly_chk.f
+dv/unit/dly/hbf_delay_ref.c
+dv/unit/geom/hbf_tb_geom.sv

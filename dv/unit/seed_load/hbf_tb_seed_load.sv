@@ -1,0 +1,417 @@
+module hbf_tb_seed_load;
+
+  import hbf_pkg::*;
+  import hbf_geom_pkg::*;
+
+  import "DPI-C" function void hbf_ref_probe(
+    int kind,
+    int count,
+    int pitch,
+    int radius
+  );
+  import "DPI-C" function void hbf_ref_element(
+    int e,
+    int x,
+    int z,
+    int nx,
+    int nz
+  );
+  import "DPI-C" function void hbf_ref_event(
+    int tx_mode,
+    int lines,
+    int samples,
+    int fs_khz,
+    int sound_mps,
+    int line_pos0,
+    int line_pos_step,
+    int steer0,
+    int steer_step,
+    int tx_origin_x,
+    int tx_source_x,
+    int tx_source_z,
+    int tx_angle,
+    int delay_offset,
+    int fnum,
+    int dir_cos
+  );
+  import "DPI-C" function void hbf_ref_setup(
+    int l,
+    output longint diff2,
+    output int first_bound,
+    output int focal_sample,
+    output int focal_jump,
+    output int entry,
+    output int ap_center0,
+    output int ap_center_step,
+    output int ap_half
+  );
+  import "DPI-C" function void hbf_ref_rx_seed(
+    int l,
+    int block,
+    int e,
+    output longint resid,
+    output longint diff1,
+    output int distance,
+    output longint proj,
+    output int pstep
+  );
+  import "DPI-C" function void hbf_ref_tx_seed(
+    int l,
+    int block,
+    output int plane,
+    output longint resid,
+    output longint diff1,
+    output int distance,
+    output longint base
+  );
+  import "DPI-C" function void hbf_ref_delay(
+    int l,
+    int n,
+    int e,
+    output int index,
+    output int phase,
+    output int dir_ok
+  );
+  import "DPI-C" function int hbf_ref_true_delay(
+    int l,
+    int n,
+    int e,
+    output real delay
+  );
+
+  import "DPI-C" function void hbf_ref_select(int b);
+
+  localparam int unsigned WATCHDOG = 3_000_000;
+  localparam int PROBE = 0;
+  localparam int EVENTS = 4;
+
+  logic clk;
+  logic rst_n;
+
+  hbf_ctl_if ctl ();
+  hbf_seed_if seed ();
+
+  hbf_geom u_geom (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctl  (ctl.geom),
+      .seed (seed.geom)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned cycle;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  // the event schedule: context c is event c, lines, depth and cycles per sample
+  int event_lines[EVENTS];
+  int event_samples[EVENTS];
+  int event_period[EVENTS];
+  logic [EVENTS-1:0] event_prepared;
+  int engines_done[EVENTS];
+  longint results_checked;
+  longint rows_checked;
+  longint dones_checked;
+  int reseed_stalls;
+  int reseed_stall_max;
+
+  // seed rows and transmit seeds of both buffers against the model
+  int pending_block[2][ENGINES][SLOTS];
+
+  always @(posedge clk) begin
+    if (rst_n && seed.wr_valid) begin
+      int line;
+      hbf_ref_select(int'(seed.wr_buf));
+      line = int'(seed.wr_slot) * ENGINES + int'(seed.wr_engine);
+      for (int lane = 0; lane < LANES; lane++) begin
+        longint resid;
+        longint diff1;
+        longint proj;
+        int distance;
+        int pstep;
+        hbf_ref_rx_seed(line, pending_block[seed.wr_buf][seed.wr_engine][seed.wr_slot],
+                        int'(seed.wr_group) * LANES + lane, resid, diff1, distance, proj, pstep);
+        if (seed.wr_seed[lane].resid != RESID_W'(resid) ||
+            seed.wr_seed[lane].diff1 != DIFF_W'(diff1) ||
+            seed.wr_seed[lane].distance != DIST_W'(distance) ||
+            seed.wr_seed[lane].proj != PROJ_W'(proj) ||
+            seed.wr_seed[lane].proj_step != PSTEP_W'(pstep)) begin
+          $fatal(1, "seed row buffer %0d line %0d group %0d lane %0d differs from the model",
+                 seed.wr_buf, line, seed.wr_group, lane);
+        end
+      end
+      rows_checked++;
+    end
+    if (rst_n && seed.done_valid) begin
+      int line;
+      int plane;
+      int distance;
+      longint resid;
+      longint diff1;
+      longint base;
+      hbf_ref_select(int'(seed.done_buf));
+      line = int'(seed.done_slot) * ENGINES + int'(seed.done_engine);
+      hbf_ref_tx_seed(line, int'(seed.done_block), plane, resid, diff1, distance, base);
+      if (seed.done_tx.diff1 != DIFF_W'(diff1) || seed.done_tx.base != TX_W'(base) ||
+          seed.done_tx.distance != DIST_W'(distance)) begin
+        $fatal(1, "transmit seed buffer %0d line %0d block %0d differs from the model",
+               seed.done_buf, line, seed.done_block);
+      end
+      pending_block[seed.done_buf][seed.done_engine][seed.done_slot] <= int'(seed.done_block) + 1;
+      dones_checked++;
+    end
+  end
+
+  // every engine runs the contexts in order, each at the rate of its event
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    hbf_dly_if dly ();
+    logic [BLOCK_W-1:0] loaded_block[SLOTS];
+
+    hbf_dly #(
+        .ENGINE_INDEX(e)
+    ) u_dly (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .ctl         (ctl.engine),
+        .seed        (seed.engine),
+        .dly         (dly.dly),
+        .loaded_block(loaded_block)
+    );
+
+    always_comb begin
+      for (int s = 0; s < SLOTS; s++) seed.loaded_block[e][s] = loaded_block[s];
+    end
+
+    typedef struct {
+      int buffer;
+      int line;
+      int depth;
+      int group;
+    } expect_t;
+
+    expect_t expected[$];
+
+    always @(posedge clk) begin
+      if (rst_n && dly.out_valid) begin
+        expect_t entry;
+        if (expected.size() == 0) $fatal(1, "engine %0d: out_valid without a command", e);
+        entry = expected.pop_front();
+        hbf_ref_select(entry.buffer);
+        for (int lane = 0; lane < LANES; lane++) begin
+          int index;
+          int phase;
+          int dir_ok;
+          hbf_ref_delay(entry.line, entry.depth, entry.group * LANES + lane, index, phase, dir_ok);
+          if ($signed(
+                  dly.out_index[lane]
+              ) != index || dly.out_phase[lane] != PHASE_W'(phase) ||
+                  dly.out_dir_ok[lane] != dir_ok[0]) begin
+            $fatal(
+                1,
+                "engine %0d buffer %0d line %0d depth %0d element %0d: got %0d/%0d/%0d, model %0d/%0d/%0d",
+                e, entry.buffer, entry.line, entry.depth, entry.group * LANES + lane,
+                dly.out_index[lane], dly.out_phase[lane], dly.out_dir_ok[lane], index, phase,
+                dir_ok);
+          end
+          results_checked++;
+        end
+      end
+    end
+
+    initial begin
+      dly.cmd_valid = 1'b0;
+      dly.release_valid = 1'b0;
+      dly.release_buf = 1'b0;
+      wait (rst_n);
+      for (int ctx = 0; ctx < EVENTS; ctx++) begin
+        int buffer;
+        int slots;
+        int frame_cycles;
+        int start;
+        while (!event_prepared[ctx]) @(negedge clk);
+        buffer = ctx % 2;
+        slots = (event_lines[ctx] + ENGINES - 1) / ENGINES;
+        frame_cycles = event_period[ctx] / slots;
+        start = cycle;
+        if (e == 0)
+          $display(
+              "engine 0 starts ctx %0d at cycle %0d: %0d slots, %0d samples",
+              ctx,
+              cycle,
+              slots,
+              event_samples[ctx]
+          );
+        for (int depth = 0; depth < event_samples[ctx]; depth++) begin
+          for (int slot = 0; slot < slots; slot++) begin
+            int frame_start;
+            int waited;
+            frame_start = start + (depth * slots + slot) * frame_cycles;
+            waited = 0;
+            while (int'(cycle) < frame_start) begin
+              @(negedge clk);
+              dly.cmd_valid = 1'b0;
+            end
+            if (depth % SEED_BLOCK == 0) begin
+              while (!(dly.seed_valid[buffer][slot] &&
+                       dly.seed_block[buffer][slot] == BLOCK_W'(depth / SEED_BLOCK) &&
+                       dly.setup_valid[buffer][slot])) begin
+                @(negedge clk);
+                dly.cmd_valid = 1'b0;
+                waited++;
+              end
+            end
+            if (depth != 0 && waited != 0) begin
+              reseed_stalls++;
+              if (waited > reseed_stall_max) reseed_stall_max = waited;
+              start += waited;
+            end
+            for (int k = 0; k < GROUPS; k++) begin
+              @(negedge clk);
+              dly.cmd_valid = 1'b1;
+              dly.cmd_ctx   = ctx_t'(ctx);
+              dly.cmd_slot  = SLOT_W'(slot);
+              dly.cmd_group = GROUP_W'((k + e) % GROUPS);
+              dly.cmd_depth = depth_t'(depth);
+              expected.push_back('{buffer: buffer, line: slot * ENGINES + e, depth: depth,
+                                 group: (k + e) % GROUPS});
+            end
+          end
+        end
+        @(negedge clk);
+        dly.cmd_valid  = 1'b0;
+
+        // leave the context, then release its buffer once the commands are through
+        ctl.eng_ctx[e] = ctx_t'((ctx + 1) % CONTEXTS);
+        repeat (DLY_LAT + 2) @(negedge clk);
+        dly.release_valid = 1'b1;
+        dly.release_buf   = buffer[0];
+        @(negedge clk);
+        dly.release_valid = 1'b0;
+        wait (expected.size() == 0);
+        engines_done[ctx]++;
+      end
+    end
+  end
+
+  task automatic table_write(input table_e id, input int index, input int data);
+    @(negedge clk);
+    ctl.tbl_valid = 1'b1;
+    ctl.tbl_id = id;
+    ctl.tbl_index = TBL_INDEX_W'(index);
+    ctl.tbl_data = data;
+    @(negedge clk);
+    ctl.tbl_valid = 1'b0;
+  endtask
+
+  task automatic load_probe(input int count, input int pitch);
+    for (int b = 0; b < 2; b++) begin
+      hbf_ref_select(b);
+      hbf_ref_probe(PROBE_LINEAR, count, pitch, 0);
+      for (int e = 0; e < MAX_ELEMENTS; e++) begin
+        hbf_ref_element(e, (2 * e - 127) * pitch / 2, 0, 0, 32767);
+      end
+    end
+    table_write(TBL_PROBE, PROBE * 4 + 0, PROBE_LINEAR);
+    table_write(TBL_PROBE, PROBE * 4 + 1, count);
+    table_write(TBL_PROBE, PROBE * 4 + 2, pitch);
+    table_write(TBL_PROBE, PROBE * 4 + 3, 0);
+    for (int e = 0; e < MAX_ELEMENTS; e++) begin
+      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 0, (2 * e - 127) * pitch / 2);
+      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 1, 0);
+      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 2, 0);
+      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 3, 32767);
+    end
+  endtask
+
+  // allocate a context and have it prepared; the engines may still run the
+  // previous one
+  task automatic prepare(input int ctx, input int lines, input int samples, input int fs_khz,
+                         input int period_cycles, input int steer0);
+    event_lines[ctx]   = lines;
+    event_samples[ctx] = samples;
+    event_period[ctx]  = period_cycles;
+
+    // the model of a buffer changes only once the older event on it is checked
+    if (ctx >= 2) begin
+      while (engines_done[ctx-2] != ENGINES) @(negedge clk);
+    end
+    hbf_ref_select(ctx % 2);
+    hbf_ref_event(TX_FOCUSED, lines, samples, fs_khz, 1540, 4 * 256, 3 * 256 + 50, steer0, 150, 0,
+                  0, 320000, 0, 0, 32, 0);
+    for (int e = 0; e < ENGINES; e++) begin
+      for (int s = 0; s < SLOTS; s++) pending_block[ctx%2][e][s] = 0;
+    end
+    @(negedge clk);
+    ctl.ctx_cfg[ctx] = '0;
+    ctl.ctx_cfg[ctx].probe = 2'(PROBE);
+    ctl.ctx_cfg[ctx].tx_mode = TX_FOCUSED;
+    ctl.ctx_cfg[ctx].lines = 6'(lines);
+    ctl.ctx_cfg[ctx].samples = DEPTH_W'(samples);
+    ctl.ctx_cfg[ctx].fs_khz = 16'(fs_khz);
+    ctl.ctx_cfg[ctx].sound_mps = 12'(1540);
+    ctl.ctx_cfg[ctx].line_pos0 = 16'(4 * 256);
+    ctl.ctx_cfg[ctx].line_pos_step = 16'(3 * 256 + 50);
+    ctl.ctx_cfg[ctx].steer0 = 16'(steer0);
+    ctl.ctx_cfg[ctx].steer_step = 16'sd150;
+    ctl.ctx_cfg[ctx].tx_source_z = 24'(320000);
+    ctl.ctx_cfg[ctx].fnum = 8'd32;
+    ctl.ctx_allocated[ctx] = 1'b1;
+    ctl.prep_valid = 1'b1;
+    ctl.prep_ctx = ctx_t'(ctx);
+    while (!ctl.prep_start) @(negedge clk);
+    @(negedge clk);
+    ctl.prep_valid = 1'b0;
+    while (!ctl.prep_done) @(negedge clk);
+    event_prepared[ctx] = 1'b1;
+    $display("ctx %0d prepared at cycle %0d", ctx, cycle);
+  endtask
+
+  initial begin
+    cycle = 0;
+    results_checked = 0;
+    rows_checked = 0;
+    dones_checked = 0;
+    reseed_stalls = 0;
+    reseed_stall_max = 0;
+    event_prepared = '0;
+    for (int c = 0; c < EVENTS; c++) engines_done[c] = 0;
+    rst_n = 1'b0;
+    ctl.tbl_valid = 1'b0;
+    ctl.prep_valid = 1'b0;
+    ctl.prep_ctx = '0;
+    ctl.ctx_allocated = '0;
+    ctl.eng_busy = '0;
+    for (int c = 0; c < CONTEXTS; c++) ctl.ctx_cfg[c] = '0;
+    for (int e = 0; e < ENGINES; e++) ctl.eng_ctx[e] = '0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    load_probe(128, 2400);
+
+    // 8 lines above 40 MS/s, then 32 lines at 10 MS/s prepared while the first
+    // runs, then two more, each prepared as soon as its buffer is free
+    prepare(0, MAX_LINES / SLOTS, 1200, 40000, 8, -2000);
+    prepare(1, MAX_LINES, 800, 10000, 33, -1500);
+    prepare(2, MAX_LINES / 2, 600, 20000, 16, 1000);
+    prepare(3, MAX_LINES / SLOTS, 700, 40000, 8, 0);
+    for (int c = 0; c < EVENTS; c++) begin
+      while (engines_done[c] != ENGINES) @(negedge clk);
+      ctl.ctx_allocated[c] = 1'b0;
+      $display("ctx %0d finished at cycle %0d", c, cycle);
+    end
+
+    $display(
+        "%0d lane results, %0d seed rows and %0d transmit seeds bit-exact, %0d re-seed stalls (longest %0d cycles)",
+        results_checked, rows_checked, dones_checked, reseed_stalls, reseed_stall_max);
+    if (results_checked == 0 || rows_checked == 0) $fatal(1, "nothing checked");
+    if (reseed_stalls != 0) $fatal(1, "re-seeds did not keep up");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/dly/hbf_dly_track.sv
+rtl/dly/hbf_dly.sv

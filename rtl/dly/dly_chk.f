@@ -1,0 +1,2 @@
+rtl/dly/hbf_dly_chk.sv
+rtl/dly/hbf_dly_bind.sv

@@ -1,0 +1,107 @@
+module hbf_dly_track (
+    input  logic                                    clk,
+    input  logic                                    load,
+    input  logic signed [hbf_geom_pkg::RESID_W-1:0] resid_in,
+    input  logic signed [ hbf_geom_pkg::DIFF_W-1:0] diff1_in,
+    input  logic        [ hbf_geom_pkg::DIST_W-1:0] distance_in,
+    input  logic signed [ hbf_geom_pkg::PROJ_W-1:0] proj_in,
+    input  logic signed [hbf_geom_pkg::PSTEP_W-1:0] proj_step_in,
+    input  logic signed [hbf_geom_pkg::DIFF2_W-1:0] diff2,
+    output logic signed [hbf_geom_pkg::RESID_W-1:0] resid_out,
+    output logic signed [ hbf_geom_pkg::DIFF_W-1:0] diff1_out,
+    output logic        [ hbf_geom_pkg::DIST_W-1:0] distance_out,
+    output logic signed [ hbf_geom_pkg::PROJ_W-1:0] proj_out,
+    output logic signed [hbf_geom_pkg::PSTEP_W-1:0] proj_step_out
+);
+
+  import hbf_geom_pkg::*;
+
+  localparam int unsigned SUM_W = 48;
+  localparam int unsigned REM_W = SUM_W - 16;
+  localparam int unsigned CAND_W = DIST_W + 1;
+  localparam int unsigned STAGES = 4;
+  localparam int unsigned SEARCH_BASE = 64;
+
+  typedef struct packed {
+    logic hold;
+    logic signed [REM_W-1:0] remainder;
+    logic [15:0] low;
+    logic signed [CAND_W-1:0] candidate;
+    logic [CAND_W+1:0] term;
+    logic signed [DIFF_W-1:0] diff1;
+    logic signed [PROJ_W-1:0] proj;
+    logic signed [PSTEP_W-1:0] proj_step;
+  } search_t;
+
+  search_t stage[STAGES];
+  search_t stage_next[STAGES];
+
+  // one binary-search step: try the candidate 2^j higher. The term
+  // 2 c + 2^j - 1 arrives precomputed, so a step costs one subtract. The term
+  // of the next step differs from it by a constant either way.
+  function automatic search_t step(input search_t s, input int unsigned j);
+    logic signed [CAND_W-1:0] trial;
+    logic signed [REM_W-1:0] trial_remainder;
+    search_t result;
+    result = s;
+    trial = s.candidate + CAND_W'(1 << j);
+    trial_remainder = s.remainder - (REM_W'($signed(s.term)) <<< j);
+    result.term = s.term - (CAND_W + 2)'((1 << j) >> 1);
+    if (!s.hold && (trial <= 0 || trial_remainder >= 0)) begin
+      result.candidate = trial;
+      result.remainder = trial_remainder;
+      result.term = s.term + (CAND_W + 2)'(2 << j) - (CAND_W + 2)'((1 << j) >> 1);
+    end
+    return result;
+  endfunction
+
+  // update: D2 += g, g += diff2, and the residual against the lowest candidate
+  always_comb begin
+    logic signed [SUM_W-1:0] sum;
+    logic signed [SUM_W-1:0] offset;
+    offset = (SUM_W'($signed({1'b0, distance_in})) * 128 - SUM_W'(4160)) <<< 16;
+    if (load) begin
+      sum = SUM_W'(resid_in);
+      stage_next[0].candidate = CAND_W'({1'b0, distance_in});
+      stage_next[0].diff1 = diff1_in;
+      stage_next[0].proj = proj_in;
+    end else begin
+      sum = SUM_W'(resid_in) + SUM_W'(diff1_in) + offset;
+      stage_next[0].candidate = CAND_W'({1'b0, distance_in}) - CAND_W'(SEARCH_BASE);
+      stage_next[0].diff1 = diff1_in + DIFF_W'(diff2);
+      stage_next[0].proj = proj_in + PROJ_W'(proj_step_in);
+    end
+    stage_next[0].hold = load;
+    stage_next[0].term = {1'b0, distance_in, 1'b0} - (CAND_W + 2)'(SEARCH_BASE + 1);
+    stage_next[0].remainder = sum[SUM_W-1:16];
+    stage_next[0].low = sum[15:0];
+    stage_next[0].proj_step = proj_step_in;
+  end
+
+  // search steps, two per stage
+  always_comb begin
+    stage_next[1] = step(step(stage[0], 6), 5);
+    stage_next[2] = step(step(stage[1], 4), 3);
+    stage_next[3] = step(step(stage[2], 2), 1);
+  end
+
+  always_ff @(posedge clk) begin
+    stage <= stage_next;
+  end
+
+  // last step and the new state
+  search_t last;
+  logic [CAND_W+2:0] last_unused;
+
+  assign last = step(stage[3], 0);
+  assign last_unused = {last.hold, last.term};
+
+  always_ff @(posedge clk) begin
+    resid_out <= RESID_W'({last.remainder, last.low});
+    distance_out <= last.candidate[DIST_W-1:0];
+    diff1_out <= last.diff1;
+    proj_out <= last.proj;
+    proj_step_out <= last.proj_step;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/geom/hbf_geom_chk.sv
+rtl/geom/hbf_geom_bind.sv
