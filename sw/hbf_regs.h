@@ -82,7 +82,7 @@
 #define HBF_TIMING_GATHER_MASK     0x000000FFu
 #define HBF_TIMING_LOSS_SHIFT      8
 #define HBF_TIMING_LOSS_MASK       0x0000FF00u
-#define HBF_TIMING_RESET           0x00008010u
+#define HBF_TIMING_RESET           0x00003010u
 
 /* frame buffer and descriptor ring */
 #define HBF_ADDR_HI_MASK           0x000000FFu

@@ -230,7 +230,7 @@ Fields
    * -
      - ``loss``
      - 15:8
-     - 128
+     - 48
      - ``glb.loss_cycles``, core cycles, used before the first event
    * - ``SEQ_STATUS``
      - ``length``

@@ -384,7 +384,7 @@ static void check_registers(void)
   hbf_model_reg_read(HBF_CONFIG, &data, &mask);
   expect(data == 0x04040808u, "config", data, 0x04040808u);
   hbf_model_reg_read(HBF_TIMING, &data, &mask);
-  expect(data == 0x8010u, "timing reset", data, 0x8010u);
+  expect(data == 0x3010u, "timing reset", data, 0x3010u);
   expect(hbf_model_reg_okay(0x000c, 0) == 0 && hbf_model_reg_okay(0x0fff, 1) == 0, "unmapped", 0, 0);
   expect(hbf_model_reg_okay(HBF_TBL_OFFSET(127), 1) == 1 && hbf_model_reg_okay(HBF_TBL_OFFSET(128), 1) == 0, "offset table size", 0, 0);
   expect(hbf_model_reg_okay(HBF_TBL_ELEMENT(3, 127, 3), 1) == 1 && hbf_model_reg_okay(0x8000 + 4096, 0) == 0, "table ends", 0, 0);

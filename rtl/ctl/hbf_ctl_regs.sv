@@ -57,7 +57,7 @@ module hbf_ctl_regs
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int unsigned CHAN_PAD = CHAN_WORDS * 32;
   localparam logic [7:0] GATHER_RESET = 8'd16;
-  localparam logic [7:0] LOSS_RESET = 8'd128;
+  localparam logic [7:0] LOSS_RESET = 8'd48;
 
   typedef struct packed {
     logic mapped;

@@ -212,7 +212,7 @@ module hbf_tb_ctl;
     rw_regs.push_back('{16'h0010, 32'h0000_0001, 32'h0});
     rw_regs.push_back('{16'h0018, 32'h0000_07FF, 32'h0});
     rw_regs.push_back('{16'h0020, 32'h3FFF_0003, 32'h0});
-    rw_regs.push_back('{16'h0024, 32'h0000_FFFF, 32'h0000_8010});
+    rw_regs.push_back('{16'h0024, 32'h0000_FFFF, 32'h0000_3010});
     rw_regs.push_back('{16'h0030, 32'hFFFF_FFFF, 32'h0});
     rw_regs.push_back('{16'h0034, 32'h0000_00FF, 32'h0});
     rw_regs.push_back('{16'h0038, 32'hFFFF_FFFF, 32'h0});

@@ -82,7 +82,7 @@ task automatic test_reset_values();
   for (int n = 0; n < 4; n++) read_expect(PATTERN_CHAN0 + 16'(4 * n), 32'h0);
   expect_eq("ctx_allocated after reset", 64'(ctl.ctx_allocated), 0);
   expect_eq("prep_valid after reset", 64'(ctl.prep_valid), 0);
-  expect_eq("loss_cycles after reset", 64'(ctl.loss_cycles), 64'(8'd128));
+  expect_eq("loss_cycles after reset", 64'(ctl.loss_cycles), 64'(8'd48));
   expect_eq("irq after reset", 64'(irq), 0);
   for (int c = 0; c < CONTEXTS; c++) begin
     expect_eq("ctx_run after reset", 64'(ctl.ctx_run[c]), 0);
