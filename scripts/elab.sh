@@ -12,21 +12,21 @@ check_build() {
   yosys -q -l "$out/$name.log" -p "
     read_slang $slang_args
     hierarchy -check -top hbf_top
+    write_rtlil $out/$name.pre.il
     proc
     opt_clean
     check -assert
     select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
     select -assert-none w:* a:init %i
-    write_rtlil $out/$name.il
   " >/dev/null || {
     tail -30 "$out/$name.log"
     echo "elab: $name build failed"
     return 1
   }
-  # the slang frontend drives an undriven variable with a constant x
-  if grep -nE "connect .*[0-9]+'[01xz]*[xz]" "$out/$name.il" >"$out/$name.undriven"; then
+  # the slang frontend drives an undriven variable from a buffer of constant x
+  if ! python3 scripts/undriven.py "$out/$name.pre.il" >"$out/$name.undriven"; then
     head -20 "$out/$name.undriven"
-    echo "elab: $name build has undriven or x-driven nets"
+    echo "elab: $name build has undriven nets"
     return 1
   fi
   echo "elab: $name build clean"
