@@ -423,8 +423,8 @@ Line setup
    * - ``first_bound``
      - ``(RHE(Z0 / 2^22) + delay_offset) >> 4`` plus 5, where ``Z0`` is
        ``Z`` at ``n = 0`` for the largest ``q(0)`` over the elements
-       ``0 <= e < N_el`` with ``|e * 2^16 - ap_center0| <= 3 * 2^15`` (0 if
-       there is none)
+       ``0 <= e < N_el`` with ``|e * 2^16 - ap_center0| <= 3 * 2^15``, or
+       with ``q(0) = 0`` if no element meets that condition
    * - ``entry_step``
      - ``min(255, (X(pitch) >> 14) + 2)`` samples
    * - ``focal_sample``, ``focal_jump``
@@ -582,9 +582,12 @@ double-precision round-trip delay of the configured geometry.
      - 0.5 Q^2 in ``D2``, 0.004 u at 16 Q
 
 The roundings add up to 3/4 u, which leaves 1/4 u for the geometry. The
-final rounding is unbiased, but the rounding of ``q_tx`` is nearly the same at
-every depth of a line whose samples pass close to the virtual source, so the
-mean error of such a line can reach 1/8 u.
+final rounding has no mean bias when the fraction of ``Z`` below one quarter
+unit varies. In the focused and diverging modes that fraction is the fixed
+fraction of the base, which biases the rounding of every delay of the event
+by up to 1/16 u. The rounding of ``q_tx`` is also nearly the same at every
+depth of a line whose samples pass close to the virtual source, so the mean
+error of such a line can reach 1/8 u more.
 
 Verification
 ------------

@@ -269,7 +269,10 @@ special case.
 The store keeps the committed row ``W``, the number of rows written since the
 last core reset (modulo 2\ :sup:`ROW_W`), and the number of valid rows
 ``V = min(rows written since reset, RING_DEPTH)``. The rows ``W - V`` to
-``W - 1`` are readable. ``ring.committed_row`` shows ``W``. In the take cycle
+``W - 1`` hold written samples. A ring starts empty after a core reset, and
+until it has been filled once the rows ``W - RING_DEPTH`` to ``W - V - 1``
+read as zero, so the first event after a reset is not flagged for rows that
+precede it. ``ring.committed_row`` shows ``W``. In the take cycle
 the batch must start at row ``W``, and ``W`` and ``V`` advance by ``count``
 at the end of that cycle, so rows are readable by every request from the
 next cycle on.
@@ -301,8 +304,7 @@ status is the first of these that applies:
        the window is at or beyond ``req_limit``
    * - 2
      - ``RING_OVERWRITTEN``
-     - ``D > V``, so row ``R`` is no longer held (or was never written since
-       reset)
+     - ``D > RING_DEPTH``, so row ``R`` is no longer held
    * - 3
      - ``RING_UNWRITTEN``
      - ``D < 8``, so row ``R + 7`` is not yet written
@@ -311,7 +313,9 @@ status is the first of these that applies:
      - otherwise
 
 A window with any status other than ``RING_OK`` is blocked. It reads no RAM
-word and returns eight zero samples. Reads always precede the next batch
+word and returns eight zero samples. In a ``RING_OK`` window, tap ``i``
+returns zero without a RAM read when ``d(W, R + i) > V`` (a row never written
+since reset). Reads always precede the next batch
 write in the bank, so a window that is ``RING_OK`` in its request cycle
 returns the rows it names.
 
