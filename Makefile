@@ -43,8 +43,15 @@ unit-%:
 	cd $(BUILD)/unit/$* && ./hbf_tb_$* +seed=$(SEED) > run.log 2>&1; status=$$?; tail -5 run.log; \
 		grep -q "^TEST PASSED" run.log && [ $$status -eq 0 ]
 
-# top-level testbench with the reference model
+# top-level testbench with the reference model; top-build always rebuilds,
+# a top-NAME test builds only when the binary is missing
+TOP_BIN := $(BUILD)/top/hbf_tb_top
+
 top-build:
+	rm -f $(TOP_BIN)
+	$(MAKE) --no-print-directory $(TOP_BIN)
+
+$(TOP_BIN):
 	@mkdir -p $(BUILD)/top
 	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model
 	$(VERILATOR) --binary $(VFLAGS) -Irtl/pkg -Idv/tb -f dv/tb/tb.f --top-module hbf_tb_top \
@@ -52,8 +59,8 @@ top-build:
 		-Mdir $(BUILD)/top -o hbf_tb_top > $(BUILD)/top/build.log 2>&1 || \
 		{ tail -40 $(BUILD)/top/build.log; exit 1; }
 
-top-%: top-build
-	cd $(BUILD)/top && ./hbf_tb_top +test=$* +seed=$(SEED) > $*.log 2>&1; status=$$?; tail -5 $*.log; \
+top-%: $(TOP_BIN)
+	cd $(BUILD)/top && ./hbf_tb_top +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) > $*.log 2>&1; status=$$?; tail -5 $*.log; \
 		grep -q "^TEST PASSED" $*.log && [ $$status -eq 0 ]
 
 test:

@@ -51,10 +51,10 @@ module hbf_afe_fifo_chk #(
   ) <= 1);
 
   a_wptr_gray_matches :
-  assert property (@(posedge wclk) wptr_gray == (wptr_bin ^ (wptr_bin >> 1)));
+  assert property (@(posedge wclk) disable iff (!wrun) wptr_gray == (wptr_bin ^ (wptr_bin >> 1)));
 
   a_rptr_gray_matches :
-  assert property (@(posedge rclk) rptr_gray == (rptr_bin ^ (rptr_bin >> 1)));
+  assert property (@(posedge rclk) disable iff (!rrun) rptr_gray == (rptr_bin ^ (rptr_bin >> 1)));
 
   // no overflow or underflow
   a_write_fill :

@@ -1,0 +1,203 @@
+package hbf_tb_pkg;
+
+  import hbf_pkg::*;
+
+  // reference model
+  import "DPI-C" function void hbf_model_init(
+    int groups,
+    int engines,
+    int bank_words
+  );
+  import "DPI-C" function void hbf_model_core_reset();
+  import "DPI-C" function void hbf_model_reg_write(
+    int unsigned addr,
+    int unsigned data
+  );
+  import "DPI-C" function int hbf_model_reg_okay(
+    int unsigned addr,
+    int is_write
+  );
+  import "DPI-C" function void hbf_model_reg_read(
+    int unsigned addr,
+    output int unsigned data,
+    output int unsigned mask
+  );
+  import "DPI-C" function int hbf_model_swap_result(
+    output int unsigned event_index,
+    output int unsigned reason
+  );
+  import "DPI-C" function int hbf_model_swap_applied(int trigger_number);
+  import "DPI-C" function void hbf_model_scene(
+    int kind,
+    int unsigned seed
+  );
+  import "DPI-C" function void hbf_model_scene_level(
+    int amplitude,
+    int noise_rms
+  );
+  import "DPI-C" function void hbf_model_scene_pulse(
+    int centre_khz,
+    int bandwidth_percent
+  );
+  import "DPI-C" function int hbf_model_adc(
+    int trigger_number,
+    int channel,
+    int k
+  );
+  import "DPI-C" function int hbf_model_event_index(int trigger_number);
+  import "DPI-C" function int hbf_model_event_fs_khz(int trigger_number);
+  import "DPI-C" function int hbf_model_event_rows(int trigger_number);
+  import "DPI-C" function int hbf_model_event_lines(int trigger_number);
+  import "DPI-C" function void hbf_model_port_lost(
+    int trigger_number,
+    int port,
+    int row
+  );
+  import "DPI-C" function void hbf_model_axi_error(
+    int trigger_number,
+    int is_write,
+    longint unsigned addr
+  );
+  import "DPI-C" function void hbf_model_trigger(
+    int trigger_number,
+    int data_end_rows,
+    int unsigned missing_ports,
+    int unsigned flags
+  );
+  import "DPI-C" function void hbf_model_mem_write(
+    longint unsigned addr,
+    int unsigned data
+  );
+  import "DPI-C" function int unsigned hbf_model_mem_read(longint unsigned addr);
+  import "DPI-C" function int hbf_model_expect_count();
+  import "DPI-C" function void hbf_model_expect_get(
+    int i,
+    output longint unsigned addr,
+    output int unsigned data,
+    output int unsigned mask
+  );
+  import "DPI-C" function void hbf_model_expect_clear();
+  import "DPI-C" function int hbf_model_frames_dropped();
+  import "DPI-C" function int hbf_model_descriptors_written();
+  import "DPI-C" function int hbf_model_line_length(
+    int trigger_number,
+    int line
+  );
+  import "DPI-C" function int unsigned hbf_model_line_flags(
+    int trigger_number,
+    int line
+  );
+  import "DPI-C" function int hbf_model_delay_fixed(
+    int trigger_number,
+    int line,
+    int channel,
+    int depth
+  );
+  import "DPI-C" function real hbf_model_delay_exact(
+    int trigger_number,
+    int line,
+    int channel,
+    int depth
+  );
+  import "DPI-C" function int hbf_model_weight(
+    int trigger_number,
+    int line,
+    int channel,
+    int depth
+  );
+  import "DPI-C" function real hbf_model_accuracy_db(
+    int trigger_number,
+    int first_depth,
+    int depth_count
+  );
+
+  localparam int SCENE_POINTS = 0;
+  localparam int SCENE_SPECKLE = 1;
+  localparam int unsigned TRIG_SKIPPED = 32'h1;
+
+  // The model binds an event to a trigger when it is first asked about it,
+  // so samples before the first trigger are driven from a planned mark edge
+  // once the sequence is written, and as zero before that.
+  longint planned_mark = -1;
+
+  // AFE reset control, a request counts frame cycles
+  bit afe_release;
+  int port_reset_request[PORTS];
+
+  // marked ADC edge of every trigger, by trigger number
+  longint trigger_mark[$];
+
+  // trigger held by each context, -1 when none
+  int context_trigger[CONTEXTS];
+  int next_context;
+
+  // checks
+  int errors;
+  int checks;
+
+  // delay monitor, errors in samples
+  bit dly_check_enable;
+  bit dly_accuracy_enable;
+  int dly_latency = -1;
+  longint dly_checks;
+  longint dly_mismatches;
+  longint dly_error_count;
+  real dly_error_max;
+  real dly_error_sum;
+  real dly_error_abs_sum;
+
+  function automatic void reset_contexts();
+    foreach (context_trigger[c]) context_trigger[c] = -1;
+    next_context = 0;
+  endfunction
+
+  // a trigger that is not skipped takes the next context in cyclic order
+  function automatic void claim_context(int trigger_number);
+    context_trigger[next_context] = trigger_number;
+    next_context = (next_context + 1) % CONTEXTS;
+  endfunction
+
+  function automatic int latest_trigger(longint adc_edge);
+    for (int t = trigger_mark.size() - 1; t >= 0; t--) begin
+      if (trigger_mark[t] <= adc_edge) return t;
+    end
+    return -1;
+  endfunction
+
+  // word that one channel's ADC converts on a given edge
+  function automatic logic [SAMPLE_W-1:0] afe_word(int channel, longint adc_edge);
+    int trigger_number;
+    int value;
+
+    trigger_number = latest_trigger(adc_edge);
+    if (trigger_number >= 0) begin
+      value = hbf_model_adc(trigger_number, channel, int'(adc_edge - trigger_mark[trigger_number]));
+    end else if (planned_mark >= 0) begin
+      value = hbf_model_adc(0, channel, int'(adc_edge - planned_mark));
+    end else begin
+      value = 0;
+    end
+    return SAMPLE_W'(value);
+  endfunction
+
+  function automatic void note_delay_error(real error);
+    real magnitude = (error < 0.0) ? -error : error;
+    dly_error_count++;
+    dly_error_sum += error;
+    dly_error_abs_sum += magnitude;
+    if (magnitude > dly_error_max) dly_error_max = magnitude;
+  endfunction
+
+  // count and go on, so that one run shows every kind of mismatch
+  function automatic void fail(string message);
+    errors++;
+    $display("%t ERROR %s", $realtime, message);
+    if (errors >= 50) $fatal(1, "TEST FAILED: stopped after %0d errors", errors);
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) fail(message);
+  endfunction
+
+endpackage

@@ -1,0 +1,702 @@
+  import "DPI-C" function int unsigned hbf_tb_sw_addr(string name);
+
+  localparam longint unsigned FB_BASE = 64'h10_0000_0000;
+  localparam longint unsigned DESC_BASE = 64'h0f_0000_0000;
+  localparam int unsigned SLOT_STRIDE = 32'h1000_0000;
+  localparam int unsigned LINE_STRIDE = 32'h0002_0000;
+  localparam int unsigned IRQ_ALL = 32'h0000_07ff;
+  localparam int unsigned CTX_WAITING = 32'h0020_0000;
+  localparam int unsigned SWAP_CHECKING = 32'h1;
+  localparam int unsigned SWAP_PENDING = 32'h2;
+  localparam int unsigned HBF_ID_VALUE = 32'h4842_4600;
+  localparam int STEER_PER_DEGREE = 286;
+
+  // rows of margin between an event's last row and the next trigger
+  int gap_margin = 48;
+  int fb_slots = 16;
+
+  function automatic int unsigned addr_of(string name);
+    int unsigned addr = hbf_tb_sw_addr(name);
+    if (addr == 32'hffff) $fatal(1, "no register %s", name);
+    return addr;
+  endfunction
+
+  task automatic set_field(string field, int value);
+    if (hbf_tb_sw_event_set(field, value) == 0) $fatal(1, "no event field %s", field);
+  endtask
+
+  // probe 0 linear, probe 1 convex, probe 2 phased
+  task automatic prepare(int slots = 16);
+    fb_slots = slots;
+    hbf_tb_sw_probe(0, int'(PROBE_LINEAR), 128, 0.3, 0.0);
+    hbf_tb_sw_probe(1, int'(PROBE_CONVEX), 128, 0.4, 50.0);
+    hbf_tb_sw_probe(2, int'(PROBE_PHASED), 64, 0.2, 0.0);
+    hbf_tb_sw_tables(3);
+    hbf_tb_sw_frames(FB_BASE, SLOT_STRIDE, LINE_STRIDE, slots, DESC_BASE);
+    apply_writes();
+  endtask
+
+  // lines spread evenly over the middle of the linear array
+  task automatic event_linear(int entry, int lines, int fs_khz, int samples);
+    linear_fields(lines, fs_khz, samples);
+    hbf_tb_sw_event_write(entry);
+  endtask
+
+  task automatic linear_fields(int lines, int fs_khz, int samples);
+    hbf_tb_sw_event_default();
+    set_field("lines", lines);
+    set_field("fs_khz", fs_khz);
+    set_field("samples", samples);
+    if (lines > 1) begin
+      set_field("line_pos0", 24 * 256);
+      set_field("line_pos_step", (80 * 256) / (lines - 1));
+    end
+  endtask
+
+  task automatic write_current(int entry);
+    hbf_tb_sw_event_write(entry);
+  endtask
+
+  // The status bits move with the design's timing, so the poll reads them
+  // raw and the outcome is compared with the model once it is posted.
+  task automatic wait_swap(int length = 64);
+    int unsigned status;
+    int unsigned index;
+    int unsigned reason;
+    int result;
+    int polls = 0;
+    repeat (3 * length + 8) @(posedge clk);
+    do begin
+      reg_read_raw(addr_of("SWAP_STATUS"), status);
+      polls++;
+      if (polls > 200) $fatal(1, "swap: no result, status 0x%08h", status);
+    end while ((status & SWAP_CHECKING) != 0 || ((status >> 4) & 3) == 0);
+    check((status & SWAP_CHECKING) == 0 || polls == 1, "swap: checker still busy past its bound");
+    result = hbf_model_swap_result(index, reason);
+    check(((status >> 4) & 3) == ((result == 1) ? 1 : 2), $sformatf(
+          "swap: status 0x%08h, model result %0d", status, result));
+    if (result == 0)
+      check(((status >> 8) & 63) == index && ((status >> 16) & 15) == reason, $sformatf(
+            "swap refused: status 0x%08h, model index %0d reason %0d", status, index, reason));
+  endtask
+
+  // a context is allocated and waits for its trigger
+  task automatic wait_waiting();
+    int unsigned state;
+    int polls = 0;
+    do begin
+      reg_read_raw(addr_of("CTX_STATE"), state);
+      polls++;
+      if (polls > 500) $fatal(1, "no context waits for a trigger, state 0x%08h", state);
+    end while ((state & CTX_WAITING) == 0);
+  endtask
+
+  task automatic start(int length);
+    hbf_tb_sw_start(length, IRQ_ALL);
+    apply_writes();
+    wait_swap(length);
+    wait_waiting();
+  endtask
+
+  // Fire the next trigger once the previous event has every row it reads,
+  // at the sample rate of the event it will run.
+  task automatic fire(int unsigned missing = 0, int spacing = -1);
+    int number = triggers.size();
+    int fs_khz = hbf_model_event_fs_khz(number);
+    if (number > 0) begin
+      int last = number - 1;
+      longint ready_edge;
+      if (spacing < 0) spacing = hbf_model_event_rows(last) + gap_margin;
+      if (spacing < 32) spacing = 32;
+      ready_edge = triggers[last].mark + longint'(spacing) - 2;
+      while (u_adc.edge_count < ready_edge) @(posedge adc_clk);
+    end
+    if (fs_khz > 0 && u_adc.period_ns != 1.0e6 / real'(fs_khz)) begin
+      u_adc.set_rate(fs_khz);
+      repeat (34) @(posedge adc_clk);
+    end
+    trigger(2, missing);
+  endtask
+
+  // the last trigger has passed the FIFOs and the gather window
+  task automatic wait_bound();
+    repeat (8) @(posedge adc_clk);
+    repeat (64) @(posedge clk);
+  endtask
+
+  // software takes every descriptor written so far
+  task automatic consume();
+    int unsigned index;
+    reg_read(addr_of("DESC_WRITE_INDEX"), index);
+    reg_write(addr_of("DESC_READ_INDEX"), index & 63);
+  endtask
+
+  task automatic settle();
+    drain();
+    compare_image();
+    check_counters();
+  endtask
+
+  // The first event after a reset reads rows before its base that were never
+  // written, so its lines may carry the overrun flag and nothing else.
+  function automatic void expect_lines(int number, int valid);
+    for (int line = 0; line < hbf_model_event_lines(number); line++) begin
+      int unsigned flags = hbf_model_line_flags(number, line);
+      if (triggers[number].first && flags == 32'h4) flags = 0;
+      if (valid)
+        check(flags == 0, $sformatf("trigger %0d line %0d: model flags 0x%0h", number, line, flags));
+      else check(flags != 0, $sformatf("trigger %0d line %0d: model expects no flag", number, line));
+    end
+  endfunction
+
+  task automatic check_counters();
+    int unsigned value;
+    reg_read(addr_of("SKIP_COUNT"), value);
+    check(value == 0, $sformatf("%0d triggers skipped", value));
+    reg_read(addr_of("DROP_COUNT"), value);
+    check(value == hbf_model_frames_dropped(), $sformatf(
+          "DROP_COUNT %0d, model %0d", value, hbf_model_frames_dropped()));
+    reg_read(addr_of("FRAME_COUNT"), value);
+    check(value == hbf_model_descriptors_written(), $sformatf(
+          "FRAME_COUNT %0d, model %0d", value, hbf_model_descriptors_written()));
+  endtask
+
+  // port stops mid-event; its channels read zero from the next row on
+  task automatic stop_port(int port);
+    int number = triggers.size() - 1;
+    u_adc.stop_port(port);
+    repeat (2) @(posedge adc_clk);
+    hbf_model_port_lost(number, port, int'(u_adc.port_edge[port] + 1 - triggers[number].mark));
+  endtask
+
+  task automatic wait_rows(int rows);
+    longint ready_edge = triggers[triggers.size()-1].mark + longint'(rows);
+    while (u_adc.edge_count < ready_edge) @(posedge adc_clk);
+  endtask
+
+  // The reset is asserted at the falling edge after the next one, and the
+  // first rising edge that sees it takes no sample.
+  task automatic reset_port(int port, int frame_cycles);
+    int number = triggers.size() - 1;
+    int row;
+    @(negedge afe_clk[port]);
+    row = int'(u_adc.edge_count + 2 - triggers[number].mark);
+    port_reset_request[port] = frame_cycles;
+    wait (port_reset_request[port] == 0);
+    hbf_model_port_lost(number, port, row);
+  endtask
+
+  // tests
+
+  task automatic test_smoke();
+    int unsigned value;
+    reg_read(addr_of("ID"), value);
+    check(value == HBF_ID_VALUE, $sformatf("ID 0x%08h", value));
+    reg_read(addr_of("VERSION"), value);
+    reg_read(addr_of("CONFIG"), value);
+    reg_write(32'h0ffc, 32'h1234_5678);
+    reg_read(32'h0ffc, value);
+
+    prepare();
+    event_linear(0, 1, 40000, 1024);
+    start(1);
+    dly_check_enable = 1'b1;
+    dly_accuracy_enable = 1'b1;
+    fire();
+    settle();
+    expect_lines(0, 1);
+  endtask
+
+  task automatic test_lines(int lines, int fs_khz, int samples);
+    prepare();
+    event_linear(0, lines, fs_khz, samples);
+    start(1);
+    dly_check_enable = 1'b1;
+    fire();
+    fire();
+    settle();
+    expect_lines(0, 1);
+    expect_lines(1, 1);
+  endtask
+
+  // linear sweep of steering, line position, focus and depth
+  task automatic test_delay_sweep();
+    int steer[4] = '{-20, 0, 20, 8};
+    int focus_mm[4] = '{10, 30, 60, 40};
+    int samples[4] = '{2048, 2048, 2048, 16384};
+    prepare();
+    for (int entry = 0; entry < 4; entry++) begin
+      hbf_tb_sw_event_default();
+      set_field("lines", 8);
+      set_field("samples", samples[entry]);
+      set_field("line_pos0", (10 + 8 * entry) * 256);
+      set_field("line_pos_step", (13 - 2 * entry) * 256);
+      set_field("steer0", steer[entry] * STEER_PER_DEGREE);
+      set_field("steer_step", (entry == 3) ? -2 * STEER_PER_DEGREE : 0);
+      set_field("tx_origin_x", (entry - 1) * 40000);
+      set_field("tx_source_x", (entry - 1) * 40000);
+      set_field("tx_source_z", focus_mm[entry] * 8000);
+      write_current(entry);
+    end
+    start(4);
+    dly_check_enable = 1'b1;
+    dly_accuracy_enable = 1'b1;
+    for (int t = 0; t < 4; t++) fire();
+    settle();
+  endtask
+
+  // error against the double-precision beamformer per depth band
+  task automatic test_accuracy();
+    int centre_khz[4] = '{5000, 10000, 5000, 10000};
+    int scene[4] = '{SCENE_POINTS, SCENE_POINTS, SCENE_SPECKLE, SCENE_SPECKLE};
+    real target[4] = '{50.0, 40.0, 50.0, 40.0};
+    prepare();
+    hbf_tb_sw_event_default();
+    set_field("lines", 8);
+    set_field("samples", 2048);
+    set_field("line_pos0", 40 * 256);
+    set_field("line_pos_step", 6 * 256);
+    set_field("fnum", 48);
+    write_current(0);
+    start(1);
+    for (int t = 0; t < 4; t++) begin
+      real whole;
+      hbf_model_scene_level(4000, 0);
+      hbf_model_scene_pulse(centre_khz[t], 60);
+      hbf_model_scene(scene[t], seed + t);
+      fire();
+      drain();
+      whole = hbf_model_accuracy_db(t, 0, 2048);
+      $display("accuracy: trigger %0d %s at %0d kHz: %.1f dB", t,
+               scene[t] == SCENE_POINTS ? "points" : "speckle", centre_khz[t], whole);
+      for (int band = 0; band < 2048; band += 256)
+      $display(
+          "accuracy:   depth %4d to %4d: %.1f dB",
+          band,
+          band + 255,
+          hbf_model_accuracy_db(
+              t, band, 256
+          )
+      );
+      check(whole >= target[t], $sformatf(
+            "accuracy %.1f dB below the %.0f dB target", whole, target[t]));
+    end
+    compare_image();
+    check_counters();
+  endtask
+
+  // three-angle compounding at full rate with a slow, throttled memory
+  task automatic test_throughput();
+    u_dram.latency_cycles = 167;
+    u_dram.wready_low_pct = 50;
+    prepare();
+    for (int angle = 0; angle < 3; angle++) begin
+      hbf_tb_sw_event_default();
+      set_field("lines", 8);
+      set_field("samples", 1024);
+      set_field("line_pos0", 40 * 256);
+      set_field("line_pos_step", 6 * 256);
+      set_field("tx_mode", int'(TX_PLANE));
+      set_field("tx_angle", (angle - 1) * 5 * STEER_PER_DEGREE);
+      set_field("angle", angle);
+      set_field("angles", 3);
+      set_field("frame_first", angle == 0);
+      set_field("frame_last", angle == 2);
+      write_current(angle);
+    end
+    start(3);
+    for (int t = 0; t < 6; t++) fire(0, hbf_model_event_rows(t > 0 ? t - 1 : 0) + 8);
+    settle();
+    for (int t = 0; t < 6; t++) expect_lines(t, 1);
+    $display("throughput: wready low on %0d of %0d write cycles", u_dram.wready_low_cycles,
+             u_dram.w_cycles);
+  endtask
+
+  // the first sample of a line lies on an element
+  task automatic test_element();
+    prepare();
+    hbf_tb_sw_event_default();
+    set_field("lines", 2);
+    set_field("samples", 512);
+    set_field("line_pos0", 64 * 256);
+    set_field("line_pos_step", 17 * 256);
+    set_field("fnum", 16);
+    set_field("dir_cos", 30000);
+    write_current(0);
+    start(1);
+    dly_check_enable = 1'b1;
+    fire();
+    settle();
+  endtask
+
+  // lines long enough that their windows cross the ring wrap
+  task automatic test_ring_wrap();
+    prepare();
+    event_linear(0, 2, 40000, 4096);
+    hbf_tb_sw_event_default();
+    set_field("lines", 3);
+    set_field("samples", 3000);
+    set_field("delay_offset", 200);
+    write_current(1);
+    start(2);
+    for (int t = 0; t < 3; t++) fire();
+    settle();
+  endtask
+
+  // skew up to a quarter period, in steps, at both ends of the rate range
+  task automatic test_skew(int fs_khz);
+    real period = 1.0e6 / real'(fs_khz);
+    real limit = (fs_khz > 30000) ? 6.0 : 0.24 * period;
+    prepare();
+    event_linear(0, 4, fs_khz, 512);
+    start(1);
+    if (fs_khz < 30000) begin
+      hbf_tb_sw_timing(int'(limit / 3.0) + 8, 200);
+      apply_writes();
+    end
+    for (int step = 0; step < 4; step++) begin
+      for (int p = 0; p < PORTS; p++)
+      u_adc.set_skew(p, limit * real'((p + step) % 4) / 3.0 * real'($urandom_range(100, 90)) / 100.0);
+      fire();
+      drain();
+      expect_lines(step, 1);
+    end
+    compare_image();
+    check_counters();
+  endtask
+
+  // a port at the largest skew loses its clock and rejoins at the next mark
+  task automatic test_rejoin(int fs_khz);
+    real period = 1.0e6 / real'(fs_khz);
+    prepare();
+    event_linear(0, 4, fs_khz, 1024);
+    start(1);
+    if (fs_khz < 30000) begin
+      hbf_tb_sw_timing(16, 200);
+      apply_writes();
+    end
+    u_adc.set_skew(PORTS - 1, (fs_khz > 30000) ? 6.0 : 0.24 * period);
+    fire();
+    wait_rows(300);
+    stop_port(PORTS - 1);
+    repeat (100) @(posedge adc_clk);
+    u_adc.start_port(PORTS - 1);
+    fire();
+    fire();
+    settle();
+    expect_lines(0, 0);
+    expect_lines(1, 1);
+    expect_lines(2, 1);
+  endtask
+
+  // core reset with port 3 dead, then a trigger in the first cycle it can count
+  task automatic test_core_reset_dead();
+    int unsigned value;
+    logic [1:0] resp;
+    prepare();
+    event_linear(0, 2, 40000, 512);
+    start(1);
+    fire();
+    wait_rows(200);
+    u_adc.stop_port(PORTS - 1);
+    report(0);
+    core_reset(3);
+
+    // first cycle after reset
+    u_axil.max_gap = 0;
+    u_axil.read(AXIL_ADDR_W'(addr_of("ID")), value, resp);
+    check(value == HBF_ID_VALUE && resp == 2'b00, $sformatf("ID after reset 0x%08h", value));
+    u_axil.max_gap = 3;
+
+    hbf_model_expect_clear();
+    u_dram.forget_writes();
+    prepare();
+    event_linear(0, 2, 40000, 512);
+    start(1);
+    fire(1 << (PORTS - 1));
+    fire(1 << (PORTS - 1));
+    u_adc.start_port(PORTS - 1);
+    repeat (64) @(posedge adc_clk);
+    fire();
+    settle();
+    expect_lines(1, 0);
+    expect_lines(3, 1);
+  endtask
+
+  // each AFE domain reset alone in mid-traffic, short and long
+  task automatic test_afe_reset();
+    prepare();
+    event_linear(0, 8, 40000, 1024);
+    start(1);
+    fire();
+    wait_rows(200);
+    reset_port(0, 1);
+    fire();
+    wait_rows(300);
+    reset_port(PORTS - 1, 40);
+    fire();
+    wait_rows(100);
+    reset_port(PORTS / 2, 2);
+    repeat (40) @(posedge adc_clk);
+    fire();
+    settle();
+    expect_lines(0, 0);
+    expect_lines(1, 0);
+    expect_lines(2, 0);
+    expect_lines(3, 1);
+  endtask
+
+  // one frame clock stops mid-event
+  task automatic test_clock_stop();
+    prepare();
+    event_linear(0, 4, 40000, 1024);
+    start(1);
+    fire();
+    wait_rows(400);
+    stop_port(PORTS / 2);
+    wait_rows(hbf_model_event_rows(0));
+    u_adc.start_port(PORTS / 2);
+    repeat (40) @(posedge adc_clk);
+    fire();
+    settle();
+    expect_lines(0, 0);
+    expect_lines(1, 1);
+  endtask
+
+  // every clock stops: the data end cuts the lines at their real length
+  task automatic test_all_stop();
+    prepare();
+    event_linear(0, 4, 40000, 2048);
+    start(1);
+    fire();
+    wait_rows(500);
+    u_adc.stop_all();
+    #(u_adc.period_ns * 2.0);
+    triggers[0].lost_row = int'(u_adc.edge_count + 1 - triggers[0].mark);
+    for (int p = 0; p < PORTS; p++) hbf_model_port_lost(0, p, triggers[0].lost_row);
+    repeat (3000) @(posedge clk);
+    report(0);
+    u_adc.start_all();
+    repeat (40) @(posedge adc_clk);
+    fire(0, 32);
+    settle();
+    expect_lines(0, 0);
+    expect_lines(1, 1);
+    for (int line = 0; line < 4; line++)
+      check(hbf_model_line_length(0, line) < 2048, $sformatf(
+            "line %0d: model length %0d", line, hbf_model_line_length(0, line)));
+  endtask
+
+  // small aperture with the next trigger at the last row it reads
+  task automatic test_fnum4();
+    prepare();
+    hbf_tb_sw_event_default();
+    set_field("lines", 4);
+    set_field("samples", 1024);
+    set_field("fnum", 128);
+    set_field("line_pos0", 20 * 256);
+    set_field("line_pos_step", 30 * 256);
+    write_current(0);
+    start(1);
+    fire();
+    fire(0, hbf_model_event_rows(0));
+    fire();
+    settle();
+    expect_lines(0, 1);
+    expect_lines(1, 1);
+  endtask
+
+  // focused multiline with lines off the focal axis, through the crossing
+  task automatic test_focal(int fs_khz);
+    int lines = (fs_khz > 20000) ? 8 : 32;
+    prepare();
+    hbf_tb_sw_event_default();
+    set_field("lines", lines);
+    set_field("fs_khz", fs_khz);
+    set_field("samples", (fs_khz > 20000) ? 2048 : 768);
+    set_field("line_pos0", 48 * 256);
+    set_field("line_pos_step", (32 * 256) / lines);
+    set_field("tx_source_z", 20 * 8000);
+    set_field("fnum", 32);
+    write_current(0);
+    start(1);
+    dly_check_enable = 1'b1;
+    fire();
+    fire();
+    settle();
+    expect_lines(0, 1);
+    expect_lines(1, 1);
+  endtask
+
+  // short compounded lines, so that a read meets the previous angle's write
+  task automatic test_compound_inflight();
+    u_dram.latency_cycles = 1500;
+    u_dram.bvalid_low_pct = 30;
+    prepare();
+    for (int angle = 0; angle < 4; angle++) begin
+      hbf_tb_sw_event_default();
+      set_field("lines", 8);
+      set_field("samples", 40);
+      set_field("line_pos0", 40 * 256);
+      set_field("line_pos_step", 6 * 256);
+      set_field("tx_mode", int'(TX_PLANE));
+      set_field("tx_angle", (angle - 2) * 3 * STEER_PER_DEGREE);
+      set_field("angle", angle);
+      set_field("angles", 4);
+      set_field("frame_first", angle == 0);
+      set_field("frame_last", angle == 3);
+      write_current(angle);
+    end
+    start(4);
+    for (int t = 0; t < 8; t++) fire();
+    settle();
+  endtask
+
+  // one free descriptor while a frame ends as the next one starts
+  task automatic test_desc_ring();
+    int unsigned value;
+    prepare(4);
+    event_linear(0, 2, 40000, 256);
+    start(1);
+    fire();
+    fire();
+    drain();
+    fire();
+    fire(0, hbf_model_event_rows(2));
+    drain();
+    check(hbf_model_frames_dropped() == 1, $sformatf(
+          "model drops %0d frames", hbf_model_frames_dropped()));
+    consume();
+    fire();
+    settle();
+  endtask
+
+  // sample rate and line count change from one event to the next
+  task automatic test_rate_change();
+    int lines[4] = '{8, 32, 4, 16};
+    int rate[4] = '{40000, 10000, 20000, 20000};
+    int samples[4] = '{1024, 256, 512, 512};
+    prepare();
+    for (int entry = 0; entry < 4; entry++)
+      event_linear(entry, lines[entry], rate[entry], samples[entry]);
+    start(4);
+    dly_check_enable = 1'b1;
+    for (int t = 0; t < 6; t++) fire();
+    settle();
+  endtask
+
+  // swaps requested at several points before a trigger
+  task automatic test_table_swap();
+    int unsigned status;
+    int unsigned applied;
+    prepare();
+    event_linear(0, 4, 40000, 512);
+    start(1);
+    fire();
+
+    // right after a trigger
+    event_linear(0, 8, 40000, 384);
+    hbf_tb_sw_swap(1);
+    apply_writes();
+    wait_swap();
+    fire();
+    fire();
+    wait_bound();
+    reg_read(addr_of("SWAP_TRIGGER"), applied);
+    check(hbf_model_swap_applied(int'(applied)) == 1, $sformatf("swap took effect at %0d", applied));
+
+    // just before the next trigger, inside the preparation window
+    do
+      reg_read(addr_of("SWAP_STATUS"), status);
+    while ((status & (SWAP_CHECKING | SWAP_PENDING)) != 0);
+    event_linear(0, 2, 20000, 256);
+    wait_rows(hbf_model_event_rows(2) + gap_margin - 4);
+    hbf_tb_sw_swap(1);
+    apply_writes();
+    fire();
+    wait_swap();
+    fire();
+    fire();
+    wait_bound();
+    reg_read(addr_of("SWAP_TRIGGER"), applied);
+    check(hbf_model_swap_applied(int'(applied)) == 1, $sformatf("swap took effect at %0d", applied));
+    settle();
+  endtask
+
+  // read and write error responses
+  task automatic test_axi_errors();
+    longint read_block = longint'(FB_BASE) + 3 * longint'(LINE_STRIDE) + 64 * 6;
+    longint write_block = longint'(FB_BASE) + longint'(SLOT_STRIDE) + 2 * longint'(LINE_STRIDE) + 64 * 3;
+    prepare();
+    for (int angle = 0; angle < 2; angle++) begin
+      linear_fields(8, 40000, 512);
+      set_field("angle", angle);
+      set_field("angles", 2);
+      set_field("frame_first", angle == 0);
+      set_field("frame_last", angle == 1);
+      write_current(angle);
+    end
+    start(2);
+    u_dram.add_read_error(read_block, read_block + 64);
+    u_dram.add_write_error(write_block, write_block + 64);
+    hbf_model_axi_error(1, 0, longint'(read_block));
+    hbf_model_axi_error(2, 1, longint'(write_block));
+    for (int t = 0; t < 4; t++) fire();
+    settle();
+  endtask
+
+  // I/Q at full rate with decimation 1 and 64 taps
+  task automatic test_iq_full();
+    prepare();
+    hbf_tb_sw_event_default();
+    set_field("lines", 8);
+    set_field("samples", 1024);
+    set_field("line_pos0", 40 * 256);
+    set_field("line_pos_step", 6 * 256);
+    set_field("out_iq", 1);
+    set_field("decim", 1);
+    set_field("iq_taps", 64);
+    set_field("iq_set", 0);
+    set_field("nco_step", 32'h2000_0000);
+    set_field("iq_shift", 17);
+    write_current(0);
+    start(1);
+    fire();
+    fire();
+    settle();
+  endtask
+
+  initial begin
+    startup();
+    u_adc.set_rate(40000);
+    case (test_name)
+      "smoke": test_smoke();
+      "lines8_40": test_lines(8, 40000, 1024);
+      "lines8_10": test_lines(8, 10000, 384);
+      "lines32_10": test_lines(32, 10000, 256);
+      "delay_sweep": test_delay_sweep();
+      "accuracy": test_accuracy();
+      "throughput": test_throughput();
+      "element": test_element();
+      "ring_wrap": test_ring_wrap();
+      "skew_40": test_skew(40000);
+      "skew_10": test_skew(10000);
+      "rejoin_40": test_rejoin(40000);
+      "rejoin_10": test_rejoin(10000);
+      "core_reset_dead": test_core_reset_dead();
+      "afe_reset": test_afe_reset();
+      "clock_stop": test_clock_stop();
+      "all_stop": test_all_stop();
+      "fnum4": test_fnum4();
+      "focal_40": test_focal(40000);
+      "focal_10": test_focal(10000);
+      "compound_inflight": test_compound_inflight();
+      "desc_ring": test_desc_ring();
+      "rate_change": test_rate_change();
+      "table_swap": test_table_swap();
+      "axi_errors": test_axi_errors();
+      "iq_full": test_iq_full();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    finish_test();
+  end
