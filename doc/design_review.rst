@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. Each row below is a case
 that failed on the plan, the fix now in the design, and the test or run that
 covers it. The last six rows came from a second reading of the plan. The
-coverage column names the test where one exists and says "planned" where the
-test is not yet in the suite.
+coverage column names the test (``unit-`` or ``top-``) where one exists and
+says "planned" where none is in the suite yet. Tests that still fail are
+listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -25,15 +26,15 @@ test is not yet in the suite.
      - high
      - A mark at a FIFO head opens a gather window shorter than one sample
        period. Every port whose mark arrives within it joins the marked row.
-     - planned: rejoin after a lost clock at maximum skew, 10 and 40 MS/s;
-       first trigger after core reset with one port dead
+     - ``top-rejoin_40``, ``top-rejoin_10``, ``top-core_reset_dead``,
+       ``unit-ingress``
    * - 2
      - The trigger changes between the frame edges of two ports, so they
        mark different rows and correctly aligned data is realigned.
      - high
      - The trigger is launched on the falling ADC clock edge and captured by
        a plain flip-flop in each port, so every port marks the same edge.
-     - planned: skew swept to a quarter period with the trigger at every phase
+     - ``top-skew_40``, ``top-skew_10``, ``unit-ingress``
    * - 3
      - A two-cycle AFE reset returns the write pointer to zero and the core
        reads 13 stale entries. A short core reset leaves a stale pointer.
@@ -41,8 +42,7 @@ test is not yet in the suite.
      - Reset handshake per port through ``hbf_sync``. Either side holds the
        other half in reset until both are out and have seen each other. The
        core drops the port.
-     - planned: each domain's reset alone, short and long, in mid-traffic,
-       with an access in the first cycle after it
+     - ``top-afe_reset``, ``unit-afe_fifo``
    * - 4
      - A swap accepted after the next event's seeds were built from the old
        table runs that event with old seeds, or idles the lanes while they
@@ -51,7 +51,7 @@ test is not yet in the suite.
      - An event's table copy is fixed when its context is allocated. A swap
        takes effect at the first context allocated after acceptance that
        starts a frame, and the status names its trigger.
-     - planned: swaps accepted at several points before a trigger
+     - ``top-table_swap``, ``unit-ctl``
    * - 5
      - With one free descriptor, the next frame starts while the previous
        frame's descriptor is in flight, takes a buffer software still owns
@@ -59,8 +59,7 @@ test is not yet in the suite.
      - high
      - A frame reserves its descriptor entry and buffer slot when it starts.
        Free entries are N less unconsumed less reserved.
-     - planned: descriptor ring with one free entry while a frame's end
-       overlaps the next frame's start
+     - ``top-desc_ring``, ``unit-out``
    * - 6
      - At f-number 4 the aperture is three elements, but a zero-weight lane
        still reads a window 810 samples later, so readiness waits on it or
@@ -68,8 +67,7 @@ test is not yet in the suite.
      - high
      - Lanes with zero weight issue no read, add nothing to readiness and
        report no status.
-     - planned: f-number 4 event with a data end just past the aperture's
-       windows
+     - ``top-fnum4``, ``unit-engine``
    * - 7
      - A 2,048-sample ring cannot hold a 2,048-sample span plus the write
        batch and the readiness lag. Checking every 256th depth misses a span
@@ -77,7 +75,8 @@ test is not yet in the suite.
      - high
      - Rings of 2,112 samples. The checker evaluates the aperture-saturation
        depth and both sides of a focal crossing too.
-     - planned: spans just under and just over 2,048 samples
+     - ring size: ``top-ring_wrap``; the span check is not built (see the
+       known issues)
    * - 8
      - A focused transmit's virtual-source distance jumps by 55 samples at
        the focal crossing for a line 1 mm off axis, and a line's first sample
@@ -85,8 +84,7 @@ test is not yet in the suite.
      - high
      - ``hbf_geom`` supplies the first-sample bound and the focal-crossing
        sample and jump with the line setup, and readiness uses them.
-     - planned: focused multiline events with lines off the focal axis at 40
-       and 10 MS/s
+     - ``top-focal_40``, ``top-focal_10``
    * - 9
      - Every frame clock stops early in a long event. Engines step through
        thousands of blocked samples while the next event overwrites its own
@@ -95,22 +93,20 @@ test is not yet in the suite.
      - At a known data end, later windows count as ready and a line ends at
        its first window at or beyond the end, with its real length and the
        invalid flag.
-     - planned: all frame clocks stop mid-event and restart before the next
-       trigger
+     - ``top-all_stop``, ``unit-engine``
    * - 10
      - Decimation 1 with 64 taps at 8 lines and 40 MS/s needs 20.5 G
        multiplies per second per rail, twice what 32 multipliers give.
      - high
      - 64 multipliers per rail, one output per cycle at any decimation and
        tap count.
-     - planned: 8 lines at 40 MS/s, decimation 1, 64 taps
+     - ``top-iq_full``, ``unit-iq``
    * - 11
      - Rounding the quarter-unit delay sum half up biases every delay by
        +1/128 sample, -44 dB at fs/8 on its own.
      - high
      - Round half to even.
-     - planned: delay sweep reports the mean error; output accuracy at fs/8
-       and fs/4
+     - ``top-delay_sweep``, ``unit-dly`` (mean error), ``top-accuracy``
    * - 12
      - Unbiased 1/16-sample rounding leaves 0.018 sample rms per channel,
        -37 dB at fs/8, so the 50 dB target needs about 20 effective
@@ -118,14 +114,14 @@ test is not yet in the suite.
      - medium
      - None. The step and the 16 phases are the requirements' own, and the
        target is measured over whole images.
-     - planned: output accuracy reported per depth band
+     - ``top-accuracy`` (per depth band)
    * - 13
      - A tracker search one unit at a time needs up to 32 dependent steps,
        about 42 ns against a 24 ns revisit interval.
      - medium
      - Depth step fixed at 8 units, and the new distance found by a 7-step
        binary search of shift-and-add compares.
-     - planned: ``make synth`` timing of the tracker loop at the slow corner
+     - planned: ``make synth`` timing of the tracker loop (not written yet)
    * - 14
      - The readiness bound follows the largest window end of the weighted
        lanes, but an element entering the aperture or the directivity cutoff
@@ -145,7 +141,8 @@ test is not yet in the suite.
        passes through the pipeline with no lines, so the output unit drops a
        frame whose first event was skipped and closes a frame whose last
        event was skipped with an incomplete flag.
-     - planned: swap during a compound frame; skipped first and last events
+     - ``unit-ctl`` (swap at a frame's first event), ``unit-out`` (skipped
+       first and last events)
    * - 16
      - With one loss timeout for every rate, a port that misses three frame
        edges at 40 MS/s is not declared lost, and its channels stay three
@@ -153,7 +150,7 @@ test is not yet in the suite.
      - high
      - The loss timeout is a field of each event, so it follows the event's
        sample rate.
-     - planned: short frame-clock dropout at 40 MS/s in a mixed-rate sequence
+     - ``unit-ingress`` (loss timeout); top-level dropout test planned
    * - 17
      - The core copy of the trigger opens the gather window before any port
        can have captured its mark, so every port is judged to have lost a
@@ -161,14 +158,14 @@ test is not yet in the suite.
      - high
      - The gather window opens on the first mark at a FIFO head. The core
        copy only starts an event after a fallback timeout.
-     - planned: triggers at every phase at 10 MS/s
+     - ``top-skew_10``, ``unit-ingress`` (fallback start)
    * - 18
      - An event that starts while a port is still lost is summed from 112
        channels with valid headers.
      - high
      - Every event whose marked row lacks a port with an unmasked channel is
        flagged invalid.
-     - planned: trigger with one port dead
+     - ``top-core_reset_dead``, ``unit-ctl``
    * - 19
      - A compounding read of a block whose previous read is still outstanding
        is not held by the hazard guard, so two angles read the same old
@@ -176,4 +173,4 @@ test is not yet in the suite.
      - high
      - A block address is held from the issue of its compounding read until
        its write response.
-     - planned: three angles of one block with a long-delayed read response
+     - ``top-compound_inflight``, ``unit-out``

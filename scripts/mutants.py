@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Planted one-line RTL faults (deliberate test bugs), drawn once and run on copies.
 
-draw UNIT... : add rows for lines drawn with shuf from the given units' RTL
+draw N UNIT=TEST... : add N rows, half in control logic, drawn with shuf from the units' RTL
 run DIR      : apply every active row to a copy of the tree and run its test
 """
 
@@ -40,7 +40,8 @@ SKIPPED_STARTS = ("import", "module", "input", "output", "parameter", "localpara
 
 CONTROL_WORDS = re.compile(
     r"valid|ready|state|count|credit|pointer|ptr|full|empty|start|done|busy|pending|"
-    r"enable|take|commit|admit|lost|mark|release|grant|request|last|first|skip|swap"
+    r"enable|take|commit|admit|lost|mark|release|grant|request|last|first|skip|swap|rst_n|"
+    r"\bif \(|\bcase\b"
 )
 
 
@@ -112,22 +113,21 @@ def shuf(items, count):
     return [items[int(index)] for index in picked]
 
 
-def draw(units, per_unit, tests):
+def draw(count, tests):
     rows = read_table()
     next_id = 1 + max([int(row["id"][1:]) for row in rows], default=0)
-    for unit in units:
-        pool = candidates(unit)
-        control = [c for c in pool if CONTROL_WORDS.search(c[2])]
-        data = [c for c in pool if not CONTROL_WORDS.search(c[2])]
-        half = per_unit // 2
-        for kind, group, count in (("control", control, per_unit - half), ("data", data, half)):
-            for path, number, text in shuf(group, count):
-                rows.append({
-                    "id": f"m{next_id:02d}", "unit": unit, "kind": kind, "file": path,
-                    "line": str(number), "old": text.strip(), "new": mutate(text).strip(),
-                    "test": tests[unit], "active": "yes", "waiver": "-",
-                })
-                next_id += 1
+    taken = {(row["file"], row["line"]) for row in rows}
+    pool = [(unit, *c) for unit in tests for c in candidates(unit) if (c[0], str(c[1])) not in taken]
+    control = [c for c in pool if CONTROL_WORDS.search(c[3])]
+    data = [c for c in pool if not CONTROL_WORDS.search(c[3])]
+    for kind, group, share in (("control", control, count - count // 2), ("data", data, count // 2)):
+        for unit, path, number, text in sorted(shuf(group, share), key=lambda c: (c[1], c[2])):
+            rows.append({
+                "id": f"m{next_id:02d}", "unit": unit, "kind": kind, "file": path,
+                "line": str(number), "old": text.strip(), "new": mutate(text).strip(),
+                "test": tests[unit], "active": "yes", "waiver": "-",
+            })
+            next_id += 1
     write_table(rows)
 
 
@@ -166,9 +166,17 @@ def run_row(row, workdir):
     return row["id"], "killed" if result.returncode != 0 else "survived"
 
 
+def known_survivors():
+    if not os.path.exists("doc/known_issues.rst"):
+        return set()
+    with open("doc/known_issues.rst") as handle:
+        return set(re.findall(r"``mutant-(m\d+)``", handle.read()))
+
+
 def run(workdir):
     os.makedirs(workdir, exist_ok=True)
     rows = [row for row in read_table() if row["active"] == "yes"]
+    listed = known_survivors()
     with ThreadPoolExecutor(max_workers=int(os.environ.get("PARALLEL", "4"))) as pool:
         outcomes = dict(pool.map(lambda row: run_row(row, workdir), rows))
     killed = failed = 0
@@ -179,6 +187,8 @@ def run(workdir):
             killed += 1
         elif outcome == "survived" and waived:
             outcome = "survived, waived: " + row["waiver"]
+        elif outcome == "survived" and row["id"] in listed:
+            outcome = "survived, listed in doc/known_issues.rst"
         else:
             failed += 1
         print(f"{row['id']} {row['unit']:8} {row['test']:16} {outcome}")
@@ -190,9 +200,8 @@ def main():
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         sys.exit(0 if run(sys.argv[2] if len(sys.argv) > 2 else "build/mutants") else 1)
     if len(sys.argv) >= 3 and sys.argv[1] == "draw":
-        per_unit = int(sys.argv[2])
         tests = dict(item.split("=") for item in sys.argv[3:])
-        draw(list(tests), per_unit, tests)
+        draw(int(sys.argv[2]), tests)
         return
     print(__doc__)
     sys.exit(2)

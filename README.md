@@ -1,0 +1,68 @@
+# Hornblende-BF
+
+Hornblende-BF is a 128-channel digital receive beamformer for the front-end
+ASIC of a medical ultrasound scanner, written in SystemVerilog. It takes
+14-bit RF from eight AFE ports, aligns every channel to the transmit trigger,
+forms up to 8 lines at 40 MS/s or 32 lines at 10 MS/s with delays to 1/16
+sample and dynamic apodization computed on the fly in fixed point, and writes
+RF or baseband I/Q to DRAM over AXI4, with coherent compounding of transmit
+angles.
+
+```
+ afe[8] --> hbf_ingress --> hbf_store --> hbf_xbar --> hbf_engine x 8 --> hbf_sum --> hbf_iq --> hbf_out --> AXI4 master
+ (frame     (CDC FIFOs,     (128 rings    (rotating    (hbf_dly,          (adder     (NCO,      (blocks,
+  clocks)    alignment,      of 2,112      group        hbf_apod,          trees,     decimating compounding,
+             offset, mask)   samples)      access)      hbf_interp)        merge)     FIR)       descriptors)
+                                                           ^
+ tx_trigger                                     hbf_geom --+ seeds and line setup
+ AXI4-Lite --> hbf_ctl (registers, tables, event sequence, contexts, checker) --> irq
+```
+
+## Features
+
+- Eight AFE ports on their own frame clocks of 10 to 40 MHz, each behind a
+  Gray-pointer dual-clock FIFO with a reset handshake.
+- Trigger alignment of all 128 channels, per-channel offset, channel mask,
+  ADC test-pattern check and lost-clock detection.
+- Delays computed per event from element-position tables, the line geometry,
+  the transmit mode and a programmable speed of sound, tracked per sample
+  with adds only and rounded once to 1/16 sample.
+- 8-tap, 16-phase interpolation, expanding aperture with a 256-entry window
+  and a directivity cutoff, 40-bit accumulation and 24-bit RF.
+- Baseband mixing and decimating FIR, line headers, compounding by
+  read-modify-write and a frame-descriptor ring.
+- An event sequence table of 64 entries with a shadow copy and a checker.
+
+## Layout of the repository
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/` | the design, one folder per unit, with `hbf_rtl.f` (synthesis) and `hbf_chk.f` (bound assertion checkers) |
+| `dv/` | unit testbenches (`dv/unit`), the top-level testbench (`dv/tb`), the C reference model (`dv/model`), test inputs (`dv/tests/cases`) and the planted-fault table (`dv/mutants`) |
+| `doc/` | the specification in reStructuredText, starting at `doc/index.rst` |
+| `sw/` | `hbf_regs.h`, the register header |
+| `syn/` | synthesis and layout scripts |
+| `scripts/` | the scripts behind the make targets |
+
+## Building and testing
+
+The tests need Verilator 5, Yosys with the slang frontend, slang, GCC and
+Python 3 with NumPy and SciPy.
+
+```
+make ci          # lint, elab, test and mutants; the test command of CI
+make lint        # Verilator -Wall and slang on the full and reduced builds
+make elab        # Yosys structural checks on the full and reduced builds
+make test        # every unit testbench and every top-level test
+make unit-NAME   # one unit testbench in dv/unit/NAME
+make top-NAME    # one top-level test
+make mutants     # planted faults against their tests
+```
+
+## Measured results
+
+Results are filled in only from runs of the named make target.
+
+## Known issues
+
+See `doc/known_issues.rst`.
