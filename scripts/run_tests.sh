@@ -20,6 +20,13 @@ run_one() {
 }
 export -f run_one
 
+if make --no-print-directory -C dv/model check BUILD="$(realpath -m "$build")/model-check" >"$build/logs/model-check.log" 2>&1 &&
+  grep -q "^TEST PASSED" "$build/logs/model-check.log"; then
+  echo "PASS model-check" >>"$results"
+else
+  echo "FAIL model-check" >>"$results"
+fi
+
 targets=()
 for dir in dv/unit/*/; do
   [ -f "$dir/tb.f" ] && targets+=("unit-$(basename "$dir")")

@@ -111,15 +111,18 @@ int hbf_adc_sample(struct hbf_trigger *trigger, int channel, int k)
 }
 
 /* where a row before a trigger's base comes from: 1 known, 0 not known
- * because an earlier gap was not reported, -1 never written since reset */
+ * because an earlier gap was not reported, -1 never written since reset
+ * (reads as zero) */
 static int row_source(const struct hbf_trigger *trigger, int row)
 {
   while (row < 0) {
     const struct hbf_trigger *previous = hbf_trigger_find(trigger->number - 1);
 
-    if (!previous || previous->epoch != trigger->epoch)
+    if (trigger->count == 0 || (previous && previous->epoch != trigger->epoch))
       return -1;
-    if (previous->data_end < 0)
+
+    /* a trigger that has left the history also leaves its rows unknown */
+    if (!previous || previous->data_end < 0)
       return 0;
     row += previous->data_end;
     trigger = previous;
@@ -323,6 +326,7 @@ void hbf_event_run(struct hbf_trigger *trigger)
 
   for (line = 0; line < trigger->lines; line++) {
     unsigned flags = 0;
+    unsigned uncertain = 0;
     int length = depth;
     int64_t line_end = INT64_MIN;
     int64_t n;
@@ -353,12 +357,13 @@ void hbf_event_run(struct hbf_trigger *trigger)
         length = (int)n;
         flags |= HBF_FLAG_ENDED_EARLY | HBF_FLAG_INVALID;
 
-        /* the tag-only frame still carries the other lanes' status */
+        /* a tag-only frame can start before the ring reaches its bound, so
+         * an overwritten lane there leaves the overrun flag open */
         for (e = 0; e < walker.channels; e++) {
           int64_t start = (walker.delay[e] >> 4) - HBF_WINDOW_PRE;
 
-          if (walker.weight[e] && start + 7 < trigger->data_end && start < 0 && row_source(trigger, (int)start) < 0)
-            flags |= HBF_FLAG_OVERRUN;
+          if (walker.weight[e] && start + 7 < trigger->data_end && frame_end - start > ring_depth)
+            uncertain |= HBF_FLAG_OVERRUN;
         }
         break;
       }
@@ -379,14 +384,16 @@ void hbf_event_run(struct hbf_trigger *trigger)
         index = walker.delay[e] >> 4;
         phase = (int)(walker.delay[e] & 15);
         start = index - HBF_WINDOW_PRE;
+        if (frame_end - start > ring_depth) {
+          flags |= HBF_FLAG_OVERRUN;
+          continue;
+        }
         if (start < 0 && row_source(trigger, (int)start) == 0) {
           trigger->rf_unknown[line][n] = 1;
           continue;
         }
-        if ((start < 0 && row_source(trigger, (int)start) < 0) || frame_end - start > ring_depth) {
-          flags |= HBF_FLAG_OVERRUN;
-          continue;
-        }
+
+        /* rows never written since reset read as zero tap by tap */
         for (tap = 0; tap < HBF_TAPS; tap++)
           sum += (int64_t)trigger->interp[phase][tap] * view_sample(&view, trigger, e, (int)(start + tap));
         interpolated = hbf_saturate(hbf_round_half_up(sum, 13), 16);
@@ -396,7 +403,7 @@ void hbf_event_run(struct hbf_trigger *trigger)
     }
 
     /* line flags, with a loss whose timing decides the invalid flag */
-    trigger->line_flag_uncertain[line] = 0;
+    trigger->line_flag_uncertain[line] = uncertain & ~flags;
     if (invalid)
       flags |= HBF_FLAG_INVALID;
     for (port = 0; port < hbf.groups; port++) {
@@ -589,6 +596,46 @@ double hbf_event_rounding_bound(struct hbf_trigger *trigger, int first_depth, in
       }
       signal += exact * exact;
       error += (rounded - exact) * (rounded - exact);
+    }
+  }
+  if (signal <= 0.0)
+    return -1.0;
+  return error > 0.0 ? 10.0 * log10(signal / error) : 200.0;
+}
+
+/* the RF figure against a double-precision sum at the applied delays, which
+ * leaves out the delay step and keeps the interpolator and rounding error */
+double hbf_event_datapath_accuracy(struct hbf_trigger *trigger, int first_depth, int depth_count)
+{
+  static struct line_walker walker;
+  double gain = 2.0 / ldexp(1.0, (int)trigger->event.rf_shift);
+  double signal = 0.0;
+  double error = 0.0;
+  int line;
+
+  if (!trigger->computed || !trigger->has_event || trigger->event.out_iq)
+    return -1.0;
+  echo_ready(trigger);
+  for (line = 0; line < trigger->lines; line++) {
+    int end = first_depth + depth_count < trigger->rf_length[line] ? first_depth + depth_count : trigger->rf_length[line];
+    int64_t n;
+    int e;
+
+    walker_start(&walker, trigger, line);
+    for (n = 0; n < end; n++) {
+      double exact = 0.0;
+      double difference;
+
+      walker_step(&walker, n);
+      if (n < first_depth)
+        continue;
+      for (e = 0; e < walker.channels; e++)
+        if (walker.weight[e] && channel_enabled(trigger, e))
+          exact += walker.weight[e] * hbf_echo_exact(&trigger->echo, e, walker.delay[e] / 16.0);
+      exact *= gain;
+      difference = trigger->rf[line][n] - exact;
+      signal += exact * exact;
+      error += difference * difference;
     }
   }
   if (signal <= 0.0)

@@ -148,9 +148,8 @@ void hbf_model_axi_error_clear(void);
  * free (its event is consumed and never reaches the output), REALIGNED when
  * a port was realigned (the event's sample words are left out of the
  * compare). the model then runs the event and updates the memory image,
- * descriptors included. the first event after a reset finds no row before
- * its own base, so its windows there are blocked as overwritten and its
- * lines carry the overrun flag */
+ * descriptors included. the rows before the base of the first event after
+ * a reset were never written and read as zero without a flag */
 void hbf_model_trigger(int trigger_number, int data_end_rows, unsigned missing_ports, unsigned flags);
 
 /* expected DRAM image */
@@ -179,8 +178,9 @@ int hbf_model_irq(void);
 
 /* line length (output samples) and line-end flags (HBF_FLAG_*) of a
  * reported trigger. a flag whose value depends on timing, such as invalid
- * after a port loss that a line may or may not wait for, reads 0 here and
- * is left out of the memory compare. line results and accuracy figures are
+ * after a port loss that a line may or may not wait for, or overrun from a
+ * long window in a frame that met the data end, reads 0 here and is left
+ * out of the memory compare. line results and accuracy figures are
  * kept until four later triggers have been reported */
 int hbf_model_line_length(int trigger_number, int line);
 unsigned hbf_model_line_flags(int trigger_number, int line);

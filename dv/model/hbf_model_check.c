@@ -471,7 +471,11 @@ static void check_delay_sweep(void)
       {"phased plane", 2, HBF_TX_PLANE, 4, 31 * 256 + 128, 0, -12000, 8000, 40000},
       {"phased focused", 2, HBF_TX_FOCUSED, 4, 31 * 256 + 128, 0, -6000, 4000, 25000},
   };
+  static const char *const mode_names[3] = {"focused", "plane", "diverging"};
+  double mode_bias[3] = {0.0, 0.0, 0.0};
+  long mode_count[3] = {0, 0, 0};
   unsigned c;
+  int mode;
 
   for (c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
     hbf_event_t event = base_event();
@@ -547,6 +551,20 @@ static void check_delay_sweep(void)
     printf("delay sweep %-22s worst %.3f/16 sample, mean %+.4f/16 over %ld samples\n", cases[c].name, worst,
            count ? bias / count : 0.0, count);
     expect(count > 0, "sweep has weighted lanes", count, 1);
+    mode_bias[cases[c].tx_mode] += bias;
+    mode_count[cases[c].tx_mode] += count;
+  }
+
+  /* mean error per transmit mode */
+  for (mode = 0; mode < 3; mode++) {
+    double mean = mode_count[mode] ? mode_bias[mode] / mode_count[mode] : 0.0;
+
+    printf("delay sweep mean error %-9s %+.4f/16 sample over %ld samples\n", mode_names[mode], mean, mode_count[mode]);
+    expect(mode_count[mode] > 0, "sweep covers the transmit mode", mode_count[mode], 1);
+
+    /* the base fraction biases point-source modes by up to 1/16 u, and a
+     * line near the virtual source by up to 1/8 u more */
+    expect(fabs(mean) <= 3.0 / 16.0, "mean delay error of the transmit mode", mean, 0.0);
   }
 }
 
@@ -575,6 +593,38 @@ static void check_point_on_element(void)
   expect(fabs(hbf_model_delay_exact(0, 0, 37, 0)) < 1e-9, "zero exact delay", hbf_model_delay_exact(0, 0, 37, 0), 0.0);
 }
 
+/* first bound of a line whose aperture holds no element counts q(0) as zero */
+static void check_first_bound_outside(void)
+{
+  hbf_event_t event = base_event();
+  int largest = 0;
+  int channel;
+  int bound;
+  int inside;
+
+  setup_block(4);
+  event.lines = 2;
+  event.line_pos0 = -20 * 256;
+  event.line_pos_step = 80 * 256;
+  event.tx_mode = HBF_TX_PLANE;
+  event.tx_angle = 0;
+  event.tx_origin_x = 0;
+  event.delay_offset = 37;
+  expect(run_sequence(&event, 1) == 1, "outside event accepted", 0, 1);
+  hbf_model_trigger_start(0);
+
+  /* plane wave at zero angle, so T(0) = 0 on the probe face */
+  bound = hbf_model_line_setup(0, 0, HBF_SETUP_FIRST_BOUND);
+  expect(bound == (37 >> 4) + 5, "first bound with no element in the aperture", bound, (37 >> 4) + 5);
+
+  /* a line inside the array counts its farthest aperture element */
+  for (channel = 59; channel <= 61; channel++)
+    if (hbf_model_delay_fixed(0, 1, channel, 0) > largest)
+      largest = hbf_model_delay_fixed(0, 1, channel, 0);
+  inside = hbf_model_line_setup(0, 1, HBF_SETUP_FIRST_BOUND);
+  expect(largest > 16 * 7 && inside == (largest >> 4) + 5, "first bound inside the array", inside, (largest >> 4) + 5);
+}
+
 static const uint64_t fb_base = 0x10000000u;
 static const uint64_t slot_stride = 0x00400000u;
 static const uint64_t line_stride = 0x00010000u;
@@ -585,7 +635,8 @@ static uint32_t memory_word(uint64_t addr)
   return hbf_model_mem_read(addr);
 }
 
-/* one output sample recomputed from the model's delays, weights and ADC data */
+/* one output sample recomputed from the model's delays, weights and ADC
+ * data. previous_rows -1 means the trigger is the first after a reset */
 static int direct_rf(int trigger, int line, int depth, int shift, int previous_rows)
 {
   double accumulator = 0.0;
@@ -604,9 +655,15 @@ static int direct_rf(int trigger, int line, int depth, int shift, int previous_r
       continue;
     for (tap = 0; tap < 8; tap++) {
       int row = index - 3 + tap;
+      int sample;
 
-      sum += interp_table[phase][tap] *
-             (double)(row < 0 ? hbf_model_adc(trigger - 1, channel, row + previous_rows) : hbf_model_adc(trigger, channel, row));
+      if (row >= 0)
+        sample = hbf_model_adc(trigger, channel, row);
+      else if (previous_rows < 0)
+        sample = 0;
+      else
+        sample = hbf_model_adc(trigger - 1, channel, row + previous_rows);
+      sum += interp_table[phase][tap] * (double)sample;
     }
     value = floor((sum + 4096.0) / 8192.0);
     value = fmin(fmax(value, -32768.0), 32767.0);
@@ -634,10 +691,41 @@ static void check_output(void)
   rows = hbf_model_event_rows(0);
   expect(rows > 2048 && rows < 4000, "event rows", rows, 3000);
 
-  /* the first event after reset reads rows never written, so trigger 1 is checked */
+  /* first event after reset, rows before its base read as zero */
   hbf_model_trigger(0, rows + 50, 0, 0);
-  for (line = 0; line < 8; line++)
-    expect(hbf_model_line_flags(0, line) == HBF_FLAG_OVERRUN, "first event overrun", hbf_model_line_flags(0, line), HBF_FLAG_OVERRUN);
+  {
+    int straddling = 0;
+    int before = 0;
+
+    for (line = 0; line < 8; line++) {
+      int channel;
+
+      expect(hbf_model_line_flags(0, line) == 0, "first event not flagged", hbf_model_line_flags(0, line), 0);
+      expect(hbf_model_line_length(0, line) == 2048, "first event line length", hbf_model_line_length(0, line), 2048);
+      for (depth = 0; depth < 2048; depth++) {
+        for (channel = 0; channel < 128; channel++) {
+          int start = (hbf_model_delay_fixed(0, line, channel, depth) >> 4) - 3;
+
+          if (!hbf_model_weight(0, line, channel, depth) || start >= 0)
+            continue;
+          if (start + 7 >= 0)
+            straddling++;
+          else
+            before++;
+        }
+      }
+      for (depth = 0; depth < 2048; depth += 7) {
+        int i_value;
+        int q_value;
+        int want = direct_rf(0, line, depth, 10, -1);
+
+        hbf_model_line_sample(0, line, depth, &i_value, &q_value);
+        expect(i_value == want, "first event sample against direct sum", i_value, want);
+      }
+    }
+    printf("first event: %d windows before the base, %d across it\n", before, straddling);
+    expect(straddling > 0, "windows across the first base", straddling, 1);
+  }
   hbf_model_expect_clear();
   hbf_model_trigger_start(1);
   hbf_model_trigger(1, rows + 50, 0, 0);
@@ -1066,11 +1154,17 @@ static void check_accuracy(void)
       {HBF_SCENE_SPECKLE, 4, 0, 40.0},
       {HBF_SCENE_SPECKLE, 8, 1, 50.0},
   };
+  static const char *const scene_names[2] = {"points", "speckle"};
+  double worst[2][2] = {{INFINITY, INFINITY}, {INFINITY, INFINITY}};
+  double target[2][2] = {{0.0, 0.0}, {0.0, 0.0}};
+  int measured[2][2] = {{0, 0}, {0, 0}};
   unsigned c;
+  int scene;
+  int band;
 
   for (c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
     hbf_event_t event = base_event();
-    int band;
+    int range;
 
     setup_block(4);
     event.samples = 3072;
@@ -1090,9 +1184,12 @@ static void check_accuracy(void)
     hbf_model_trigger_start(0);
     hbf_model_trigger(0, hbf_model_event_rows(0) + 16, 0, 0);
 
-    for (band = 0; band < 3; band++) {
+    scene = cases[c].scene == HBF_SCENE_POINTS ? 0 : 1;
+    band = cases[c].divisor == 8 ? 0 : 1;
+    target[scene][band] = cases[c].target;
+    for (range = 0; range < 3; range++) {
       int decimation = cases[c].out_iq ? 4 : 1;
-      int first = (256 + band * 896) / decimation;
+      int first = (256 + range * 896) / decimation;
       double db = hbf_model_accuracy_db(0, first, 896 / decimation);
 
       double bound = cases[c].out_iq ? -1.0 : hbf_event_rounding_bound(hbf_trigger_find(0), first, 896);
@@ -1100,9 +1197,24 @@ static void check_accuracy(void)
       printf("accuracy %-7s fs/%d %s depth %4d..%4d: %.1f dB below rms", cases[c].scene == HBF_SCENE_POINTS ? "points" : "speckle",
              cases[c].divisor, cases[c].out_iq ? "iq" : "rf", first * decimation, (first + 896 / decimation) * decimation, db);
       if (bound >= 0.0)
-        printf(" (ideal 1/16 rounding %.1f dB)", bound);
+        printf(" (ideal 1/16 rounding %.1f dB, datapath at applied delays %.1f dB)", bound,
+               hbf_event_datapath_accuracy(hbf_trigger_find(0), first, 896));
       printf("\n");
       expect(db >= cases[c].target, "accuracy target", db, cases[c].target);
+      measured[scene][band]++;
+      if (!(db >= worst[scene][band]))
+        worst[scene][band] = db;
+    }
+  }
+
+  /* worst depth range per scene and band */
+  for (scene = 0; scene < 2; scene++) {
+    for (band = 0; band < 2; band++) {
+      int met = measured[scene][band] > 0 && worst[scene][band] >= target[scene][band];
+
+      printf("accuracy summary %-7s up to fs/%d: worst %.1f dB below rms, target %.0f dB, %s\n", scene_names[scene],
+             band == 0 ? 8 : 4, worst[scene][band], target[scene][band], met ? "met" : "MISSED");
+      expect(met, "accuracy summary target", worst[scene][band], target[scene][band]);
     }
   }
 }
@@ -1122,6 +1234,7 @@ int main(int argc, char **argv)
     check_swap();
     check_delay_sweep();
     check_point_on_element();
+    check_first_bound_outside();
     check_output();
     check_data_end();
     check_compounding();

@@ -369,6 +369,7 @@ int hbf_event_rows(struct hbf_trigger *trigger);
 double hbf_event_accuracy(struct hbf_trigger *trigger, int first_depth, int depth_count);
 double hbf_event_delay_error(struct hbf_trigger *trigger);
 double hbf_event_rounding_bound(struct hbf_trigger *trigger, int first_depth, int depth_count);
+double hbf_event_datapath_accuracy(struct hbf_trigger *trigger, int first_depth, int depth_count);
 int hbf_adc_sample(struct hbf_trigger *trigger, int channel, int k);
 int hbf_noise_sample(const struct hbf_scene *scene, int trigger, int channel, int k);
 int hbf_ring_sample(struct hbf_trigger *trigger, int channel, int row);
