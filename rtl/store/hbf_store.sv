@@ -11,6 +11,7 @@ module hbf_store
 
   localparam int unsigned DIST_W = BANK_ADDR_W + 1;
   localparam int unsigned FILL_W = $clog2(RING_DEPTH + 1);
+  localparam int unsigned BLANK_W = $clog2(TAPS + 1);
   localparam logic [BANK_ADDR_W-1:0] LAST_WORD = BANK_ADDR_W'(BANK_WORDS - 1);
 
   row_t committed;
@@ -89,12 +90,15 @@ module hbf_store
       row_t request_row;
       row_t distance;
       row_t limit_gap;
+      logic [FILL_W:0] excess;
+      logic [BLANK_W-1:0] blank;
       logic [DIST_W-1:0] block_distance;
       ring_status_e status;
 
       logic first_read;
       logic first_valid;
       ring_status_e first_status;
+      logic [BLANK_W-1:0] first_blank;
       logic [BANK_W-1:0] first_bank;
       logic [DIST_W-1:0] first_distance;
 
@@ -107,6 +111,7 @@ module hbf_store
       logic second_read;
       logic second_valid;
       ring_status_e second_status;
+      logic [BLANK_W-1:0] second_blank;
       logic [BANK_W-1:0] second_bank;
 
       sample_t [BANKS-1:0] bank_data;
@@ -116,16 +121,30 @@ module hbf_store
       assign distance = committed - request_row;
       assign limit_gap = ring.req_limit[g] - request_row;
       assign block_distance = committed[BANK_W+:DIST_W] - request_row[BANK_W+:DIST_W];
+      assign excess = distance[FILL_W:0] - {1'b0, filled};
 
       always_comb begin
         if (ring.req_limit_valid[g] && ($signed(limit_gap) <= $signed(ROW_W'(TAPS - 1)))) begin
           status = RING_DATA_END;
-        end else if ($signed(distance) > $signed(ROW_W'(filled))) begin
+        end else if ($signed(distance) > $signed(ROW_W'(RING_DEPTH))) begin
           status = RING_OVERWRITTEN;
         end else if ($signed(distance) < $signed(ROW_W'(TAPS))) begin
           status = RING_UNWRITTEN;
         end else begin
           status = RING_OK;
+        end
+      end
+
+      // Taps below D - V were never written since reset. Only the low bits of
+      // the distance are used, because the count matters only in an ok window,
+      // where D - V lies within the ring depth either way.
+      always_comb begin
+        if ($signed(excess) <= 0) begin
+          blank = '0;
+        end else if ($signed(excess) >= $signed((FILL_W + 1)'(TAPS))) begin
+          blank = BLANK_W'(TAPS);
+        end else begin
+          blank = BLANK_W'(excess);
         end
       end
 
@@ -141,6 +160,7 @@ module hbf_store
 
       always_ff @(posedge clk) begin
         first_status <= status;
+        first_blank <= blank;
         first_bank <= request_row[BANK_W-1:0];
         first_distance <= block_distance;
       end
@@ -164,11 +184,15 @@ module hbf_store
       assign high_banks = ~({BANKS{1'b1}} << first_bank);
 
       for (genvar b = 0; b < BANKS; b++) begin : g_bank
+        logic [BANK_W-1:0] bank_tap;
+        logic bank_read;
         logic enable;
         logic [BANK_ADDR_W-1:0] addr;
 
-        assign enable = write_now ? write_bank[b] : first_read;
-        assign addr   = write_now ? write_addr[b] : (high_banks[b] ? addr_high : addr_low);
+        assign bank_tap = BANK_W'(b) - first_bank;
+        assign bank_read = first_read && ({1'b0, bank_tap} >= first_blank);
+        assign enable = write_now ? write_bank[b] : bank_read;
+        assign addr = write_now ? write_addr[b] : (high_banks[b] ? addr_high : addr_low);
 
         hbf_ram_1rw #(
             .WORDS(BANK_WORDS),
@@ -195,6 +219,7 @@ module hbf_store
 
       always_ff @(posedge clk) begin
         second_status <= first_status;
+        second_blank  <= first_blank;
         second_bank   <= first_bank;
       end
 
@@ -206,7 +231,10 @@ module hbf_store
         logic [BANK_W-1:0] tap_bank;
 
         assign tap_bank = second_bank + BANK_W'(i);
-        assign ring.rsp_data[g][l][i] = second_read ? bank_data[tap_bank] : '0;
+
+        // a bank that skipped its read still shows an older word, so a blank
+        // tap is masked here as well
+        assign ring.rsp_data[g][l][i] = (second_read && (BLANK_W'(i) >= second_blank)) ? bank_data[tap_bank] : '0;
       end
     end
   end

@@ -11,5 +11,6 @@ bind hbf_store hbf_store_chk u_store_chk (
     .req_enable   (ring.req_enable),
     .req_row      (ring.req_row),
     .rsp_valid    (ring.rsp_valid),
-    .rsp_status   (ring.rsp_status)
+    .rsp_status   (ring.rsp_status),
+    .rsp_data     (ring.rsp_data)
 );

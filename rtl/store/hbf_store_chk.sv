@@ -12,11 +12,12 @@ module hbf_store_chk
     input row_t            first_row,
     input row_t            committed_row,
 
-    input logic         [GROUPS-1:0]            req_valid,
-    input logic         [GROUPS-1:0][LANES-1:0] req_enable,
-    input row_t         [GROUPS-1:0][LANES-1:0] req_row,
-    input logic         [GROUPS-1:0][LANES-1:0] rsp_valid,
-    input ring_status_e [GROUPS-1:0][LANES-1:0] rsp_status
+    input logic         [GROUPS-1:0]                      req_valid,
+    input logic         [GROUPS-1:0][LANES-1:0]           req_enable,
+    input row_t         [GROUPS-1:0][LANES-1:0]           req_row,
+    input logic         [GROUPS-1:0][LANES-1:0]           rsp_valid,
+    input ring_status_e [GROUPS-1:0][LANES-1:0]           rsp_status,
+    input sample_t      [GROUPS-1:0][LANES-1:0][TAPS-1:0] rsp_data
 );
 
   localparam int unsigned STORE_LAT = RING_RSP_LAT - 2;
@@ -55,25 +56,47 @@ module hbf_store_chk
   a_committed :
   assert property (@(posedge clk) disable iff (!rst_n) committed_row == rows_taken);
 
-  // every window answered ok lies inside the written part of its ring
+  // every window answered ok lies inside the ring, and its taps on rows not
+  // written since reset are zero
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     for (genvar l = 0; l < LANES; l++) begin : g_lane
       logic held_window;
       logic [STORE_LAT-1:0] held_later;
       logic [STORE_LAT-1:0] asked_later;
+      logic [TAPS-1:0] unwritten;
+      logic [STORE_LAT-1:0][TAPS-1:0] unwritten_later;
+      logic unwritten_read;
       int signed first_age;
       int signed last_age;
 
       assign first_age = int'($signed(rows_taken - req_row[g][l]));
       assign last_age = first_age - (TAPS - 1);
-      assign held_window = (last_age >= 1) && (first_age <= int'(rows_held));
+      assign held_window = (last_age >= 1) && (first_age <= int'(RING_DEPTH));
+
+      for (genvar i = 0; i < TAPS; i++) begin : g_tap
+        assign unwritten[i] = (first_age - i > int'(rows_held));
+      end
+
+      always_comb begin
+        unwritten_read = 1'b0;
+        for (int i = 0; i < TAPS; i++) begin
+          if (unwritten_later[STORE_LAT-1][i] && (rsp_data[g][l][i] != '0)) begin
+            unwritten_read = 1'b1;
+          end
+        end
+      end
+
+      a_unwritten_zero :
+      assert property (@(posedge clk) disable iff (!rst_n) rsp_valid[g][l] && (rsp_status[g][l] == RING_OK) |-> !unwritten_read);
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          held_later  <= '0;
+          held_later <= '0;
           asked_later <= '0;
+          unwritten_later <= '0;
         end else begin
-          held_later  <= {held_later[STORE_LAT-2:0], held_window};
+          unwritten_later <= {unwritten_later[STORE_LAT-2:0], unwritten};
+          held_later <= {held_later[STORE_LAT-2:0], held_window};
           asked_later <= {asked_later[STORE_LAT-2:0], req_valid[g] && req_enable[g][l]};
         end
       end

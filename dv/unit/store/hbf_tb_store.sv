@@ -4,6 +4,8 @@ module hbf_tb_store;
 
   import hbf_pkg::*;
 
+  // built at 4 groups, 4 engines and 72-word banks (see tb.f) to keep the
+  // build short, the full size runs in the top-level tests
   localparam int unsigned CYCLES = 60000;
   localparam int unsigned RESET_AT = 40000;
 
@@ -13,6 +15,8 @@ module hbf_tb_store;
     int unsigned lane;
     int unsigned channel;
     int signed row;
+    int signed distance;
+    int signed held;
     ring_status_e status;
   } expect_t;
 
@@ -35,6 +39,11 @@ module hbf_tb_store;
   int unsigned seen[4];
   int unsigned wrapped_windows;
   int unsigned checked_lanes;
+  int unsigned partly_written;
+  int unsigned across_zero;
+  int unsigned depth_below;
+  int unsigned depth_at;
+  int unsigned depth_above;
 
   hbf_timebase u_timebase (
       .clk  (clk),
@@ -73,7 +82,7 @@ module hbf_tb_store;
     int signed distance;
     distance = committed - row;
     if (limit_valid && (row + 7 >= limit)) return RING_DATA_END;
-    if (distance > held) return RING_OVERWRITTEN;
+    if (distance > int'(RING_DEPTH)) return RING_OVERWRITTEN;
     if (distance < 8) return RING_UNWRITTEN;
     return RING_OK;
   endfunction
@@ -145,10 +154,12 @@ module hbf_tb_store;
             row = committed - 8 - int'($urandom % (held > 8 ? held - 7 : 1));
           end else if (pick < 70) begin
             row = committed - 8 + int'($urandom % 3);
+          end else if (pick < 74) begin
+            row = committed - held - 8 + int'($urandom % 9);
           end else if (pick < 80) begin
-            row = committed - held - 1 + int'($urandom % 3);
+            row = committed - RING_DEPTH - 1 + int'($urandom % 3);
           end else if (pick < 90) begin
-            row = committed - int'($urandom % 40);
+            row = committed + 8 - int'($urandom % 48);
           end else begin
             row = committed - held - int'($urandom % 300);
           end
@@ -157,7 +168,8 @@ module hbf_tb_store;
           engine_ring.req_enable[e][l] = ($urandom % 100 < 85);
           if (engine_ring.req_enable[e][l]) begin
             pending.push_back('{due: cycle + RING_RSP_LAT, engine: e, lane: l, channel: channel,
-                              row: row, status: status_of(row, limit_valid, limit)});
+                              row: row, distance: committed - row, held: held,
+                              status: status_of(row, limit_valid, limit)});
           end
         end
       end
@@ -170,8 +182,10 @@ module hbf_tb_store;
     while (pending.size() > 0 && pending[0].due == cycle) begin
       expect_t item;
       sample_t want;
+      sample_t got;
       int unsigned e;
       int unsigned l;
+      int unsigned blank;
       item = pending.pop_front();
       e = item.engine;
       l = item.lane;
@@ -180,15 +194,31 @@ module hbf_tb_store;
         $fatal(1, "cycle %0d engine %0d lane %0d row %0d: status %0d, expected %0d", cycle, e, l,
                item.row, engine_ring.rsp_status[e][l], item.status);
       end
+      blank = 0;
       for (int i = 0; i < TAPS; i++) begin
-        want = (item.status == RING_OK) ? sample_of(item.row + i, item.channel) : '0;
-        if (engine_ring.rsp_data[e][l][i] != want) begin
+        if (item.status != RING_OK || item.distance - i > item.held) begin
+          want = '0;
+          blank++;
+        end else begin
+          want = sample_of(item.row + i, item.channel);
+        end
+        got = engine_ring.rsp_data[e][l][i];
+        if (got != want) begin
           $fatal(1, "cycle %0d engine %0d lane %0d row %0d tap %0d: %0d, expected %0d", cycle, e,
-                 l, item.row, i, engine_ring.rsp_data[e][l][i], want);
+                 l, item.row, i, got, want);
         end
       end
       seen[item.status]++;
       checked_lanes++;
+      if (item.status == RING_OK && blank > 0 && blank < TAPS) begin
+        partly_written++;
+        if (era > 0 && item.row < 0) across_zero++;
+      end
+      if (item.status != RING_DATA_END) begin
+        if (item.distance == RING_DEPTH - 1) depth_below++;
+        if (item.distance == RING_DEPTH) depth_at++;
+        if (item.distance == RING_DEPTH + 1) depth_above++;
+      end
       if (item.status == RING_OK && ((item.row / 8) % BANK_WORDS == BANK_WORDS - 1) && (item.row % 8 != 0)) begin
         wrapped_windows++;
       end
@@ -216,6 +246,11 @@ module hbf_tb_store;
     row_percent = 12;
     wrapped_windows = 0;
     checked_lanes = 0;
+    partly_written = 0;
+    across_zero = 0;
+    depth_below = 0;
+    depth_at = 0;
+    depth_above = 0;
     foreach (seen[i]) seen[i] = 0;
     engine_ring.req_valid = '0;
     rst_n = 1'b0;
@@ -243,7 +278,13 @@ module hbf_tb_store;
     foreach (seen[i]) begin
       if (seen[i] == 0) $fatal(1, "status %0d never seen", i);
     end
+    $display("partly written %0d, across row 0 after reset %0d, depth -1/0/+1: %0d %0d %0d",
+             partly_written, across_zero, depth_below, depth_at, depth_above);
     if (wrapped_windows == 0) $fatal(1, "no window crossed the ring wrap");
+    if (across_zero == 0) $fatal(1, "no window straddled row 0 after a reset");
+    if (depth_below == 0 || depth_at == 0 || depth_above == 0) begin
+      $fatal(1, "ring depth boundary not reached");
+    end
     $display("TEST PASSED");
     $finish;
   end
