@@ -69,9 +69,9 @@ which the captured trigger is high while it was low at the previous rising
 edge. It carries a mark bit through the FIFO, and it is sample ``k = 0`` of the
 event. The sample taken ``k`` frame periods later is sample ``k``.
 
-The trigger capture flip-flops reset to the high state. A trigger that is
-already high when the port leaves reset therefore marks nothing, and the port
-waits for the next trigger.
+The flip-flop that holds the trigger level of the previous edge resets to the
+high state. A trigger that is already high when the port leaves reset
+therefore marks nothing, and the port waits for the next trigger.
 
 The core also keeps a copy of ``tx_trigger`` through a 2-stage ``hbf_sync``.
 It is used for the fallback of the event start only, and its rising edge is
@@ -118,9 +118,9 @@ Reset of one AFE domain alone
   (``evt.port_lost`` if the port was admitted). Entries written before the
   reset and not yet read by then are discarded. Once the AFE side is out of
   reset it sees the core ready level after ``SYNC_STAGES`` frame edges and
-  raises its own. The first sample it accepts is the one taken on the rising
-  edge at which its ready level rises. The port rejoins at a later marked
-  row.
+  raises its own. The first sample it accepts is the one taken on the first
+  rising edge after its ready level has risen. The port rejoins at a later
+  marked row.
 
 Reset of the core alone
   Every port's core half is held and no port is admitted. The core ready
@@ -135,7 +135,9 @@ Reset of both
   levels have crossed in both directions.
 
 The AFE half writes one entry on every frame edge while it runs, including
-the first edge after its release. The core half accepts a read in any cycle in
+the first edge after its release. The entry holds the sample and the trigger
+taken on that same edge, with no register in between, so the sample of the
+last edge before a frame clock stops reaches the core like every other. The core half accepts a read in any cycle in
 which it runs, including the first one after its release, and returns an entry
 as soon as the synchronized write pointer shows one.
 

@@ -20,8 +20,6 @@ module hbf_afe_port
     output logic       wptr_moved
 );
 
-  logic [LANES-1:0][SAMPLE_W-1:0] capture;
-  logic trigger_now;
   logic trigger_prev;
   logic dropped;
   logic write_ready;
@@ -29,18 +27,14 @@ module hbf_afe_port
   afe_entry_t entry;
   logic [AFE_ENTRY_W-1:0] head_bits;
 
-  // capture and trigger flops
-  // the trigger flops reset high, so that a trigger already high at reset
-  // release is not taken as a mark.
+  // previous trigger level
+  // it resets high, so that a trigger already high at reset release is not
+  // taken as a mark.
   always_ff @(posedge afe_clk) begin
     if (!afe_rst_n) begin
-      capture <= '0;
-      trigger_now <= 1'b1;
       trigger_prev <= 1'b1;
     end else begin
-      capture <= afe_data;
-      trigger_now <= tx_trigger;
-      trigger_prev <= trigger_now;
+      trigger_prev <= tx_trigger;
     end
   end
 
@@ -53,11 +47,13 @@ module hbf_afe_port
     end
   end
 
+  // write the sample and trigger into the fifo on the edge that takes them.
+  // a capture stage in front would strand the last sample before a clock stop.
   always_comb begin
     entry.gap  = dropped;
-    entry.mark = trigger_now && !trigger_prev;
+    entry.mark = tx_trigger && !trigger_prev;
     for (int l = 0; l < LANES; l++) begin
-      entry.data[l] = capture[l];
+      entry.data[l] = afe_data[l];
     end
   end
 
