@@ -38,6 +38,18 @@ module hbf_tb_dly_monitor
     end
   end
 
+  // other fired triggers whose delay at the same point equals the seen one
+  function automatic string other_source(int trigger_number, int line, int channel, int depth,
+                                         int seen);
+    string text = "";
+    for (int t = 0; t < hbf_tb_pkg::trigger_mark.size(); t++) begin
+      if (t == trigger_number || line >= hbf_tb_pkg::hbf_model_event_lines(t)) continue;
+      if (hbf_tb_pkg::hbf_model_delay_fixed(t, line, channel, depth) == seen)
+        text = {text, $sformatf(" (equal to trigger %0d)", t)};
+    end
+    return text;
+  endfunction
+
   function automatic void check(tag_t tag);
     int trigger_number = hbf_tb_pkg::context_trigger[tag.ctx];
     int line = tag.slot * ENGINES + ENGINE_INDEX;
@@ -68,13 +80,16 @@ module hbf_tb_dly_monitor
         hbf_tb_pkg::dly_mismatches++;
         if (hbf_tb_pkg::dly_mismatches <= 10)
           hbf_tb_pkg::fail($sformatf(
-                           "delay: trigger %0d line %0d channel %0d depth %0d: seen %0d/16 expected %0d/16",
+                           "delay: trigger %0d line %0d channel %0d depth %0d: seen %0d/16 expected %0d/16%s",
                            trigger_number,
                            line,
                            channel,
                            tag.depth,
                            seen,
-                           expected
+                           expected,
+                           other_source(
+                               trigger_number, line, channel, tag.depth, seen
+                           )
                            ));
       end
       if (hbf_tb_pkg::dly_accuracy_enable && hbf_tb_pkg::hbf_model_weight(

@@ -91,6 +91,7 @@ module hbf_tb_dram
   int write_errors;
   int read_errors;
   int unwritten_reads;
+  longint first_unwritten_read = -1;
   int hazards;
   int protocol_errors;
   int max_writes_out;
@@ -276,6 +277,7 @@ module hbf_tb_dram
             rdata <= mem[index];
           end else begin
             rdata <= '0;
+            if (unwritten_reads == 0) first_unwritten_read = addr;
             unwritten_reads++;
           end
         end else begin

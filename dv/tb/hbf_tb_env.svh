@@ -263,6 +263,8 @@
         "dram: %0d writes, %0d reads (%0d of unwritten memory), %0d/%0d write/read errors, max out %0d/%0d",
         u_dram.writes_done, u_dram.reads_done, u_dram.unwritten_reads, u_dram.write_errors,
         u_dram.read_errors, u_dram.max_writes_out, u_dram.max_reads_out);
+    if (u_dram.unwritten_reads > 0)
+      $display("dram: first read of unwritten memory at 0x%010h", u_dram.first_unwritten_read);
     check(u_dram.hazards == 0, $sformatf("%0d reads overlapped writes in flight", u_dram.hazards));
     check(u_dram.protocol_errors == 0, $sformatf("%0d AXI protocol errors", u_dram.protocol_errors));
   endfunction

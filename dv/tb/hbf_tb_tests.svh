@@ -21,6 +21,11 @@
     return addr;
   endfunction
 
+  // gather window for a port skew, from the front end's configuration limits
+  function automatic int gather_for_skew(real skew_ns);
+    return int'($ceil(skew_ns / CLK_PERIOD_NS)) + 1 + SYNC_STAGES + 4;
+  endfunction
+
   task automatic set_field(string field, int value);
     if (hbf_tb_sw_event_set(field, value) == 0) $fatal(1, "no event field %s", field);
   endtask
@@ -33,7 +38,12 @@
     hbf_tb_sw_probe(2, int'(PROBE_PHASED), 64, 0.2, 0.0);
     hbf_tb_sw_tables(3);
     hbf_tb_sw_frames(FB_BASE, SLOT_STRIDE, LINE_STRIDE, slots, DESC_BASE);
+
+    // The two thousand table writes go back to back to save run time. Every
+    // other access keeps its random gaps.
+    u_axil.max_gap = 0;
     apply_writes();
+    u_axil.max_gap = 3;
   endtask
 
   // lines spread evenly over the middle of the linear array
@@ -350,10 +360,12 @@
     prepare();
     event_linear(0, 4, fs_khz, 512);
     start(1);
-    if (fs_khz < 30000) begin
-      hbf_tb_sw_timing(int'(limit / 3.0) + 8, 200);
-      apply_writes();
-    end
+
+    // The skew is rounded up to whole core cycles and one more is added,
+    // because the frame edges are asynchronous to the core clock and two
+    // edges 6 ns apart can reach the synchronizers three cycles apart.
+    hbf_tb_sw_timing(gather_for_skew(limit), (fs_khz < 30000) ? 200 : 64);
+    apply_writes();
     for (int step = 0; step < 4; step++) begin
       for (int p = 0; p < PORTS; p++)
       u_adc.set_skew(p, limit * real'((p + step) % 4) / 3.0 * real'($urandom_range(100, 90)) / 100.0);
@@ -473,6 +485,7 @@
     u_adc.stop_all();
     #(u_adc.period_ns * 2.0);
     triggers[0].lost_row = int'(u_adc.edge_count + 1 - triggers[0].mark);
+    $display("all_stop: last edge at row %0d", triggers[0].lost_row - 1);
     for (int p = 0; p < PORTS; p++) hbf_model_port_lost(0, p, triggers[0].lost_row);
     repeat (3000) @(posedge clk);
     report(0);

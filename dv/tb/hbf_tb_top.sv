@@ -4,6 +4,7 @@ module hbf_tb_top;
   import hbf_tb_pkg::*;
 
   localparam realtime CLK_PERIOD_NS = 3.0;
+  localparam int unsigned SYNC_STAGES = 2;
 
   logic clk;
   logic rst_n;
@@ -93,7 +94,9 @@ module hbf_tb_top;
     );
   end
 
-  hbf_top u_dut (
+  hbf_top #(
+      .SYNC_STAGES(SYNC_STAGES)
+  ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .afe_clk       (afe_clk),

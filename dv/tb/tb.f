@@ -8,6 +8,7 @@ dv/tb/hbf_tb_axil_master.sv
 dv/tb/hbf_tb_axi_chk.sv
 dv/tb/hbf_tb_dram.sv
 dv/tb/hbf_tb_dly_monitor.sv
+dv/tb/hbf_tb_evt_monitor.sv
 dv/tb/hbf_tb_bind.sv
 dv/tb/hbf_tb_top.sv
 dv/tb/hbf_tb_sw.c
