@@ -263,9 +263,13 @@ module hbf_tb_dram
       end
       if (!(rvalid && !rready)) begin
         if (r_q.size() > 0 && r_q[0].due <= cycle && !chance(rvalid_low_pct)) begin
-          longint addr = r_q[0].addr + longint'(r_q[0].beat) * BEAT_BYTES;
-          longint index = addr / BEAT_BYTES;
-          bit error = in_ranges(addr, 0, read_error_lo, read_error_hi);
+          // declared without initializers: in a static block those would run once
+          longint addr;
+          longint index;
+          bit error;
+          addr = r_q[0].addr + longint'(r_q[0].beat) * BEAT_BYTES;
+          index = addr / BEAT_BYTES;
+          error = in_ranges(addr, 0, read_error_lo, read_error_hi);
           rvalid <= 1'b1;
           rid <= r_q[0].id;
           rlast <= (r_q[0].beat == r_q[0].len);
