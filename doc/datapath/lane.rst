@@ -114,6 +114,15 @@ in rows and depth samples. ``first_bound`` must be at least the largest
 every frame start and gets one back for every cycle with ``prod.credit``
 asserted and for every frame it drops at a data end.
 
+A credit is held from the frame start until it comes back from ``hbf_sum``,
+``PROD_LAT + GROUPS + 7`` cycles later at the earliest (48 at full size), and
+it can be used from the next frame boundary on. An engine with one slot at
+40 MS/s must start a frame at nearly every boundary, so ``SUM_CREDITS`` must
+be at least ``ceil((PROD_LAT + GROUPS + 8) / GROUPS)``, which is 7 at full
+size. With fewer credits the engine falls behind the ring by about half a row
+per row at 40 MS/s, and the lag carries over into the next event until
+windows are overwritten.
+
 **Seeds.** At ``n = 256 b`` the frame starts only if
 ``seed_valid[c mod 2][s]`` is set and ``seed_block[c mod 2][s] = b``. At
 ``n = 0`` the engine also needs ``setup_valid[c mod 2][s]``.
@@ -444,7 +453,8 @@ Every test is self-checking and runs with a fixed seed (``+seed=N``).
        lines for the engine and a reused context), with rows arriving more
        slowly than the engine can use them so that readiness decides most
        starts, windows reported overwritten, late credits, credit stalls and
-       a reset in mid-event
+       a reset in mid-event, and that ``SUM_CREDITS`` covers the measured
+       credit loop at one frame per boundary
 
 The engine testbench replaces ``hbf_dly`` with a behavioural stand-in whose
 delays follow a simple rule known to the reference, and it drives the ring

@@ -53,10 +53,12 @@ when it starts a frame and gets one back for every cycle in which
 ``credit[e]`` is asserted. ``hbf_sum`` asserts ``credit[e]`` for one cycle, in
 the cycle after an entry leaves the queue of engine ``e``. A queue therefore
 never overflows, and an engine stops at a frame boundary when the stream is
-held up. A credit returns ``GROUPS + 7`` cycles after its frame started when
-the stream is not held up, which four entries cover at ``GROUPS = 8``. At the
-reduced size (``GROUPS = 2``) the loop is longer than four frames, and the
-merged stream falls to about 0.8 words per cycle.
+held up. A credit returns ``GROUPS + 7`` cycles after the frame's first
+product when the stream is not held up, and that product leaves the engine
+``PROD_LAT`` cycles after the frame started (see the lane page), so the loop
+is 48 cycles at full size. ``SUM_CREDITS`` is the power of two that covers
+``(RING_REQ_LAT + RING_RSP_LAT + 2 GROUPS + 24) / GROUPS`` frames: 8 at full
+size and 32 at the reduced size.
 
 Stream order
 ~~~~~~~~~~~~

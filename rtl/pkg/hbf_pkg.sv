@@ -35,8 +35,11 @@ package hbf_pkg;
   localparam int unsigned RING_REQ_LAT = 20;
   localparam int unsigned RING_RSP_LAT = 4;
 
-  // result credits per engine in hbf_sum
-  localparam int unsigned SUM_CREDITS = 4;
+  // result credits per engine in hbf_sum; they must cover the loop from a
+  // frame start through the lanes and the sum queue back to the engine, or an
+  // engine with one line at 40 MS/s falls behind the ring
+  localparam int unsigned CREDIT_LOOP = RING_REQ_LAT + RING_RSP_LAT + 2 * GROUPS + 24;
+  localparam int unsigned SUM_CREDITS = 2 ** $clog2((CREDIT_LOOP + GROUPS - 1) / GROUPS);
 
   // widths
   localparam int unsigned SAMPLE_W = 14;

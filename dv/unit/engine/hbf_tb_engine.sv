@@ -556,6 +556,16 @@ module hbf_tb_engine;
     end
   end
 
+  // first frame of a pass, for the credit loop
+  int first_start;
+  int first_product;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_seq.start && first_start < 0) first_start = cycles;
+    if (rst_n && prod_bus.valid[0] && prod_bus.first[0] && first_product < 0)
+      first_product = cycles;
+  end
+
   // free contexts once their lines are out and the engine has left them
   ctx_t last_eng_ctx;
 
@@ -599,6 +609,8 @@ module hbf_tb_engine;
     frame_cycle = 0;
     stall = 1'b0;
     abort = 1'b0;
+    first_start = -1;
+    first_product = -1;
     credit_due.delete();
     buffer_busy = '{1'b0, 1'b0};
     for (int s = 0; s < SLOTS; s++) line_over[s] = 1'b0;
@@ -678,6 +690,19 @@ module hbf_tb_engine;
       $fatal(1, "%0d buffer releases, expected %0d", release_count, EVENTS);
     if (credit_due.size() != 0 || dut.u_seq.credits != CREDIT_W'(SUM_CREDITS)) begin
       $fatal(1, "credits not restored");
+    end
+
+    // hbf_sum returns a credit GROUPS + 7 cycles after the first product at
+    // the earliest, and one slot at full rate starts a frame per boundary
+    begin
+      int loop;
+      int needed;
+      loop   = first_product - first_start + GROUPS + 8;
+      needed = (loop + GROUPS - 1) / GROUPS;
+      $display("credit loop %0d cycles, %0d credits needed at full rate, %0d present", loop,
+               needed, SUM_CREDITS);
+      if (first_start < 0 || first_product < 0) $fatal(1, "no frame to time");
+      if (SUM_CREDITS < needed) $fatal(1, "too few credits for one frame per boundary");
     end
     if (tag_frames == 0 || blocked == 0 || overwrites == 0 || nonzero < 1000) begin
       $fatal(1, "too little exercised: %0d tag-only, %0d blocked, %0d overwritten, %0d products",
