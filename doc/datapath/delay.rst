@@ -490,10 +490,12 @@ in this order:
    * - last command of a frame at ``n = 256 b``
      - ``seed_valid[buf][slot]`` cleared, ``loaded_block[slot] = {buf, b}``
    * - ``done_valid`` of block 0 while ``loaded_block[slot]`` shows ``buf``
+       and no load of that slot happens in the same cycle
      - ``loaded_block[slot] = {buf, 127}`` (nothing loaded)
    * - ``release_valid``
      - ``setup_valid[release_buf][*]`` and ``seed_valid[release_buf][*]``
-       cleared
+       cleared, and every ``loaded_block`` that shows ``release_buf`` set to
+       ``{release_buf, 127}``
 
 ``loaded_block`` holds the buffer in its top bit and the block in the other
 seven, and ``seed_block`` holds the block number. ``setup_valid`` of the seed
@@ -502,13 +504,22 @@ of other lines can be written in between.
 
 ``hbf_geom`` writes block ``b + 1`` of a line only when the slot's
 ``loaded_block`` is ``{buf, b}`` and ``256 (b + 1) < samples``, so a seed row
-is never overwritten before it is loaded. It starts preparing context ``c``
-only when no engine has an ``eng_ctx`` of the same parity other than ``c`` and
-that has held for 32 cycles. The engine's ``release_valid`` for the older
-context must arrive within those 32 cycles, because it clears the status
-flags of the buffer. Re-seeds of a context being run have priority over the
-first seeds of the next one. ``prep_done`` is pulsed after the ``done_valid``
-of block 0 of the event's last line.
+is never overwritten before it is loaded. The release rule above matters
+here. Without it, a slot whose last load in a buffer was block 0 of an older
+event would match block 0 of the next event in that buffer, and block 1 would
+be written over the unloaded block 0.
+
+``hbf_geom`` counts the events it has begun to prepare and, for every engine,
+the changes of ``eng_ctx``, each modulo 16. It starts preparing the event with
+count ``k`` only when every engine has left at least ``k - 1`` events, so that
+each engine has finished the older event in the same buffer, and that has held
+for 32 cycles. Comparing ``eng_ctx`` with the context number is not enough,
+because an engine three events behind sits on a context of the other buffer.
+The engine's ``release_valid`` for the older context must arrive within those
+32 cycles, because it clears the status flags of the buffer. Re-seeds of a
+context being run have priority over the first seeds of the next one.
+``prep_done`` is pulsed after the ``done_valid`` of block 0 of the event's last
+line.
 
 Reset
 -----

@@ -145,10 +145,15 @@ module hbf_dly #(
         loaded_block[s] <= {1'b1, BLOCK_NONE};
       end
     end else begin
+      // a load left over from a released buffer would match the first block
+      // of the next event in that buffer and trigger a false re-seed
       if (dly.release_valid) begin
         for (int s = 0; s < SLOTS; s++) begin
           setup_valid[dly.release_buf][s] <= 1'b0;
           seed_valid[dly.release_buf][s]  <= 1'b0;
+          if (loaded_block[s][BLOCK_W-1] == dly.release_buf) begin
+            loaded_block[s] <= {dly.release_buf, BLOCK_NONE};
+          end
         end
       end
 
@@ -167,7 +172,8 @@ module hbf_dly #(
       if (done_write) begin
         seed_valid[seed.done_buf][seed.done_slot] <= 1'b1;
         seed_block[seed.done_buf][seed.done_slot] <= seed.done_block;
-        if (seed.done_block == '0 && loaded_block[seed.done_slot][BLOCK_W-1] == seed.done_buf) begin
+        if (seed.done_block == '0 && loaded_block[seed.done_slot][BLOCK_W-1] == seed.done_buf &&
+            !(seed_loaded && command[1].slot == seed.done_slot)) begin
           loaded_block[seed.done_slot] <= {seed.done_buf, BLOCK_NONE};
         end
       end

@@ -203,10 +203,43 @@ module hbf_geom (
   logic [LINE_W:0] first_done;
   logic [LINE_W:0] first_issued;
 
+  // The buffer is free once every engine has left the event two before the
+  // one prepared. Events are counted wider than the context number because an
+  // engine three events behind sits on a context of the other buffer, and an
+  // engine with no lines can run up to four events ahead.
+  localparam int unsigned LAP_W = CTX_W + 2;
+
+  ctx_t eng_ctx_seen[ENGINES];
+  logic [LAP_W-1:0] eng_left[ENGINES];
+  logic [LAP_W-1:0] prep_count;
+  logic prep_begin;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prep_count <= '0;
+      for (int e = 0; e < ENGINES; e++) begin
+        eng_ctx_seen[e] <= '0;
+        eng_left[e] <= '0;
+      end
+    end else begin
+      if (prep_begin) begin
+        prep_count <= prep_count + 1'b1;
+      end
+      for (int e = 0; e < ENGINES; e++) begin
+        eng_ctx_seen[e] <= ctl.eng_ctx[e];
+        if (ctl.eng_ctx[e] != eng_ctx_seen[e]) begin
+          eng_left[e] <= eng_left[e] + 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     buffer_free = 1'b1;
     for (int e = 0; e < ENGINES; e++) begin
-      if (ctl.eng_ctx[e] != prep_ctx && ctl.eng_ctx[e][0] == prep_ctx[0]) begin
+      logic signed [LAP_W-1:0] lead;
+      lead = $signed(eng_left[e] - prep_count + LAP_W'(1));
+      if (lead < 0) begin
         buffer_free = 1'b0;
       end
     end
@@ -277,6 +310,7 @@ module hbf_geom (
   logic first_done_pulse;
   logic prep_finished;
 
+  assign prep_begin = (prep_state == P_WAIT) && buffer_free && guard == GUARD_W'(GUARD_CYCLES);
   assign prep_finished = (prep_state == P_RUN) && !line_start && !line_busy &&
       (first_done == event_lines[prep_buffer]);
 

@@ -384,6 +384,7 @@ module hbf_tb_geom;
         rst_n = 1'b0;
         ctl.prep_valid = 1'b0;
         ctl.ctx_allocated = '0;
+        for (int e = 0; e < ENGINES; e++) ctl.eng_ctx[e] = '0;
         repeat (3) @(negedge clk);
         expected.delete();
 
@@ -472,24 +473,24 @@ module hbf_tb_geom;
     run_event(2, TX_DIVERGING, 8, 300, 20000, 64 * 256, 0, 0, 0, 0, 0, -120000, 0, 0, 16, 16384);
 
     // 32 lines at 10 MS/s
-    run_event(2, TX_FOCUSED, 32, 300, 10000, 4 * 256, 3 * 256 + 50, -1500, 150, 0, 0, 320000, 0, 0,
+    run_event(3, TX_FOCUSED, 32, 300, 10000, 4 * 256, 3 * 256 + 50, -1500, 150, 0, 0, 320000, 0, 0,
               32, 0);
 
     // focal crossing inside the line
-    run_event(3, TX_FOCUSED, 9, 700, 10000, 30 * 256, 3 * 256, -2000, 600, 0, 2000, 320000, 0, 0,
+    run_event(0, TX_FOCUSED, 9, 700, 10000, 30 * 256, 3 * 256, -2000, 600, 0, 2000, 320000, 0, 0,
               32, 0);
 
     // reset in mid-event, with a re-seed pending, then a new event at once
     abort_depth = 700;
-    run_event(3, TX_FOCUSED, 17, 1100, 40000, 30 * 256, 4 * 256, 2000, -300, 0, 6000, 300000, 0, 0,
+    run_event(1, TX_FOCUSED, 17, 1100, 40000, 30 * 256, 4 * 256, 2000, -300, 0, 6000, 300000, 0, 0,
               40, 0);
-    run_event(1, TX_PLANE, 6, 400, 40000, 12 * 256, 20 * 256, -1200, 500, 9000, 0, 0, -2000, 0, 32,
+    run_event(0, TX_PLANE, 6, 400, 40000, 12 * 256, 20 * 256, -1200, 500, 9000, 0, 0, -2000, 0, 32,
               0);
     load_probe(PROBE_PHASED, 64, 1600, 0);
-    run_event(3, TX_FOCUSED, 12, 520, 40000, 31 * 256 + 128, 0, -8000, 1400, 0, 20000, 400000, 0, 3,
+    run_event(1, TX_FOCUSED, 12, 520, 40000, 31 * 256 + 128, 0, -8000, 1400, 0, 20000, 400000, 0, 3,
               80, 0);
     load_probe(PROBE_CONVEX, 128, 3600, 480000);
-    run_event(0, TX_FOCUSED, 10, 700, 20000, 10 * 256 + 40, 11 * 256, -2000, 500, 0, 0, 500000, 0,
+    run_event(2, TX_FOCUSED, 10, 700, 20000, 10 * 256 + 40, 11 * 256, -2000, 500, 0, 0, 500000, 0,
               0, 48, 0);
 
     $display("seed rows %0d, setups %0d, transmit seeds %0d, lane results %0d checked bit-exact",

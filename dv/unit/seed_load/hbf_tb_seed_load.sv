@@ -236,8 +236,8 @@ module hbf_tb_seed_load;
         int start;
         while (!event_prepared[ctx]) @(negedge clk);
         buffer = ctx % 2;
-        slots = (event_lines[ctx] + ENGINES - 1) / ENGINES;
-        frame_cycles = event_period[ctx] / slots;
+        slots = (event_lines[ctx] > e) ? (event_lines[ctx] - 1 - e) / ENGINES + 1 : 0;
+        frame_cycles = event_period[ctx] / ((slots > 0) ? slots : 1);
         start = cycle;
         if (e == 0)
           $display(
@@ -247,7 +247,7 @@ module hbf_tb_seed_load;
               slots,
               event_samples[ctx]
           );
-        for (int depth = 0; depth < event_samples[ctx]; depth++) begin
+        for (int depth = 0; depth < ((slots > 0) ? event_samples[ctx] : 0); depth++) begin
           for (int slot = 0; slot < slots; slot++) begin
             int frame_start;
             int waited;
@@ -394,11 +394,13 @@ module hbf_tb_seed_load;
     load_probe(128, 2400);
 
     // 8 lines above 40 MS/s, then 32 lines at 10 MS/s prepared while the first
-    // runs, then two more, each prepared as soon as its buffer is free
+    // runs, then two more, each prepared as soon as its buffer is free. The
+    // second event is a single seed block and the third leaves most slots
+    // unused, so the fourth finds block 0 as the last load of buffer 1 there.
     prepare(0, MAX_LINES / SLOTS, 1200, 40000, 8, -2000);
-    prepare(1, MAX_LINES, 800, 10000, 33, -1500);
-    prepare(2, MAX_LINES / 2, 600, 20000, 16, 1000);
-    prepare(3, MAX_LINES / SLOTS, 700, 40000, 8, 0);
+    prepare(1, MAX_LINES, 256, 10000, 33, -1500);
+    prepare(2, MAX_LINES / 8, 600, 20000, 16, 1000);
+    prepare(3, MAX_LINES / 2, 700, 20000, 16, 0);
     for (int c = 0; c < EVENTS; c++) begin
       while (engines_done[c] != ENGINES) @(negedge clk);
       ctl.ctx_allocated[c] = 1'b0;
