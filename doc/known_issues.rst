@@ -18,6 +18,19 @@ Failing tests
    * - ``top-accuracy``
      - The output is bit-exact with the model, but the output-accuracy target
        is missed (see below).
+   * - ``top-throughput``, ``top-compound_inflight``, ``top-table_swap``
+     - the seed check ``a_seed_not_overwritten`` of ``hbf_dly_chk`` fired in
+       multi-event sequences (first seeds of an event arriving while the
+       previous event's seeds in that buffer are still marked present)
+   * - ``top-rate_change``, ``top-afe_reset``, ``top-delay_sweep``
+     - a trigger was skipped because the engines had fallen behind; under
+       retest with the result credits sized to the credit loop
+   * - ``top-axi_errors``
+     - a testbench fault (every DRAM read served from address 0) hid the
+       result; under retest
+   * - ``top-fnum4``, ``top-focal_40``, ``top-rejoin_40``, ``top-ring_wrap``
+     - overrun flags at 40 MS/s from engines falling behind the ring; under
+       retest with the result credits sized to the credit loop
 
 Missed targets
 --------------
