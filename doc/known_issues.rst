@@ -18,19 +18,11 @@ Failing tests
    * - ``top-accuracy``
      - The output is bit-exact with the model, but the output-accuracy target
        is missed (see below).
-   * - ``top-throughput``, ``top-compound_inflight``, ``top-table_swap``
-     - the seed check ``a_seed_not_overwritten`` of ``hbf_dly_chk`` fired in
-       multi-event sequences (first seeds of an event arriving while the
-       previous event's seeds in that buffer are still marked present)
-   * - ``top-rate_change``, ``top-afe_reset``, ``top-delay_sweep``
-     - a trigger was skipped because the engines had fallen behind; under
-       retest with the result credits sized to the credit loop
-   * - ``top-axi_errors``
-     - a testbench fault (every DRAM read served from address 0) hid the
-       result; under retest
-   * - ``top-fnum4``, ``top-focal_40``, ``top-rejoin_40``, ``top-ring_wrap``
-     - overrun flags at 40 MS/s from engines falling behind the ring; under
-       retest with the result credits sized to the credit loop
+   * - ``top-compound_inflight``
+     - the seed check ``a_seed_not_overwritten`` of ``hbf_dly_chk`` fires in
+       a sequence of short compounding events: the first seeds of an event
+       arrive in a buffer while seeds of the previous event in that buffer
+       are still marked present and unloaded; the cause is not yet found
 
 Missed targets
 --------------
@@ -43,10 +35,10 @@ Missed targets
      - Best figure
      - Measured by
    * - Output error at least 50 dB below output RMS up to fs/8
-     - 36.2 dB (point targets), 31.4 dB (speckle)
+     - 36.3 dB (point targets), 31.5 dB (speckle), 40 MS/s
      - ``make top-accuracy``
    * - Output error at least 40 dB below output RMS up to fs/4
-     - 29.9 dB (point targets), 29.1 dB (speckle)
+     - 29.3 dB (point targets), 28.5 dB (speckle), 40 MS/s
      - ``make top-accuracy``
 
 The reference model reaches the same figures with ideal interpolation, so the
@@ -77,5 +69,14 @@ Not built
      - not written; the ring banks (264 x 14), the event tables, the I/Q
        history and the output block buffers have no macro mapping yet, so
        the full size cannot be synthesized within the flow's memory limit
+   * - directed top-level tests for review rows 14 and 16
+     - not written: an f-number 0.5 plane-wave event at full rate checking
+       that no window is unwritten when elements enter the aperture, and a
+       short frame-clock dropout at 40 MS/s in a mixed-rate sequence; the
+       loss timeout is covered by ``unit-ingress`` only
+   * - AFE FIFO storage
+     - each port's 16-entry FIFO is a flop array written on the frame clock
+       and read on the core clock, not behind a RAM wrapper, because neither
+       wrapper is dual-clock
    * - Murphi models of the output hazard guard and descriptor ring
      - not written; rumur is not installed by the build

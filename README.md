@@ -61,8 +61,22 @@ make mutants     # planted faults against their tests
 
 ## Measured results
 
-Results are filled in only from runs of the named make target.
+Figures from the full-size design in simulation, seed 1. Synthesis and layout
+have not been run yet.
+
+| Figure | Result | Target | Measured by |
+| --- | --- | --- | --- |
+| delay error against the double-precision round-trip delay, linear probe sweep | at most 0.0448 sample, mean 0.0005, mean magnitude 0.0160, over 13,040,346 weighted lane delays | 1/16 sample (0.0625) | `make top-delay_sweep` |
+| delay error, linear, convex and phased probes, all transmit modes, depths to 16,384 | at most 0.735/16 sample over 48,516,096 lane delays | 1/16 sample | `make unit-dly` |
+| output against the C model | bit-exact in every test that compares the DRAM image | bit-exact | `make test` |
+| output error below output RMS, fs/8 (points, speckle) | 36.3 dB, 31.5 dB (missed) | 50 dB | `make top-accuracy` |
+| output error below output RMS, fs/4 (points, speckle) | 29.3 dB, 28.5 dB (missed) | 40 dB | `make top-accuracy` |
+| 8 lines at 40 MS/s with compounding, 500 ns DRAM latency, write-ready low on 12,363 of 24,851 write cycles | no sample dropped, image bit-exact | no sample dropped | `make top-throughput` |
 
 ## Known issues
 
-See `doc/known_issues.rst`.
+`doc/known_issues.rst` lists the failing tests, the missed targets and what is
+not built yet. The main ones: the output-accuracy target is missed, one
+compounding sequence trips a seed check in `hbf_dly`, the configuration
+checker has no delay-span rule yet, and coverage, formal, synthesis and layout
+are not part of the flow yet.
