@@ -24,6 +24,39 @@ Failing tests
        arrive in a buffer while seeds of the previous event in that buffer
        are still marked present and unloaded; the cause is not yet found
 
+Surviving planted faults
+------------------------
+
+Five of the 30 rows of ``dv/mutants/mutants.tsv`` survived their test in the
+first run of ``make mutants`` (25 killed). Each still needs a new test or a
+proof that it is equivalent. They are reported by ``make mutants`` and do not
+fail the run while they are listed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Row
+     - Fault and likely reason it survives
+   * - ``mutant-m14``
+     - ``hbf_sum_merge``: the trigger condition of an open context joined by
+       OR; ``unit-sum`` never presents a context that is triggered but
+       already served while another is pending
+   * - ``mutant-m29``
+     - ``hbf_sum_merge``: allocation and the served mark joined by OR; same
+       gap in ``unit-sum``
+   * - ``mutant-m17``
+     - ``hbf_ctl_check``: the walk of the shadow table does not stop at its
+       last entry; ``unit-ctl`` does not observe the walk after the verdict
+   * - ``mutant-m19``
+     - ``hbf_geom``: the engine progress counters are not reset; unit tests
+       start from zero state, so only a run from random initial state can
+       show it
+   * - ``mutant-m20``
+     - ``hbf_geom``: the preparation buffer resets to 1 instead of 0; the
+       value is probably overwritten before any use (a candidate for an
+       equivalence proof)
+
 Missed targets
 --------------
 
