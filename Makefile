@@ -13,10 +13,7 @@ VERILATOR ?= verilator
 VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	--x-assign unique --x-initial unique -O2 -CFLAGS -O1
 
-UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
-TOP_TESTS := $(shell test -f dv/tests/top_tests.txt && grep -v '^\s*\#' dv/tests/top_tests.txt | awk 'NF{print $$1}')
-
-.PHONY: ci lint test elab unit top-build top-test mutants coverage formal synth pnr model clean
+.PHONY: ci lint test elab top-build mutants clean
 
 ci:
 	bash scripts/ci.sh $(BUILD)
@@ -68,21 +65,6 @@ test:
 
 mutants:
 	python3 scripts/mutants.py run $(BUILD)/mutants
-
-coverage:
-	bash scripts/coverage.sh $(BUILD)/coverage
-
-formal:
-	bash scripts/formal.sh $(BUILD)/formal
-
-synth:
-	bash syn/synth.sh $(BUILD)/synth full
-
-pnr:
-	bash syn/pnr.sh $(BUILD)/pnr
-
-model:
-	bash scripts/murphi.sh $(BUILD)/murphi
 
 clean:
 	rm -rf $(BUILD)
