@@ -1,3 +1,4 @@
++incdir+dv/unit/dly
 rtl/pkg/hbf_pkg.sv
 rtl/pkg/hbf_geom_pkg.sv
 rtl/if/hbf_ctl_if.sv
