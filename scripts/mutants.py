@@ -131,14 +131,10 @@ def draw(count, tests):
     write_table(rows)
 
 
-def run_row(row, workdir):
+def run_row(row, workdir, files):
     copy = os.path.join(workdir, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
-    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], capture_output=True,
-                           text=True, check=True).stdout.split("\n")
-    for name in filter(None, files):
-        if not os.path.isfile(name):
-            continue
+    for name in files:
         target = os.path.join(copy, name)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(name, target)
@@ -154,12 +150,10 @@ def run_row(row, workdir):
         handle.writelines(lines)
     result = subprocess.run(["make", "--no-print-directory", row["test"], "BUILD=build", "JOBS=2"],
                             cwd=copy, capture_output=True, text=True)
-    log = result.stdout + result.stderr
     with open(os.path.join(workdir, row["id"] + ".log"), "w") as handle:
-        handle.write(log)
-    build_log = os.path.join(copy, "build", "unit", row["test"].removeprefix("unit-"), "build.log")
-    built = os.path.exists(os.path.join(copy, "build", "unit", row["test"].removeprefix("unit-"),
-                                        "hbf_tb_" + row["test"].removeprefix("unit-")))
+        handle.write(result.stdout + result.stderr)
+    unit = row["test"].removeprefix("unit-")
+    built = os.path.exists(os.path.join(copy, "build", "unit", unit, "hbf_tb_" + unit))
     shutil.rmtree(copy, ignore_errors=True)
     if not built:
         return row["id"], "build-error"
@@ -177,8 +171,11 @@ def run(workdir):
     os.makedirs(workdir, exist_ok=True)
     rows = [row for row in read_table() if row["active"] == "yes"]
     listed = known_survivors()
+    listing = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], capture_output=True,
+                             text=True, check=True).stdout.split("\n")
+    files = [name for name in listing if name and os.path.isfile(name)]
     with ThreadPoolExecutor(max_workers=int(os.environ.get("PARALLEL", "4"))) as pool:
-        outcomes = dict(pool.map(lambda row: run_row(row, workdir), rows))
+        outcomes = dict(pool.map(lambda row: run_row(row, workdir, files), rows))
     killed = failed = 0
     for row in rows:
         outcome = outcomes[row["id"]]
