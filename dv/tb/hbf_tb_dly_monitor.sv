@@ -73,7 +73,7 @@ module hbf_tb_dly_monitor
 
     for (int lane = 0; lane < LANES; lane++) begin
       int channel = tag.group * LANES + lane;
-      int seen = int'($signed(dly.out_index[lane])) * PHASES + int'(dly.out_phase[lane]);
+      int seen = int'($signed(dly.out_index[lane])) * FRAC_STEPS + int'(dly.out_frac[lane]);
       int expected = hbf_tb_pkg::hbf_model_delay_fixed(trigger_number, line, channel, tag.depth);
       hbf_tb_pkg::dly_checks++;
       if (seen != expected) begin
@@ -96,7 +96,7 @@ module hbf_tb_dly_monitor
               trigger_number, line, channel, tag.depth
           ) != 0) begin
         real exact = hbf_tb_pkg::hbf_model_delay_exact(trigger_number, line, channel, tag.depth);
-        hbf_tb_pkg::note_delay_error(real'(seen) / real'(PHASES) - exact);
+        hbf_tb_pkg::note_delay_error(real'(seen) / real'(FRAC_STEPS) - exact);
       end
     end
   endfunction

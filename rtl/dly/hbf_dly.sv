@@ -391,7 +391,7 @@ module hbf_dly #(
     dly.out_valid = command[DLY_LAT].valid;
     for (int lane = 0; lane < LANES; lane++) begin
       dly.out_index[lane]  = DELAY_W'(delay_pipe[PAD][lane] >>> PHASE_W);
-      dly.out_phase[lane]  = delay_pipe[PAD][lane][PHASE_W-1:0];
+      dly.out_frac[lane]   = {delay_pipe[PAD][lane][PHASE_W-1:0], SUBPHASE_W'(0)};
       dly.out_dir_ok[lane] = dir_pipe[PAD][lane];
     end
   end

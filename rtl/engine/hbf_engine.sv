@@ -153,10 +153,10 @@ module hbf_engine
   // align delay and weight
   localparam int unsigned DELAY_ALIGN = MASK_AT - DLY_LAT;
   localparam int unsigned WEIGHT_ALIGN = MASK_AT - APOD_LAT;
-  localparam int unsigned LANE_DELAY_W = LANES * (DELAY_W + PHASE_W + 1);
+  localparam int unsigned LANE_DELAY_W = LANES * (DELAY_W + FRAC_W + 1);
 
   logic signed [LANES-1:0][DELAY_W-1:0] mask_index;
-  logic [LANES-1:0][PHASE_W-1:0] mask_phase;
+  logic [LANES-1:0][FRAC_W-1:0] mask_frac;
   logic [LANES-1:0] mask_dir_ok;
   weight_t [LANES-1:0] mask_weight;
 
@@ -166,8 +166,8 @@ module hbf_engine
   ) u_delay_align (
       .clk  (clk),
       .rst_n(rst_n),
-      .in   ({dly_bus.out_index, dly_bus.out_phase, dly_bus.out_dir_ok}),
-      .out  ({mask_index, mask_phase, mask_dir_ok})
+      .in   ({dly_bus.out_index, dly_bus.out_frac, dly_bus.out_dir_ok}),
+      .out  ({mask_index, mask_frac, mask_dir_ok})
   );
 
   hbf_engine_delay #(
@@ -187,13 +187,13 @@ module hbf_engine
   } window_end_t;
 
   logic signed [LANES-1:0][DELAY_W-1:0] lane_index;
-  logic [LANES-1:0][PHASE_W-1:0] lane_phase;
+  logic [LANES-1:0][FRAC_W-1:0] lane_frac;
   weight_t [LANES-1:0] lane_weight;
   window_end_t lane_end[LANES];
 
   always_ff @(posedge clk) begin
     lane_index <= mask_index;
-    lane_phase <= mask_phase;
+    lane_frac <= mask_frac;
     for (int l = 0; l < LANES; l++) begin
       lane_weight[l] <= mask_dir_ok[l] ? mask_weight[l] : '0;
       lane_end[l].any <= mask_dir_ok[l] && mask_weight[l] != '0;
@@ -258,17 +258,17 @@ module hbf_engine
 
   // align to the request
   logic signed [LANES-1:0][DELAY_W-1:0] request_index;
-  logic [LANES-1:0][PHASE_W-1:0] request_phase;
+  logic [LANES-1:0][FRAC_W-1:0] request_frac;
   weight_t [LANES-1:0] request_weight;
 
   hbf_engine_delay #(
-      .WIDTH(LANES * (DELAY_W + PHASE_W + WEIGHT_W)),
+      .WIDTH(LANES * (DELAY_W + FRAC_W + WEIGHT_W)),
       .DEPTH(REQ_AT - 1 - WEIGHT_AT)
   ) u_request_align (
       .clk  (clk),
       .rst_n(rst_n),
-      .in   ({lane_index, lane_phase, lane_weight}),
-      .out  ({request_index, request_phase, request_weight})
+      .in   ({lane_index, lane_frac, lane_weight}),
+      .out  ({request_index, request_frac, request_weight})
   );
 
   // ring requests
@@ -306,20 +306,20 @@ module hbf_engine
     end
   end
 
-  // carry phase, enable and weight to the response
-  logic [LANES-1:0][PHASE_W-1:0] response_phase;
+  // carry fraction, enable and weight to the response
+  logic [LANES-1:0][FRAC_W-1:0] response_frac;
   logic [LANES-1:0] response_enable;
   logic [LANES-1:0] response_request;
   weight_t [LANES-1:0] response_weight;
 
   hbf_engine_delay #(
-      .WIDTH(LANES * (PHASE_W + 1 + WEIGHT_W)),
+      .WIDTH(LANES * (FRAC_W + 1 + WEIGHT_W)),
       .DEPTH(RSP_AT - REQ_AT + 1)
   ) u_response_align (
       .clk  (clk),
       .rst_n(rst_n),
-      .in   ({request_phase, request_enable, request_weight}),
-      .out  ({response_phase, response_request, response_weight})
+      .in   ({request_frac, request_enable, request_weight}),
+      .out  ({response_frac, response_request, response_weight})
   );
 
   // the delay line is not reset, so its enables count only with a valid tag
@@ -389,7 +389,7 @@ module hbf_engine
       .rst_n     (rst_n),
       .ctl       (ctl),
       .in_valid  (tag[RSP_AT].valid),
-      .in_phase  (response_phase),
+      .in_frac   (response_frac),
       .in_data   (ring.rsp_data[0]),
       .out_valid (interp_valid),
       .out_sample(interp_sample)

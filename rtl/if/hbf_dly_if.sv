@@ -17,7 +17,8 @@ interface hbf_dly_if;
   // lane delays, DLY_LAT cycles after the command
   logic out_valid;
   logic signed [LANES-1:0][DELAY_W-1:0] out_index;
-  logic [LANES-1:0][PHASE_W-1:0] out_phase;
+  // fraction: 4-bit interpolator phase above a 3-bit sub-phase
+  logic [LANES-1:0][FRAC_W-1:0] out_frac;
   logic [LANES-1:0] out_dir_ok;
 
   // seeds and setup present per buffer and slot, for the start conditions
@@ -36,7 +37,7 @@ interface hbf_dly_if;
       output release_buf,
       input out_valid,
       input out_index,
-      input out_phase,
+      input out_frac,
       input out_dir_ok,
       input seed_valid,
       input seed_block,
@@ -54,7 +55,7 @@ interface hbf_dly_if;
       input release_buf,
       output out_valid,
       output out_index,
-      output out_phase,
+      output out_frac,
       output out_dir_ok,
       output seed_valid,
       output seed_block,

@@ -6,7 +6,7 @@ module hbf_interp
     hbf_ctl_if.engine ctl,
 
     input logic in_valid,
-    input logic [LANES-1:0][PHASE_W-1:0] in_phase,
+    input logic [LANES-1:0][FRAC_W-1:0] in_frac,
     input sample_t [LANES-1:0][TAPS-1:0] in_data,
 
     output logic out_valid,
@@ -64,7 +64,7 @@ module hbf_interp
     for (int l = 0; l < LANES; l++) begin
       // phase select
       for (int t = 0; t < TAPS; t++) begin
-        coef_q[l][t] <= coef[in_phase[l]][t];
+        coef_q[l][t] <= coef[in_frac[l][FRAC_W-1-:PHASE_W]][t];
         data_q[l][t] <= in_data[l][t];
       end
 

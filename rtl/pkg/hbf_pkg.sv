@@ -19,6 +19,7 @@ package hbf_pkg;
   localparam int unsigned RING_DEPTH = BANKS * BANK_WORDS;
   localparam int unsigned TAPS = 8;
   localparam int unsigned PHASES = 16;
+  localparam int unsigned INTERP_ROWS = PHASES + 1;
   localparam int unsigned WINDOW_PRE = 3;
 
   // core schedule: a frame visits every group once, a super-frame is
@@ -46,6 +47,9 @@ package hbf_pkg;
   localparam int unsigned ROW_W = 24;
   localparam int unsigned DEPTH_W = 15;
   localparam int unsigned PHASE_W = 4;
+  localparam int unsigned SUBPHASE_W = 3;
+  localparam int unsigned FRAC_W = PHASE_W + SUBPHASE_W;
+  localparam int unsigned FRAC_STEPS = 2 ** FRAC_W;
   localparam int unsigned DELAY_W = 20;
   localparam int unsigned COEF_W = 16;
   localparam int unsigned INTERP_W = 16;

@@ -79,11 +79,11 @@ module hbf_tb_dly;
         hbf_ref_delay(entry.slot, entry.depth, element, index, phase, dir_ok);
         if ($signed(
                 dly.out_index[lane]
-            ) != index || dly.out_phase[lane] != PHASE_W'(phase) ||
+            ) != index || dly.out_frac[lane] != FRAC_W'(phase) << SUBPHASE_W ||
                 dly.out_dir_ok[lane] != dir_ok[0]) begin
           $fatal(1, "slot %0d depth %0d element %0d: got %0d/%0d/%0d, model %0d/%0d/%0d",
                  entry.slot, entry.depth, element, $signed(dly.out_index[lane]),
-                 dly.out_phase[lane], dly.out_dir_ok[lane], index, phase, dir_ok);
+                 dly.out_frac[lane][FRAC_W-1-:PHASE_W], dly.out_dir_ok[lane], index, phase, dir_ok);
         end
         checked++;
         if (hbf_ref_true_delay(entry.slot, entry.depth, element, reference) != 0) begin

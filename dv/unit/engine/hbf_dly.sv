@@ -111,7 +111,7 @@ module hbf_dly
     dly.out_valid = valid_pipe[DLY_LAT-1];
     for (int l = 0; l < LANES; l++) begin
       dly.out_index[l]  = index_pipe[DLY_LAT-1][l];
-      dly.out_phase[l]  = phase_pipe[DLY_LAT-1][l];
+      dly.out_frac[l]   = {phase_pipe[DLY_LAT-1][l], SUBPHASE_W'(0)};
       dly.out_dir_ok[l] = dir_pipe[DLY_LAT-1][l];
     end
   end

@@ -11,7 +11,7 @@ module hbf_tb_interp;
   hbf_ctl_if ctl_bus ();
 
   logic in_valid;
-  logic [LANES-1:0][PHASE_W-1:0] in_phase;
+  logic [LANES-1:0][FRAC_W-1:0] in_frac;
   sample_t [LANES-1:0][TAPS-1:0] in_data;
   logic out_valid;
   interp_t [LANES-1:0] out_sample;
@@ -21,7 +21,7 @@ module hbf_tb_interp;
       .rst_n     (rst_n),
       .ctl       (ctl_bus.engine),
       .in_valid  (in_valid),
-      .in_phase  (in_phase),
+      .in_frac   (in_frac),
       .in_data   (in_data),
       .out_valid (out_valid),
       .out_sample(out_sample)
@@ -116,7 +116,7 @@ module hbf_tb_interp;
             window[t] = random_sample(mode);
             in_data[l][t] = window[t];
           end
-          in_phase[l] = PHASE_W'(phase);
+          in_frac[l] = FRAC_W'(phase) << SUBPHASE_W;
           expected[c][l] = reference(phase, window);
         end
       end else begin
@@ -139,7 +139,7 @@ module hbf_tb_interp;
     cycles = 0;
     rst_n = 1'b0;
     in_valid = 1'b0;
-    in_phase = '0;
+    in_frac = '0;
     in_data = '0;
     ctl_bus.tbl_valid = 1'b0;
     ctl_bus.tbl_id = TBL_INTERP;
