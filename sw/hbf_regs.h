@@ -164,7 +164,7 @@
 
 /* table windows: word index = (offset - base) / 4 */
 #define HBF_TBL_INTERP_BASE        0x1000u
-#define HBF_TBL_INTERP_WORDS       128u
+#define HBF_TBL_INTERP_WORDS       136u
 #define HBF_TBL_WINDOW_BASE        0x2000u
 #define HBF_TBL_WINDOW_WORDS       256u
 #define HBF_TBL_OFFSET_BASE        0x3000u
@@ -176,7 +176,7 @@
 #define HBF_TBL_ELEMENT_BASE       0x6000u
 #define HBF_TBL_ELEMENT_WORDS      2048u
 
-#define HBF_TBL_INTERP(phase, tap)        (HBF_TBL_INTERP_BASE + 4u * (8u * (uint32_t)(phase) + (uint32_t)(tap)))
+#define HBF_TBL_INTERP(row, tap)          (HBF_TBL_INTERP_BASE + 4u * (8u * (uint32_t)(row) + (uint32_t)(tap)))
 #define HBF_TBL_WINDOW(i)                 (HBF_TBL_WINDOW_BASE + 4u * (uint32_t)(i))
 #define HBF_TBL_OFFSET(ch)                (HBF_TBL_OFFSET_BASE + 4u * (uint32_t)(ch))
 #define HBF_TBL_PROBE(probe, field)       (HBF_TBL_PROBE_BASE + 4u * (4u * (uint32_t)(probe) + (uint32_t)(field)))

@@ -100,7 +100,7 @@ the frame and ``R_n`` its depth. The bound for depth ``n`` is
    jump  = setup.focal_jump   if R_n < setup.focal_sample <= n, else 0
 
 The term ``n - R_n`` allows the delay to grow by one sample per depth step,
-and the extra row covers the rounding of the delay to 1/16 sample, which can
+and the extra row covers the rounding of the delay to 1/128 sample, which can
 move the integer part by two samples in one step. The sample is ready when
 ``row_diff(ring.committed_row, B + bound) >= 0``, or at once when
 ``ctx_run[c].end_valid`` is set.
@@ -150,21 +150,21 @@ group.
    * - 0
      - command to ``hbf_dly`` and ``hbf_apod``
    * - ``DLY_LAT``
-     - delay ``I``, phase ``p`` and ``out_dir_ok`` from ``hbf_dly``
+     - delay ``I``, fraction ``f`` and ``out_dir_ok`` from ``hbf_dly``
    * - ``max(DLY_LAT, 13) + 1``
      - weight ``w`` complete
    * - ``RING_REQ_LAT`` (20)
      - window request for every lane with ``w != 0``
    * - ``RING_REQ_LAT + RING_RSP_LAT`` (24)
      - window data and status
-   * - 29
+   * - 31
      - interpolator output
-   * - 30
+   * - 32
      - weighted product
    * - ``PROD_LAT`` (33)
      - product on ``hbf_prod_if``
 
-``PROD_LAT`` is ``RING_REQ_LAT + RING_RSP_LAT + max(GROUPS + 1, 7)``, so at
+``PROD_LAT`` is ``RING_REQ_LAT + RING_RSP_LAT + max(GROUPS + 1, 9)``, so at
 full size the first product of a frame leaves 33 cycles after the frame's
 first command. The frame's statuses are all known by then, which lets the
 engine turn the frame into a tag-only frame before its first product leaves.
@@ -349,41 +349,62 @@ this page.
 Interpolator
 ------------
 
-``hbf_interp`` filters the window of each lane with the 8 coefficients of the
-lane's phase ``p`` (the 4-bit fraction of the delay, in 1/16 sample).
+``hbf_interp`` filters the window of each lane with an 8-tap filter for the
+lane's delay fraction ``f``, the 7 bits below the sample index, in 1/128
+sample. The upper 4 bits are the phase ``p`` and the lower 3 bits the
+sub-phase ``s``.
 
 .. code-block:: text
 
-   x[t] = sample at row B + I - 3 + t          t = 0 .. 7, 14-bit signed
-   S    = sum over t = 0 .. 7 of h[p][t] * x[t]
-   y    = sat16((S + 2^12) >> 13)
+   p    = f >> 3                                   0 .. 15
+   s    = f mod 8                                  0 .. 7
+   x[t] = sample at row B + I - 3 + t              t = 0 .. 7, 14-bit signed
+   c[t] = (8 - s) * h[p][t] + s * h[p + 1][t]      19-bit signed, exact
+   S    = sum over t = 0 .. 7 of c[t] * x[t]       36-bit signed, exact
+   y    = sat16((S + 2^15) >> 16)
 
-``h[p][t]`` is ``TBL_INTERP`` word ``p * 8 + t``, bits 15:0, signed Q1.14, and
-the coefficients are shared by all lanes of an engine. Tap 0 multiplies
-sample ``I - 3``. ``S`` needs 33 bits and is exact. The output rounds half up
-and is twice the sample scale for a filter of unit gain. The coefficients
-reset to zero and must be loaded before the first event.
+The coefficient table ``h`` has 17 rows of 8 taps. Row ``r`` is meant to
+delay the window by ``r / 16`` sample, so that row 16, the delay of exactly
+one sample, gives phase 15 its upper neighbour inside the same window.
+``h[r][t]`` is ``TBL_INTERP`` word ``r * 8 + t``, bits 15:0, signed Q1.14.
+Tap 0 multiplies sample ``I - 3``, and all lanes of an engine share the
+table.
 
-The default coefficients are a weighted least-squares fit of a delay of
-``3 + p / 16`` samples over 0 to 0.275 fs, rounded to Q1.14. They are written
-by ``scripts/design_interp.py`` to ``dv/tests/cases/interp_coefs.txt``, one
-value per line in table order.
+The coefficients of the two rows are blended before the filter, so the
+applied delay moves in steps of 1/128 sample while the table keeps 16
+phases. The blend and the sum are exact, and the only rounding is the final
+one, half up, with saturation to 16 bits. With ``s = 0`` the result is that of
+row ``p`` alone, ``sat16((sum of h[p][t] * x[t] + 2^12) >> 13)``. A filter of
+unit gain (one coefficient of 16384) gives twice the sample scale.
 
-.. list-table::
-   :header-rows: 1
+The interpolator takes 7 cycles from window data to output, two more than
+the filter alone, for the row select, the coefficient difference and the
+blend. At full size this costs no latency, because the products wait for the
+statuses of the last group of the frame in any case (``PROD_LAT`` stays 33).
 
-   * - Band
-     - Worst error over the 16 phases
-     - Target
-   * - 0 to fs/8
-     - -69.1 dB
-     - -50 dB
-   * - 0 to fs/4
-     - -56.4 dB
-     - -40 dB
+Rows 0 to 15 reset to zero. Row 16 resets to the one-sample delay, 16384 in
+tap 4 and zero in the other taps. Rows 0 to 15 must be loaded before the
+first event, and row 16 only when a table needs another one-sample row.
 
-The error is the magnitude of the difference between the quantized filter's
-response and an ideal delay, relative to the signal.
+Default table
+~~~~~~~~~~~~~
+
+The default table is written by ``scripts/design_interp.py`` to
+``dv/tests/cases/interp_coefs.txt``, one value per line in table order (136
+values). Rows 0 and 16 are the impulses for the delays of 3 and 4 samples,
+and every other row ``r`` is a weighted least-squares fit of the delay
+``3 + r / 16`` with its coefficients rounded to Q1.14.
+
+The weighting is the power spectrum of the test pulse, summed over centre
+frequencies from fs/32 to fs/4. The test pulse is a Gaussian-modulated cosine
+with a fractional bandwidth of 60% at -6 dB, which is typical of the
+conventional probes the scanner drives. The weight of each centre frequency
+is adjusted by the script until the margins of the interpolation error to the
+output-accuracy targets (50 dB up to fs/8, 40 dB above) are equal.
+
+The error figure is the energy of the difference between the test pulse
+filtered by the blended, quantized filter and the same pulse ideally delayed,
+relative to the pulse energy, averaged over the 128 delay fractions.
 
 Weighting and product
 ---------------------

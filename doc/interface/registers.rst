@@ -409,8 +409,8 @@ beyond a table's size is unmapped.
      - Index and format
    * - ``TBL_INTERP``
      - 0x1000
-     - 128
-     - ``phase * 8 + tap``, bits 15:0 signed Q1.14
+     - 136
+     - ``row * 8 + tap`` (row 0 to 16), bits 15:0 signed Q1.14
    * - ``TBL_WINDOW``
      - 0x2000
      - 256
