@@ -1,11 +1,15 @@
 #!/usr/bin/env python3
-"""Design the default 8-tap, 16-phase fractional-delay interpolator.
+"""Design the default 17-row table of the 8-tap fractional-delay interpolator.
 
-Each phase p is a weighted least-squares fit of exp(-j w (3 + p/16)) over
-0 <= w <= W_MAX, quantized to signed Q1.14 by rounding. The script prints
-the worst error of each band over all phases and writes
-dv/tests/cases/interp_coefs.txt, one coefficient per line in the order of
-the TBL_INTERP index (phase * 8 + tap).
+Row r delays the window by 3 + r/16 samples. Rows 0 and 16 are impulses, and
+rows 1 to 15 are weighted least-squares fits rounded to signed Q1.14. The
+weighting is the power spectrum of a Gaussian pulse of 60% fractional
+bandwidth at -6 dB, summed over centre frequencies from fs/32 to fs/4, with
+the weight of each centre adjusted until the margins to the output-accuracy
+targets are equal. Each lane blends rows p and p + 1 by the sub-phase, so
+the error is measured on the blended, quantized filters at all 128 delay
+fractions. The table is written one coefficient per line in TBL_INTERP
+order (row * 8 + tap).
 """
 
 import argparse
@@ -13,41 +17,79 @@ import pathlib
 import sys
 
 import numpy as np
-from scipy import linalg, signal
+from scipy import linalg
 
 TAPS = 8
 PHASES = 16
+ROWS = PHASES + 1
+SUBPHASES = 8
 CENTRE = 3
 FRAC_BITS = 14
-W_MAX = 0.55 * np.pi
-GRID = 2048
+BANDWIDTH = 0.60
+CENTRES = np.arange(1, 9) / 32
+GRID = np.linspace(0.0, 0.5, 513)
+ITERATIONS = 20
 
-# error targets in dB below the signal, per band edge as a fraction of fs
+# error target in dB below the signal for a pulse centred up to each edge
 TARGETS = ((1 / 8, 50.0), (1 / 4, 40.0))
 
 
-def design_phase(delay):
-    w = np.linspace(0.0, W_MAX, GRID)
-    weight = np.where(w <= np.pi / 4, 4.0, 1.0)
-    taps = np.arange(TAPS)
-    basis = np.exp(-1j * np.outer(w, taps)) * weight[:, None]
-    target = np.exp(-1j * w * delay) * weight
+def pulse_power(centre):
+    half_width = 0.5 * centre * BANDWIDTH
+    sigma = np.sqrt(2 * np.log(2)) / (2 * np.pi * half_width)
+    power = np.exp(-4 * np.pi ** 2 * sigma ** 2 * (GRID - centre) ** 2)
+    return power / power.sum()
+
+
+def target_db(centre):
+    for edge, target in TARGETS:
+        if centre <= edge + 1e-12:
+            return target
+    return TARGETS[-1][1]
+
+
+def design_row(delay, weight):
+    w = 2 * np.pi * GRID
+    root = np.sqrt(weight)
+    basis = np.exp(-1j * np.outer(w, np.arange(TAPS))) * root[:, None]
+    wanted = np.exp(-1j * w * delay) * root
     matrix = np.vstack([basis.real, basis.imag])
-    vector = np.concatenate([target.real, target.imag])
+    vector = np.concatenate([wanted.real, wanted.imag])
     coef, *_ = linalg.lstsq(matrix, vector)
     return coef
 
 
-def quantize(coef):
-    scale = 1 << FRAC_BITS
-    return np.round(coef * scale).astype(np.int64)
+def design_table(weight):
+    table = np.zeros((ROWS, TAPS))
+    table[0, CENTRE] = 1.0
+    table[PHASES, CENTRE + 1] = 1.0
+    for row in range(1, PHASES):
+        table[row] = design_row(CENTRE + row / PHASES, weight)
+    return np.round(table * (1 << FRAC_BITS)).astype(np.int64)
 
 
-def band_error_db(fixed, delay, edge):
-    w = np.linspace(1e-4, 2 * np.pi * edge, 512)
-    _, response = signal.freqz(fixed / (1 << FRAC_BITS), worN=w)
-    error = np.abs(response - np.exp(-1j * w * delay))
-    return 20 * np.log10(max(error.max(), 1e-12))
+def blended(fixed):
+    filters = []
+    for phase in range(PHASES):
+        for sub in range(SUBPHASES):
+            mix = (SUBPHASES - sub) * fixed[phase] + sub * fixed[phase + 1]
+            filters.append(mix / (SUBPHASES << FRAC_BITS))
+    return np.array(filters)
+
+
+def pulse_errors(fixed, centre):
+    """Relative error energy of the pulse at each of the 128 fractions."""
+    w = 2 * np.pi * GRID
+    delays = CENTRE + np.arange(PHASES * SUBPHASES) / (PHASES * SUBPHASES)
+    response = blended(fixed) @ np.exp(-1j * np.outer(np.arange(TAPS), w))
+    ideal = np.exp(-1j * np.outer(delays, w))
+    return (np.abs(response - ideal) ** 2) @ pulse_power(centre)
+
+
+def figures(fixed):
+    mean = np.array([10 * np.log10(pulse_errors(fixed, c).mean()) for c in CENTRES])
+    worst = np.array([10 * np.log10(pulse_errors(fixed, c).max()) for c in CENTRES])
+    return mean, worst
 
 
 def main():
@@ -57,29 +99,35 @@ def main():
                         default=root / "dv" / "tests" / "cases" / "interp_coefs.txt")
     args = parser.parse_args()
 
-    table = []
-    worst = {edge: -np.inf for edge, _ in TARGETS}
-    for p in range(PHASES):
-        delay = CENTRE + p / PHASES
-        fixed = quantize(design_phase(delay))
-        if np.abs(fixed).max() >= 1 << 15:
-            sys.exit(f"phase {p}: coefficient out of Q1.14 range")
-        table.extend(int(c) for c in fixed)
-        for edge, _ in TARGETS:
-            worst[edge] = max(worst[edge], band_error_db(fixed, delay, edge))
+    targets = np.array([target_db(c) for c in CENTRES])
+    scale = np.ones(len(CENTRES))
+    best = None
+    for _ in range(ITERATIONS):
+        weight = sum(s * pulse_power(c) for s, c in zip(scale, CENTRES))
+        fixed = design_table(weight)
+        mean, _ = figures(fixed)
+        margin = -mean - targets
+        if best is None or margin.min() > best[0]:
+            best = (margin.min(), fixed)
+        scale *= 10 ** ((margin.mean() - margin) / 10)
+        scale /= scale.max()
+
+    fixed = best[1]
+    if np.abs(fixed).max() >= 1 << 15:
+        sys.exit("coefficient out of Q1.14 range")
 
     args.out.parent.mkdir(parents=True, exist_ok=True)
     with open(args.out, "w", encoding="ascii") as out:
         out.write("# generated by scripts/design_interp.py\n")
-        for value in table:
-            out.write(f"{value}\n")
+        for value in fixed.flatten():
+            out.write(f"{int(value)}\n")
 
+    mean, worst = figures(fixed)
     status = 0
-    for edge, target in TARGETS:
-        verdict = "meets" if -worst[edge] >= target else "misses"
-        print(f"up to fs*{edge:.3f}: worst error {worst[edge]:.1f} dB, "
-              f"{verdict} the {target:.0f} dB target")
-        status |= verdict == "misses"
+    print("centre   mean error  worst error  target")
+    for centre, m, w, t in zip(CENTRES, mean, worst, targets):
+        print(f"fs*{centre:.4f}  {m:7.1f} dB   {w:7.1f} dB  {-t:5.0f} dB")
+        status |= m > -t
     return status
 
 

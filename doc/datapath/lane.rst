@@ -404,7 +404,54 @@ output-accuracy targets (50 dB up to fs/8, 40 dB above) are equal.
 
 The error figure is the energy of the difference between the test pulse
 filtered by the blended, quantized filter and the same pulse ideally delayed,
-relative to the pulse energy, averaged over the 128 delay fractions.
+relative to the pulse energy, averaged over the 128 delay fractions. The
+script prints it for each centre frequency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Centre
+     - Mean error
+     - Worst fraction
+     - Target
+   * - fs/32
+     - -51.6 dB
+     - -48.5 dB
+     - -50 dB
+   * - fs/16
+     - -58.4 dB
+     - -55.2 dB
+     - -50 dB
+   * - 3 fs/32
+     - -51.5 dB
+     - -48.2 dB
+     - -50 dB
+   * - fs/8
+     - -52.3 dB
+     - -48.9 dB
+     - -50 dB
+   * - 5 fs/32
+     - -50.6 dB
+     - -47.6 dB
+     - -40 dB
+   * - 3 fs/16
+     - -47.6 dB
+     - -44.6 dB
+     - -40 dB
+   * - 7 fs/32
+     - -46.9 dB
+     - -43.9 dB
+     - -40 dB
+   * - fs/4
+     - -41.5 dB
+     - -38.6 dB
+     - -40 dB
+
+One table of 8 taps leaves about 1.5 dB of margin at fs/32, fs/8 and fs/4
+before the delay rounding and the rest of the datapath add their error. A
+table weighted for the fs/4 pulse alone reaches -44.4 dB there, but only
+-31.6 dB at fs/8. With a pulse of 70% bandwidth the fs/4 figure of such a
+table drops to -38.8 dB.
 
 Weighting and product
 ---------------------
@@ -460,9 +507,11 @@ Every test is self-checking and runs with a fixed seed (``+seed=N``).
    * - Test
      - Checks
    * - ``make unit-interp``
-     - every lane output against the reference filter, for coefficients reset
-       to zero, random tables, a table that saturates the output and a table
-       near unit gain, with extreme samples
+     - every lane output and ``out_valid`` against a reference filter, for
+       the reset table, random tables, a table that saturates the output, a
+       table near unit gain and a smooth table, with extreme samples, every
+       lane at every one of the 128 fractions, table words past the table and
+       other tables' words ignored, and a reset in mid-run
    * - ``make unit-apod``
      - every weight against the reference aperture, reciprocal and window
        index, over random centres, steps, depths, element counts (0 to 255)

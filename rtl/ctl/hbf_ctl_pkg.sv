@@ -48,7 +48,7 @@ package hbf_ctl_pkg;
   localparam logic [3:0] PAGE_ELEMENT_HI = 4'h7;
   localparam logic [3:0] PAGE_EVENT = 4'h8;
 
-  localparam int unsigned INTERP_WORDS = PHASES * TAPS;
+  localparam int unsigned INTERP_WORDS = INTERP_ROWS * TAPS;
   localparam int unsigned WINDOW_WORDS = WINDOW_ENTRIES;
   localparam int unsigned OFFSET_WORDS = CHANNELS;
   localparam int unsigned PROBE_WORDS = PROBES * 4;

@@ -13,41 +13,57 @@ module hbf_interp
     output interp_t [LANES-1:0] out_sample
 );
 
-  localparam int unsigned PRODUCT_W = SAMPLE_W + COEF_W;
+  localparam int unsigned ROW_SEL_W = $clog2(INTERP_ROWS);
+  localparam int unsigned DIFF_W = COEF_W + 1;
+  localparam int unsigned BLEND_W = COEF_W + SUBPHASE_W;
+  localparam int unsigned PRODUCT_W = SAMPLE_W + BLEND_W;
   localparam int unsigned HALF_W = PRODUCT_W + 2;
   localparam int unsigned SUM_W = PRODUCT_W + 3;
-  localparam int unsigned SHIFT = 13;
-  localparam int unsigned TBL_ENTRIES = PHASES * TAPS;
-  localparam int unsigned STAGES = 5;
+  localparam int unsigned SHIFT = 13 + SUBPHASE_W;
+  localparam int unsigned TBL_ENTRIES = INTERP_ROWS * TAPS;
+  localparam int unsigned UNIT_TAP = WINDOW_PRE + 1;
+  localparam int unsigned STAGES = 7;
 
   typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [BLEND_W-1:0] blend_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [HALF_W-1:0] half_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [SUBPHASE_W-1:0] subphase_t;
 
+  localparam coef_t UNIT_COEF = coef_t'(1 << 14);
   localparam sum_t ROUND = sum_t'(1) <<< (SHIFT - 1);
   localparam sum_t OUT_MAX = sum_t'(2 ** (INTERP_W - 1) - 1);
   localparam sum_t OUT_MIN = -sum_t'(2 ** (INTERP_W - 1));
 
-  coef_t coef[PHASES][TAPS];
+  coef_t coef[INTERP_ROWS][TAPS];
 
-  // coefficient table
+  // coefficient table, the last row resets to the one-sample delay
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int p = 0; p < PHASES; p++) begin
+      for (int r = 0; r < INTERP_ROWS; r++) begin
         for (int t = 0; t < TAPS; t++) begin
-          coef[p][t] <= '0;
+          coef[r][t] <= (r == PHASES && t == UNIT_TAP) ? UNIT_COEF : '0;
         end
       end
     end else if (ctl.tbl_valid && ctl.tbl_id == TBL_INTERP
         && ctl.tbl_index < TBL_INDEX_W'(TBL_ENTRIES)) begin
-      coef[ctl.tbl_index[6:3]][ctl.tbl_index[2:0]] <= ctl.tbl_data[COEF_W-1:0];
+      coef[ctl.tbl_index[3+:ROW_SEL_W]][ctl.tbl_index[2:0]] <= ctl.tbl_data[COEF_W-1:0];
     end
   end
 
   logic [STAGES-1:0] valid_q;
-  coef_t coef_q[LANES][TAPS];
+  coef_t low_q[LANES][TAPS];
+  coef_t high_q[LANES][TAPS];
+  subphase_t sub_q[LANES];
   sample_t data_q[LANES][TAPS];
+  coef_t base_q[LANES][TAPS];
+  diff_t diff_q[LANES][TAPS];
+  subphase_t diff_sub_q[LANES];
+  sample_t diff_data_q[LANES][TAPS];
+  blend_t blend_q[LANES][TAPS];
+  sample_t blend_data_q[LANES][TAPS];
   product_t product_q[LANES][TAPS];
   half_t half_q[LANES][2];
   sum_t sum_q[LANES];
@@ -62,15 +78,36 @@ module hbf_interp
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      // phase select
+      logic [ROW_SEL_W-1:0] row;
+
+      // rows p and p + 1
+      row = ROW_SEL_W'(in_frac[l][FRAC_W-1-:PHASE_W]);
       for (int t = 0; t < TAPS; t++) begin
-        coef_q[l][t] <= coef[in_frac[l][FRAC_W-1-:PHASE_W]][t];
+        low_q[l][t]  <= coef[row][t];
+        high_q[l][t] <= coef[row+ROW_SEL_W'(1)][t];
         data_q[l][t] <= in_data[l][t];
+      end
+      sub_q[l] <= in_frac[l][SUBPHASE_W-1:0];
+
+      // row difference
+      for (int t = 0; t < TAPS; t++) begin
+        base_q[l][t] <= low_q[l][t];
+        diff_q[l][t] <= diff_t'(high_q[l][t]) - diff_t'(low_q[l][t]);
+        diff_data_q[l][t] <= data_q[l][t];
+      end
+      diff_sub_q[l] <= sub_q[l];
+
+      // blend: 8 * low + s * (high - low) may wrap in the partial terms,
+      // but the sum is exact because (8 - s) * low + s * high fits BLEND_W
+      for (int t = 0; t < TAPS; t++) begin
+        blend_q[l][t] <= (blend_t'(base_q[l][t]) <<< SUBPHASE_W)
+            + blend_t'(diff_q[l][t]) * blend_t'($signed({1'b0, diff_sub_q[l]}));
+        blend_data_q[l][t] <= diff_data_q[l][t];
       end
 
       // taps
       for (int t = 0; t < TAPS; t++) begin
-        product_q[l][t] <= product_t'(coef_q[l][t]) * product_t'(data_q[l][t]);
+        product_q[l][t] <= product_t'(blend_q[l][t]) * product_t'(blend_data_q[l][t]);
       end
 
       // two adder levels

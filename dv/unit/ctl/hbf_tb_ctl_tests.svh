@@ -187,7 +187,7 @@ task automatic test_unmapped();
       16'h0098,
       16'h00C0,
       16'h0FFC,
-      16'h1200,
+      16'h1220,
       16'h2400,
       16'h3000 + 16'(4 * CHANNELS),
       16'h4040,
@@ -224,7 +224,7 @@ endtask
 // table windows broadcast every word once and read as zero
 task automatic test_tables();
   logic [15:0] bases[6] = '{16'h1000, 16'h2000, 16'h3000, 16'h4000, 16'h5000, 16'h6000};
-  int unsigned sizes[6] = '{128, 256, CHANNELS, 16, 256, 2048};
+  int unsigned sizes[6] = '{136, 256, CHANNELS, 16, 256, 2048};
   table_e ids[6] = '{TBL_INTERP, TBL_WINDOW, TBL_OFFSET, TBL_PROBE, TBL_IQ, TBL_ELEMENT};
   tbl_seen = {};
   for (int i = 0; i < 300; i++) begin

@@ -25,6 +25,11 @@ module hbf_dly
         + focal;
   endfunction
 
+  // the sub-phase of a lane in 1/128 sample, below the delay in 1/16 sample
+  function automatic int lane_subphase(input int channel, input int depth);
+    return (3 * channel + 5 * depth) % 8;
+  endfunction
+
   function automatic logic lane_dir_ok(input int channel, input int depth);
     return ((channel + depth) % 11) != 3;
   endfunction
@@ -74,7 +79,7 @@ module hbf_dly
   // delays after DLY_LAT cycles
   logic valid_pipe[DLY_LAT];
   logic [DELAY_W-1:0] index_pipe[DLY_LAT][LANES];
-  logic [PHASE_W-1:0] phase_pipe[DLY_LAT][LANES];
+  logic [FRAC_W-1:0] frac_pipe[DLY_LAT][LANES];
   logic dir_pipe[DLY_LAT][LANES];
 
   always_ff @(posedge clk) begin
@@ -97,12 +102,12 @@ module hbf_dly
       channel = int'(dly.cmd_group) * LANES + l;
       delay   = lane_delay(dly.setup[dly.cmd_ctx[0]][dly.cmd_slot], channel, int'(dly.cmd_depth));
       index_pipe[0][l] <= DELAY_W'(delay >>> 4);
-      phase_pipe[0][l] <= PHASE_W'(delay);
+      frac_pipe[0][l]  <= {PHASE_W'(delay), SUBPHASE_W'(lane_subphase(channel, int'(dly.cmd_depth)))};
       dir_pipe[0][l]   <= lane_dir_ok(channel, int'(dly.cmd_depth));
     end
     for (int d = 1; d < DLY_LAT; d++) begin
       index_pipe[d] <= index_pipe[d-1];
-      phase_pipe[d] <= phase_pipe[d-1];
+      frac_pipe[d]  <= frac_pipe[d-1];
       dir_pipe[d]   <= dir_pipe[d-1];
     end
   end
@@ -111,7 +116,7 @@ module hbf_dly
     dly.out_valid = valid_pipe[DLY_LAT-1];
     for (int l = 0; l < LANES; l++) begin
       dly.out_index[l]  = index_pipe[DLY_LAT-1][l];
-      dly.out_frac[l]   = {phase_pipe[DLY_LAT-1][l], SUBPHASE_W'(0)};
+      dly.out_frac[l]   = frac_pipe[DLY_LAT-1][l];
       dly.out_dir_ok[l] = dir_pipe[DLY_LAT-1][l];
     end
   end

@@ -36,14 +36,21 @@ package hbf_lane_ref_pkg;
     return window[int'(index)];
   endfunction
 
-  function automatic int interp(const ref int coef[16][8], input int phase, input int data[8]);
-    longint sum;
+  function automatic int interp(const ref int coef[17][8], input int frac, input int data[8]);
+    longint low;
+    longint high;
     longint scaled;
-    sum = 0;
+    int phase;
+    int sub;
+    phase = frac / 8;
+    sub = frac % 8;
+    low = 0;
+    high = 0;
     for (int t = 0; t < 8; t++) begin
-      sum += longint'(coef[phase][t]) * longint'(data[t]);
+      low += longint'(coef[phase][t]) * longint'(data[t]);
+      high += longint'(coef[phase+1][t]) * longint'(data[t]);
     end
-    scaled = (sum + 4096) >>> 13;
+    scaled = (longint'(8 - sub) * low + longint'(sub) * high + 32768) >>> 16;
     if (scaled > 32767) return 32767;
     if (scaled < -32768) return -32768;
     return int'(scaled);

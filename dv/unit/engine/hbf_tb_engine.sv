@@ -69,7 +69,7 @@ module hbf_tb_engine;
 
   event_t events[EVENTS];
   int window[256];
-  int coef[16][8];
+  int coef[17][8];
   int row;
   int cycles;
   bit abort;
@@ -96,6 +96,10 @@ module hbf_tb_engine;
         ? 16 * (int'(setup.focal_jump) - 2) : 0;
     return int'(setup.diff2[19:0]) + 15 * depth + 3 * (channel - centre) * (channel - centre)
         + focal;
+  endfunction
+
+  function automatic int lane_subphase(input int channel, input int depth);
+    return (3 * channel + 5 * depth) % 8;
   endfunction
 
   function automatic bit lane_dir_ok(input int channel, input int depth);
@@ -251,7 +255,7 @@ module hbf_tb_engine;
       window[i] = (i < 6 || i > 249) ? 0 : $urandom_range(1, 65535);
       write_table(TBL_WINDOW, i, 32'(window[i]));
     end
-    for (int p = 0; p < 16; p++) begin
+    for (int p = 0; p < 17; p++) begin
       for (int t = 0; t < 8; t++) begin
         coef[p][t] = $urandom_range(0, 4095) - 2048 + ((t == 3) ? 16384 - 1024 * p : 0) +
             ((t == 4) ? 1024 * p : 0);
@@ -451,7 +455,7 @@ module hbf_tb_engine;
     index = delay >>> 4;
     if (overwritten(events[k].base + index - 3, channel)) return 0;
     for (int t = 0; t < 8; t++) data[t] = ring_sample(events[k].base + index - 3 + t, channel);
-    return interp(coef, delay & 15, data) * weight;
+    return interp(coef, (delay & 15) * 8 + lane_subphase(channel, depth), data) * weight;
   endfunction
 
   // a weighted window of the frame that the responder reports as overwritten

@@ -1,9 +1,20 @@
 module hbf_tb_interp;
 
+  timeunit 1ns; timeprecision 1ps;
+
   import hbf_pkg::*;
 
-  localparam int unsigned LATENCY = 5;
+  localparam int unsigned LATENCY = 7;
   localparam int unsigned WATCHDOG = 200000;
+  localparam int unsigned RUN_CYCLES = 2500;
+  localparam int unsigned TABLE_WORDS = INTERP_ROWS * TAPS;
+
+  typedef enum int {
+    TABLE_RANDOM,
+    TABLE_EXTREME,
+    TABLE_NEAR_UNIT,
+    TABLE_SMOOTH
+  } table_mode_e;
 
   logic clk;
   logic rst_n;
@@ -28,79 +39,117 @@ module hbf_tb_interp;
   );
 
   initial clk = 1'b0;
-  always #1 clk = ~clk;
+  always #1.5 clk = ~clk;
 
-  int coef_model[PHASES][TAPS];
-  localparam int unsigned MAX_RUN = 4096;
-  int expected  [MAX_RUN][LANES];
+  int coef_model[INTERP_ROWS][TAPS];
+  int expected[RUN_CYCLES][LANES];
+  logic expected_valid[RUN_CYCLES];
+  int hits[LANES][FRAC_STEPS];
   int checked;
   int saturated;
   int cycles;
 
-  function automatic int reference(input int phase, input sample_t data[TAPS]);
-    longint sum;
+  // reference: the two rows' filters weighted by (8 - s) and s, summed exactly
+  function automatic int reference(input int frac, input sample_t data[TAPS]);
+    int phase;
+    int sub;
+    longint low;
+    longint high;
+    longint total;
     longint scaled;
-    sum = 0;
+    phase = frac / 8;
+    sub = frac % 8;
+    low = 0;
+    high = 0;
     for (int t = 0; t < TAPS; t++) begin
-      sum += longint'(coef_model[phase][t]) * longint'(data[t]);
+      low += longint'(coef_model[phase][t]) * longint'(data[t]);
+      high += longint'(coef_model[phase+1][t]) * longint'(data[t]);
     end
-    scaled = (sum + 4096) >>> 13;
+    total = longint'(8 - sub) * low + longint'(sub) * high;
+    scaled = (total + 32768) >>> 16;
     if (scaled > 32767) return 32767;
     if (scaled < -32768) return -32768;
     return int'(scaled);
   endfunction
 
-  function automatic sample_t random_sample(input int mode);
-    case ($urandom_range(
-        0, 7
-    ))
-      0: return (mode == 1) ? sample_t'(-8192) : sample_t'(8191);
-      1: return (mode == 1) ? sample_t'(8191) : sample_t'(-8192);
+  function automatic sample_t random_sample(input table_mode_e mode);
+    case ($urandom_range(0, 7))
+      0: return (mode == TABLE_EXTREME) ? sample_t'(-8192) : sample_t'(8191);
+      1: return (mode == TABLE_EXTREME) ? sample_t'(8191) : sample_t'(-8192);
       default: return sample_t'($urandom);
     endcase
   endfunction
 
-  task automatic write_table(input int index, input logic [31:0] data);
+  task automatic write_table(input table_e id, input int index, input logic [31:0] data);
     @(negedge clk);
     ctl_bus.tbl_valid = 1'b1;
-    ctl_bus.tbl_id = TBL_INTERP;
+    ctl_bus.tbl_id = id;
     ctl_bus.tbl_index = TBL_INDEX_W'(index);
     ctl_bus.tbl_data = data;
     @(negedge clk);
     ctl_bus.tbl_valid = 1'b0;
   endtask
 
+  // the upper half of the word is noise that must be ignored
   task automatic write_coef(input int index, input int value);
-    write_table(index, (32'($urandom) & 32'hffff_0000) | 32'(value & 16'hffff));
+    write_table(TBL_INTERP, index, (32'($urandom) & 32'hffff_0000) | 32'(value & 16'hffff));
     coef_model[index/TAPS][index%TAPS] = 32'(signed'(16'(value)));
   endtask
 
-  task automatic load_table(input int mode);
-    for (int i = 0; i < PHASES * TAPS; i++) begin
-      int value;
-      case (mode)
-        0: value = $urandom_range(0, 65535);
-        1: value = ((i % TAPS) % 2 == 0) ? 32767 : -32768;
-        default: value = $urandom_range(0, 4095) - 2048 + (((i % TAPS) == 3) ? 16384 : 0);
-      endcase
-      write_coef(i, value);
+  function automatic int table_value(input table_mode_e mode, input int row, input int tap);
+    real delay;
+    real x;
+    case (mode)
+      TABLE_RANDOM: return $urandom_range(0, 65535);
+      TABLE_EXTREME: return (tap % 2 == 0) ? 32767 : -32768;
+      TABLE_NEAR_UNIT:
+      return $urandom_range(0, 4095) - 2048 + ((tap == WINDOW_PRE + row / 16) ? 16384 : 0);
+      default: begin
+        // a windowed sinc, close to the default table in shape
+        delay = real'(WINDOW_PRE) + real'(row) / 16.0;
+        x = real'(tap) - delay;
+        if (x == 0.0) return 16384;
+        return int'(16384.0 * $sin(3.14159265358979 * x) / (3.14159265358979 * x)
+                    * (0.54 + 0.46 * $cos(3.14159265358979 * x / 4.5)));
+      end
+    endcase
+  endfunction
+
+  task automatic load_table(input table_mode_e mode);
+    for (int i = 0; i < TABLE_WORDS; i++) begin
+      write_coef(i, table_value(mode, i / TAPS, i % TAPS));
     end
-    // an index past the table must be ignored
-    write_table(PHASES * TAPS, 32'h7fff);
-    @(posedge clk);
+
+    // past the table, and another table's words, are ignored
+    write_table(TBL_INTERP, TABLE_WORDS, 32'h7fff);
+    write_table(TBL_INTERP, TABLE_WORDS + 8, 32'h7fff);
+    write_table(TBL_WINDOW, $urandom_range(0, TABLE_WORDS - 1), 32'h7fff);
+    write_table(TBL_IQ, TABLE_WORDS - 1 - $urandom_range(0, 7), 32'h4000);
   endtask
+
+  function automatic void reset_model();
+    for (int r = 0; r < INTERP_ROWS; r++) begin
+      for (int t = 0; t < TAPS; t++) begin
+        coef_model[r][t] = (r == PHASES && t == WINDOW_PRE + 1) ? 16384 : 0;
+      end
+    end
+  endfunction
 
   // inputs change at the falling edge, and the output seen at a falling edge
   // belongs to the inputs applied LATENCY falling edges earlier
-  task automatic run(input int count, input int mode);
+  task automatic run(input int count, input table_mode_e mode, input bit sweep);
     for (int c = 0; c < count + LATENCY; c++) begin
       @(negedge clk);
       if (c >= LATENCY) begin
+        if (out_valid !== expected_valid[c-LATENCY]) begin
+          $fatal(1, "cycle %0d: out_valid %b, expected %b", c, out_valid, expected_valid[c-LATENCY]);
+        end
         for (int l = 0; l < LANES; l++) begin
           int want;
           want = expected[c-LATENCY][l];
           if (int'(out_sample[l]) != want) begin
-            $fatal(1, "lane %0d: got %0d, expected %0d", l, out_sample[l], want);
+            $fatal(1, "mode %0d cycle %0d lane %0d: got %0d, expected %0d", mode, c, l,
+                   out_sample[l], want);
           end
           checked++;
           if (want == 32767 || want == -32768) saturated++;
@@ -108,16 +157,18 @@ module hbf_tb_interp;
       end
       if (c < count) begin
         in_valid = ($urandom_range(0, 3) != 0);
+        expected_valid[c] = in_valid;
         for (int l = 0; l < LANES; l++) begin
           sample_t window[TAPS];
-          int phase;
-          phase = $urandom_range(0, PHASES - 1);
+          int frac;
+          frac = sweep ? (c * 5 + l) % FRAC_STEPS : $urandom_range(0, FRAC_STEPS - 1);
           for (int t = 0; t < TAPS; t++) begin
             window[t] = random_sample(mode);
             in_data[l][t] = window[t];
           end
-          in_frac[l] = FRAC_W'(phase) << SUBPHASE_W;
-          expected[c][l] = reference(phase, window);
+          in_frac[l] = FRAC_W'(frac);
+          expected[c][l] = reference(frac, window);
+          hits[l][frac]++;
         end
       end else begin
         in_valid = 1'b0;
@@ -132,11 +183,13 @@ module hbf_tb_interp;
 
   initial begin
     int seed;
+    int missing;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     checked = 0;
     saturated = 0;
     cycles = 0;
+    foreach (hits[l, f]) hits[l][f] = 0;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_frac = '0;
@@ -147,26 +200,34 @@ module hbf_tb_interp;
     ctl_bus.tbl_data = '0;
     repeat (4) @(posedge clk);
 
-    // coefficients are zero after reset
-    rst_n <= 1'b1;
-    @(posedge clk);
-    for (int p = 0; p < PHASES; p++) begin
-      for (int t = 0; t < TAPS; t++) begin
-        coef_model[p][t] = 0;
-      end
-    end
-    run(50, 0);
+    // reset table: zero rows and the one-sample delay in the last row
+    @(negedge clk);
+    rst_n = 1'b1;
+    reset_model();
+    run(200, TABLE_RANDOM, 1'b1);
 
-    for (int mode = 0; mode < 3; mode++) begin
-      load_table(mode);
-      repeat (LATENCY + 2) @(posedge clk);
-      run(3000, mode);
+    for (int mode = TABLE_RANDOM; mode <= TABLE_SMOOTH; mode++) begin
+      load_table(table_mode_e'(mode));
+      run(RUN_CYCLES, table_mode_e'(mode), mode == TABLE_SMOOTH);
     end
 
-    if (checked < 9050 * LANES || saturated == 0) begin
-      $fatal(1, "too few checks: %0d results, %0d saturated", checked, saturated);
+    // a reset in the middle restores the reset table
+    @(negedge clk);
+    rst_n = 1'b0;
+    in_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    reset_model();
+    run(200, TABLE_NEAR_UNIT, 1'b1);
+
+    missing = 0;
+    foreach (hits[l, f]) if (hits[l][f] == 0) missing++;
+    if (missing != 0 || saturated == 0 || checked < 4 * RUN_CYCLES * LANES) begin
+      $fatal(1, "too few checks: %0d results, %0d saturated, %0d lane fractions never applied",
+             checked, saturated, missing);
     end
-    $display("checked %0d lane results, %0d saturated", checked, saturated);
+    $display("checked %0d lane results over %0d fractions per lane, %0d saturated", checked,
+             FRAC_STEPS, saturated);
     $display("TEST PASSED");
     $finish;
   end
