@@ -157,14 +157,14 @@ group.
      - window request for every lane with ``w != 0``
    * - ``RING_REQ_LAT + RING_RSP_LAT`` (24)
      - window data and status
-   * - 31
+   * - 30
      - interpolator output
-   * - 32
+   * - 31
      - weighted product
    * - ``PROD_LAT`` (33)
      - product on ``hbf_prod_if``
 
-``PROD_LAT`` is ``RING_REQ_LAT + RING_RSP_LAT + max(GROUPS + 1, 9)``, so at
+``PROD_LAT`` is ``RING_REQ_LAT + RING_RSP_LAT + max(GROUPS + 1, 8)``, so at
 full size the first product of a frame leaves 33 cycles after the frame's
 first command. The frame's statuses are all known by then, which lets the
 engine turn the frame into a tag-only frame before its first product leaves.
@@ -377,10 +377,12 @@ one, half up, with saturation to 16 bits. With ``s = 0`` the result is that of
 row ``p`` alone, ``sat16((sum of h[p][t] * x[t] + 2^12) >> 13)``. A filter of
 unit gain (one coefficient of 16384) gives twice the sample scale.
 
-The interpolator takes 7 cycles from window data to output, two more than
-the filter alone, for the row select, the coefficient difference and the
-blend. At full size this costs no latency, because the products wait for the
-statuses of the last group of the frame in any case (``PROD_LAT`` stays 33).
+The interpolator takes 6 cycles from window data to output, one more than
+the filter alone, for the blend. At full size this costs no latency, because
+the products wait for the statuses of the last group of the frame in any case
+(``PROD_LAT`` stays 33). Each lane carries two more coefficient sets and one
+more window than the filter alone between pipeline stages, about 7,000
+flip-flops per engine.
 
 Rows 0 to 15 reset to zero. Row 16 resets to the one-sample delay, 16384 in
 tap 4 and zero in the other taps. Rows 0 to 15 must be loaded before the

@@ -18,7 +18,7 @@ module hbf_engine
 
   // lane schedule, in cycles after the command of a group
   localparam int unsigned APOD_LAT = 13;
-  localparam int unsigned INTERP_LAT = 7;
+  localparam int unsigned INTERP_LAT = 6;
   localparam int unsigned MASK_AT = (DLY_LAT > APOD_LAT) ? DLY_LAT : APOD_LAT;
   localparam int unsigned WEIGHT_AT = MASK_AT + 1;
   localparam int unsigned REQ_AT = RING_REQ_LAT;

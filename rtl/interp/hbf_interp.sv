@@ -22,7 +22,7 @@ module hbf_interp
   localparam int unsigned SHIFT = 13 + SUBPHASE_W;
   localparam int unsigned TBL_ENTRIES = INTERP_ROWS * TAPS;
   localparam int unsigned UNIT_TAP = WINDOW_PRE + 1;
-  localparam int unsigned STAGES = 7;
+  localparam int unsigned STAGES = 6;
 
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
@@ -54,14 +54,10 @@ module hbf_interp
   end
 
   logic [STAGES-1:0] valid_q;
-  coef_t low_q[LANES][TAPS];
-  coef_t high_q[LANES][TAPS];
-  subphase_t sub_q[LANES];
-  sample_t data_q[LANES][TAPS];
   coef_t base_q[LANES][TAPS];
   diff_t diff_q[LANES][TAPS];
-  subphase_t diff_sub_q[LANES];
-  sample_t diff_data_q[LANES][TAPS];
+  subphase_t sub_q[LANES];
+  sample_t data_q[LANES][TAPS];
   blend_t blend_q[LANES][TAPS];
   sample_t blend_data_q[LANES][TAPS];
   product_t product_q[LANES][TAPS];
@@ -80,29 +76,21 @@ module hbf_interp
     for (int l = 0; l < LANES; l++) begin
       logic [ROW_SEL_W-1:0] row;
 
-      // rows p and p + 1
+      // row p and its difference to row p + 1
       row = ROW_SEL_W'(in_frac[l][FRAC_W-1-:PHASE_W]);
       for (int t = 0; t < TAPS; t++) begin
-        low_q[l][t]  <= coef[row][t];
-        high_q[l][t] <= coef[row+ROW_SEL_W'(1)][t];
+        base_q[l][t] <= coef[row][t];
+        diff_q[l][t] <= diff_t'(coef[row+ROW_SEL_W'(1)][t]) - diff_t'(coef[row][t]);
         data_q[l][t] <= in_data[l][t];
       end
       sub_q[l] <= in_frac[l][SUBPHASE_W-1:0];
-
-      // row difference
-      for (int t = 0; t < TAPS; t++) begin
-        base_q[l][t] <= low_q[l][t];
-        diff_q[l][t] <= diff_t'(high_q[l][t]) - diff_t'(low_q[l][t]);
-        diff_data_q[l][t] <= data_q[l][t];
-      end
-      diff_sub_q[l] <= sub_q[l];
 
       // blend: 8 * low + s * (high - low) may wrap in the partial terms,
       // but the sum is exact because (8 - s) * low + s * high fits BLEND_W
       for (int t = 0; t < TAPS; t++) begin
         blend_q[l][t] <= (blend_t'(base_q[l][t]) <<< SUBPHASE_W)
-            + blend_t'(diff_q[l][t]) * blend_t'($signed({1'b0, diff_sub_q[l]}));
-        blend_data_q[l][t] <= diff_data_q[l][t];
+            + blend_t'(diff_q[l][t]) * blend_t'($signed({1'b0, sub_q[l]}));
+        blend_data_q[l][t] <= data_q[l][t];
       end
 
       // taps

@@ -4,7 +4,7 @@ module hbf_tb_interp;
 
   import hbf_pkg::*;
 
-  localparam int unsigned LATENCY = 7;
+  localparam int unsigned LATENCY = 6;
   localparam int unsigned WATCHDOG = 200000;
   localparam int unsigned RUN_CYCLES = 2500;
   localparam int unsigned TABLE_WORDS = INTERP_ROWS * TAPS;
