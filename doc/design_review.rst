@@ -174,3 +174,54 @@ listed in the known issues.
      - A block address is held from the issue of its compounding read until
        its write response.
      - ``top-compound_inflight``, ``unit-out``
+
+Delay resolution of 1/128 sample
+--------------------------------
+
+The applied delay step was changed from 1/16 to 1/128 sample, with a
+sub-phase interpolation between the rows of the interpolator table, because
+the 1/16-sample step alone holds the output error near 36 dB below output RMS
+at fs/8 and 31 dB at fs/4. The change was given with the requirements to one
+reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - Phase 15 has no neighbour inside the window I-3 to I+4. Wrapping to
+       row 0 mixes the filters for 0.94 and 0 sample (lane error near
+       -8 dB at fs/8), and row 0 one tap later needs sample I+5.
+     - high
+     - The loadable table has a 17th row, the delay of exactly one sample on
+       the same window.
+     - ``unit-interp`` (phase 15 at every sub-phase), ``top-accuracy``
+   * - D2
+     - At fs/4 the 8-tap interpolator sets the output error. The best
+       least-squares table reaches about -44 dB for a pulse of 60%
+       bandwidth and -39 dB at 70%. At fs/8 the tracker's own rounding
+       costs about 1 dB against ideal rounding.
+     - high
+     - The default table is designed for the fs/4 band, the specification
+       states the test pulse, and the accuracy report gives the delay step,
+       the interpolator and the fixed point separately.
+     - ``top-accuracy``
+   * - D3
+     - Ten search steps at one step per cycle need 13 cycles against the
+       8-cycle revisit of a tracker state.
+     - high
+     - The residual form does one subtract per step and two steps per
+       cycle, so read, update, search and write fit the 8 cycles.
+     - ``make synth`` (tracker loop at the slow corner)
+   * - D4
+     - The readiness bound misses elements entering the aperture (f-number
+       1, plane wave: window end 351 against a bound of 347).
+     - high
+     - ``hbf_geom`` supplies the entry step with the first seeds, and the
+       engine adds it to the bound.
+     - planned: a top-level f-number 0.5 plane-wave test at full rate
