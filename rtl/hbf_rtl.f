@@ -14,6 +14,7 @@ rtl/if/hbf_axi_if.sv
 rtl/lib/hbf_sync.sv
 rtl/lib/hbf_ram_1rw.sv
 rtl/lib/hbf_ram_1r1w.sv
+rtl/lib/hbf_ram_2clk.sv
 -f rtl/ctl/ctl.f
 -f rtl/ingress/ingress.f
 -f rtl/store/store.f
