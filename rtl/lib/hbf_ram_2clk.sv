@@ -1,6 +1,6 @@
 module hbf_ram_2clk #(
-    parameter int unsigned WORDS = 16,
-    parameter int unsigned WIDTH = 16,
+    parameter  int unsigned WORDS  = 16,
+    parameter  int unsigned WIDTH  = 16,
     localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
     input  logic              wclk,
