@@ -8,7 +8,7 @@ a few constants per line and into seeds, one per element, line and block of
 slot and group. At a seed sample the state is loaded from the seeds, and at
 every other depth sample it is advanced by adds and shifts only. The tracker
 delivers the receive distance, and the slot's transmit tracker the transmit
-distance. Their sum is rounded once to 1/16 sample.
+distance. Their sum is rounded once to 1/128 sample, half to even.
 
 Every value below is an integer. ``>>`` is an arithmetic shift right
 (rounding toward minus infinity), ``floor`` and ``ceil`` round a rational
@@ -21,9 +21,10 @@ Units
 -----
 
 One unit ``u`` is ``c / (16 fs)``, so that a one-way distance in ``u`` equals
-a travel time in 1/16 sample. The datapath works in quarter units
-(``Q = u / 4``). Depth sample ``n`` of a line lies ``8 n`` units, or ``32 n``
-quarter units, from the line origin.
+a travel time in 1/16 sample. Coordinates are held in 2^-10 u and distances
+in 2^-5 u, four times finer than the applied delay step of 2^-3 u
+(1/128 sample). Depth sample ``n`` of a line lies ``8 n`` units from the line
+origin, half a sample of round trip per depth sample.
 
 .. list-table::
    :header-rows: 1
@@ -35,7 +36,7 @@ quarter units, from the line origin.
      - 1/8 um, signed
      - 24
    * - scaled position, line origin, sample point
-     - 2^-8 Q, signed
+     - 2^-10 u, signed
      - 32
    * - direction and transmit angle (sine, cosine)
      - 2^-24, signed
@@ -44,20 +45,23 @@ quarter units, from the line origin.
      - 2^-29 rad, signed
      - 32
    * - squared distance ``D2``, first difference ``g``, second difference
-     - 2^-16 Q^2
+     - 2^-20 u^2
      - 58, 46, 32
+   * - residual ``r`` of the tracker
+     - 2^-20 u^2, signed
+     - 37
    * - tracked distance ``q``
-     - Q, unsigned
-     - 22 (``DIST_W``)
+     - 2^-5 u, unsigned
+     - 25 (``DIST_W``)
    * - projection on the element normal, its step
-     - 2^-12 Q, signed
+     - 2^-14 u, signed
      - 36, 24
    * - transmit base, plane-wave transmit distance and step
-     - 2^-20 Q, signed
+     - 2^-22 u, signed
      - 44, 46
    * - applied delay ``D``
-     - u (1/16 sample), signed
-     - 24
+     - 2^-3 u (1/128 sample), signed
+     - 27
 
 Event constants
 ---------------
@@ -69,14 +73,14 @@ change until the context is released. Element positions and normals are read
 from the table copy whenever seeds are formed, so the element table of a probe
 must not be rewritten while an event that uses the probe is in flight.
 
-The scale factor, in 2^-32 Q per 1/8 um, is
+The scale factor, in 2^-34 u per 1/8 um, is
 
 .. code-block:: text
 
    scale = floor(fs_khz * 2^32 / (125 * sound_mps))
 
 It is formed by a restoring division (one quotient bit per cycle). A position
-``v`` from a table or from the event parameters is scaled by
+``v`` from a table or from the event parameters is scaled to 2^-10 u by
 
 .. code-block:: text
 
@@ -235,7 +239,7 @@ The direction is ``(dx, dz) = ROT(theta)``. From it the line keeps
 
    N2    = dx^2 + dz^2
    S2    = (N2 + 2^21) >> 22
-   diff2 = 2 * S2                                   2^-16 Q^2
+   diff2 = 2 * S2                                   2^-20 u^2
 
 The sample point of depth ``n`` is
 
@@ -256,24 +260,24 @@ focused and behind it when diverging. The transmit distance of depth ``n`` is
    :header-rows: 1
 
    * - Mode
-     - Transmit distance ``T(n)``, 2^-20 Q
+     - Transmit distance ``T(n)``, 2^-22 u
    * - focused, ``n < focal_sample``
-     - ``base - q_tx(n) * 2^20``
+     - ``base - q_tx(n) * 2^17``
    * - focused, ``n >= focal_sample``
-     - ``base + q_tx(n) * 2^20``
+     - ``base + q_tx(n) * 2^17``
    * - diverging
-     - ``base + q_tx(n) * 2^20``
+     - ``base + q_tx(n) * 2^17``
    * - plane
      - ``T(n)`` from the plane-wave tracker
 
 where ``q_tx(n)`` is the tracked distance from the sample point to the virtual
-source, obtained exactly as a receive distance with the element replaced by
-``(Sx, Sz)``, and
+source in 2^-5 u, obtained exactly as a receive distance with the element
+replaced by ``(Sx, Sz)``, and
 
 .. code-block:: text
 
    DS   = (Sx - Tx)^2 + Sz^2
-   R8   = (isqrt(4 * DS) + 1) >> 1                 2^-8 Q
+   R8   = (isqrt(4 * DS) + 1) >> 1                 2^-10 u
    base = +R8 * 2^12   (focused)
    base = -R8 * 2^12   (diverging)
 
@@ -300,11 +304,12 @@ through the virtual source normal to the line. With
 ``focal_sample`` is 0 when ``A0 >= 0``, and otherwise the smaller of
 ``samples`` and ``ceil(-2^11 * A0 / N2)``. It is 0 in the plane and diverging
 modes. The transmit distance jumps at ``focal_sample`` by about twice the
-distance from the sample point to the source. ``focal_jump`` bounds the jump.
+distance from the sample point to the source. ``focal_jump`` bounds the jump
+in samples.
 
 .. code-block:: text
 
-   focal_jump = (R(DF) >> 5) + 2     if 0 < focal_sample < samples
+   focal_jump = (R(DF) >> 8) + 2     if 0 < focal_sample < samples
    focal_jump = 0                    otherwise
    DF = (Px(f) - Sx)^2 + (Pz(f) - Sz)^2  with f = focal_sample
 
@@ -320,30 +325,34 @@ The seeds of block ``b`` hold the state of depth ``n0 = 256 b``. For element
    Vz   = Pz(n0) - Ez(e)
    D2   = Vx^2 + Vz^2
    q    = R(D2)
+   r    = D2 - 2^10 * (q^2 - q) - 2^8
    g    = 2 * ((Vx * dx + Vz * dz + 2^10) >> 11) + S2
    proj = (Vx * nx(e) + Vz * nz(e) + 2^10) >> 11
    pstep = (dx * nx(e) + dz * nz(e) + 2^21) >> 22
 
 ``g`` is the first difference ``D2(n0 + 1) - D2(n0)``, ``proj`` the projection
 of the element-to-point vector on the element normal and ``pstep`` its change
-per depth sample. The transmit seed of a point-source mode is the same with
+per depth sample. The receive seed carries ``r``, ``g``, ``q``, ``proj`` and
+``pstep``. The transmit seed of a point-source mode is the same with
 ``(Sx, Sz)`` in place of the element (its ``proj`` and ``pstep`` are unused).
 The plane-wave seed is ``T(n0)`` and ``tstep``.
 
 Square root
 ~~~~~~~~~~~
 
-The tracked distance is the integer nearest the true root, ties up.
+The tracked distance is the integer nearest the true root in 2^-5 u, ties up.
 
 .. code-block:: text
 
-   R(D2) = (isqrt(D2 >> 14) + 1) >> 1
+   R(D2) = (isqrt(D2 >> 8) + 1) >> 1
 
-so ``R(D2)`` is the largest ``q >= 0`` with ``2^16 (q^2 - q) + 2^14 <= D2``,
-or 0 when ``D2 < 2^14``. ``hbf_geom`` has two seed pipelines, one for the
-even and one for the odd elements, and each ends in a pipelined
-digit-by-digit ``isqrt`` of 60-bit operands with one result bit per stage.
-The even pipeline also forms ``R8``, ``q_tx`` and the focal distance.
+so ``R(D2)`` is the largest ``q >= 1`` with ``2^10 (q^2 - q) + 2^8 <= D2``,
+or 0 when ``D2 < 2^8``. The residual ``r`` therefore lies in
+``0 <= r < 2^11 q`` when ``q > 0`` and in ``-2^8 <= r < 0`` when ``q = 0``.
+``hbf_geom`` has two seed pipelines, one for the even and one for the odd
+elements, and each ends in a pipelined digit-by-digit ``isqrt`` of 60-bit
+operands with one result bit per stage. The even pipeline also forms ``R8``,
+``q_tx`` and the focal distance.
 
 Tracker
 -------
@@ -367,16 +376,25 @@ Equivalently, with ``k = n - n0``,
    proj(n) = proj(n0) + k * pstep
 
 The transmit tracker of a slot does the same for ``q_tx`` (point-source modes)
-or ``T`` (plane wave) once per frame.
+or ``T`` (plane wave, ``T = T + tstep``) once per frame.
 
-The hardware holds ``q``, ``g``, ``proj``, ``pstep`` and the residual
-``r = D2 - 2^16 (q^2 - q) - 2^14`` instead of ``D2``. It finds the new ``q``
-by a binary search of 7 steps over the candidates ``q - 64 .. q + 63``. Each
-step adds ``2^j (2 c + 2^j - 1)``, a shift of the running candidate ``c``, to
-the polynomial ``c^2 - c`` and compares. A candidate at or below zero is
-always taken. The search result equals ``R(D2)`` whenever ``R(D2)`` lies in
-the candidate range. The distance moves by at most 32 Q per depth sample, and
-the range holds within the limits below.
+The hardware holds ``q``, ``g``, ``proj``, ``pstep`` and the residual ``r``
+instead of ``D2``. The update forms the residual of the new ``D2`` against the
+lowest candidate ``c = q - 512``,
+
+.. code-block:: text
+
+   r' = r + g + 2^10 * (1024 q - 262656)
+
+and finds the new ``q`` by a binary search of 10 steps over the candidates
+``q - 512 .. q + 511``. Step ``j`` (``j = 9`` down to ``0``) tries
+``c + 2^j``. It subtracts ``2^10 * 2^j * (2 c + 2^j - 1)`` from the residual,
+which is the change of ``2^10 (c^2 - c)``, and takes the trial when the
+result is not negative or when ``c + 2^j <= 0``. The residual of the taken
+candidate is the new ``r``. The search result equals ``R(D2)`` whenever
+``R(D2)`` lies in the candidate range. The distance moves by at most 8 u
+(256 steps of 2^-5 u) per depth sample, and by one step more through its
+rounding, so the range always holds.
 
 Applied delay
 -------------
@@ -385,15 +403,16 @@ For lane ``e`` at depth ``n``
 
 .. code-block:: text
 
-   Z = T(n) + q(n) * 2^20                            2^-20 Q
-   D = RHE(Z / 2^22) + delay_offset                  u = 1/16 sample
-   out_index = D >> 4
-   out_phase = D - 16 * out_index
+   Z = T(n) + q(n) * 2^17                            2^-22 u
+   D = RHE(Z / 2^19) + 8 * delay_offset              2^-3 u = 1/128 sample
+   out_index = D >> 7
+   out_frac  = D - 128 * out_index
 
-``RHE`` rounds to the nearest integer, ties to even. ``delay_offset`` is the
-signed event parameter in 1/16 sample. ``out_index`` is the integer part of
-the delay in samples relative to the event base ``B`` and ``out_phase`` the
-interpolation phase.
+``RHE`` rounds to the nearest integer, ties to even, so a tie is a remainder
+of exactly ``2^18``. ``delay_offset`` is the signed event parameter in
+1/16 sample. ``out_index`` is the integer part of the delay in samples
+relative to the event base ``B``. The top four bits of the 7-bit ``out_frac``
+are the interpolation phase and the low three the sub-phase.
 
 Directivity
 ~~~~~~~~~~~
@@ -403,7 +422,7 @@ normal and the sample point does not exceed ``acos(dir_cos)``.
 
 .. code-block:: text
 
-   out_dir_ok = (q == 0) or (8 * proj >= dir_cos * q)
+   out_dir_ok = (q == 0) or (64 * proj >= dir_cos * q)
 
 ``dir_cos`` is unsigned Q1.15 (0x8000 is 1.0). An element at zero distance is
 always inside.
@@ -419,12 +438,12 @@ Line setup
    * - Field
      - Value
    * - ``diff2``
-     - ``2 * S2`` (2^-16 Q^2)
+     - ``2 * S2`` (2^-20 u^2)
    * - ``first_bound``
-     - ``(RHE(Z0 / 2^22) + delay_offset) >> 4`` plus 5, where ``Z0`` is
-       ``Z`` at ``n = 0`` for the largest ``q(0)`` over the elements
-       ``0 <= e < N_el`` with ``|e * 2^16 - ap_center0| <= 3 * 2^15``, or
-       with ``q(0) = 0`` if no element meets that condition
+     - ``(D0 >> 7) + 5`` with ``D0 = RHE(Z0 / 2^19) + 8 * delay_offset``,
+       where ``Z0`` is ``Z`` at ``n = 0`` for the largest ``q(0)`` over the
+       elements ``0 <= e < N_el`` with ``|e * 2^16 - ap_center0| <= 3 * 2^15``,
+       or with ``q(0) = 0`` if no element meets that condition
    * - ``entry_step``
      - ``min(255, (X(pitch) >> 14) + 2)`` samples
    * - ``focal_sample``, ``focal_jump``
@@ -542,8 +561,10 @@ Latency and throughput
      - Figure
    * - command to ``out_valid`` (``DLY_LAT``)
      - 13 cycles
-   * - state update loop (read, update, search, write)
-     - 6 cycles, within the 8-cycle revisit
+   * - state update loop
+     - 8 cycles, the whole revisit interval: state RAM read, update of the
+       residual, five cycles of two search steps each (steps 9 and 8, 7 and
+       6, 5 and 4, 3 and 2, 1 and 0) and the state RAM write
    * - seeds
      - two lanes per cycle, so a block of a line takes ``8 * GROUPS + 2``
        cycles, and the first seed leaves about 45 cycles after its item
@@ -553,17 +574,22 @@ Latency and throughput
    * - event constants
      - about 250 cycles before the first line
 
-The transmit state of a slot is advanced by the frame's first command (group
+Each search step is one subtract of the residual and a select, and the next
+step's term is formed beside it, so a cycle holds two dependent subtracts.
+The state written in the eighth cycle is read by the next command of the same
+slot and group, which comes at least 8 cycles later. The transmit state of a
+slot is advanced by the frame's first command (group
 ``ENGINE_INDEX mod GROUPS``), and the other commands of the frame use it.
 
 Limits
 ------
 
 The configuration must keep every receive and transmit distance below
-``2^21`` Q and every delay within 24 bits. ``N_el`` is at least 2, and
-``pitch``, ``fs_khz``, ``sound_mps`` and ``fnum`` are not zero. A convex line
-origin must lie above the center of curvature (``Oz > Cz``). The line and
-transmit angles must stay within 3/2 pi rad.
+``2^19`` u (``q < 2^24``) and every applied delay ``D`` within 27 bits.
+``N_el`` is at least 2, and ``pitch``, ``fs_khz``, ``sound_mps`` and
+``fnum`` are not zero. A convex line origin must lie above the center of
+curvature (``Oz > Cz``). The line and transmit angles must stay within
+3/2 pi rad.
 
 Error budget
 ------------
@@ -576,71 +602,54 @@ double-precision round-trip delay of the configured geometry.
 
    * - Source
      - Bound
-   * - rounding of ``q`` and ``q_tx`` to Q
-     - 1/8 u each
-   * - final rounding to u
-     - 1/2 u
-   * - transmit base (2^-8 Q)
+   * - rounding of ``q`` and ``q_tx`` to 2^-5 u
+     - 1/64 u each
+   * - final rounding to 2^-3 u
+     - 1/16 u
+   * - transmit base (2^-10 u)
      - 1/1024 u
-   * - scaled positions and origin (2^-8 Q)
+   * - scaled positions and origin (2^-10 u)
      - 1/512 u per coordinate
    * - direction (CORDIC and 2^-24 rounding), times the distance from the
        origin to the element
-     - below 2^-23 rad, 0.005 u at 2^16 Q
+     - below 2^-23 rad, 0.002 u at 2^14 u
    * - sample point rounding
      - 1/512 u
    * - tracker coefficients within a block
-     - 0.5 Q^2 in ``D2``, 0.004 u at 16 Q
+     - 1/32 u^2 in ``D2``, 0.004 u at 4 u
 
-The roundings add up to 3/4 u, which leaves 1/4 u for the geometry. The
-final rounding has no mean bias when the fraction of ``Z`` below one quarter
-unit varies. In the focused and diverging modes that fraction is the fixed
-fraction of the base, which biases the rounding of every delay of the event
-by up to 1/16 u. The rounding of ``q_tx`` is also nearly the same at every
-depth of a line whose samples pass close to the virtual source, so the mean
-error of such a line can reach 1/8 u more.
+The roundings add up to 3/32 u, which leaves most of the 1 u for the
+geometry. The final rounding has no mean bias when the fraction of ``Z``
+below 2^-5 u varies. In the focused and diverging modes that fraction is the
+fixed fraction of the base, which biases the rounding of every delay of the
+event by up to 1/64 u. The rounding of ``q_tx`` is also nearly the same at
+every depth of a line whose samples pass close to the virtual source, so the
+mean error of such a line can reach 1/64 u more.
 
 Verification
 ------------
 
 Three unit testbenches compare the RTL bit for bit with a C reference model of
-this page (``dv/unit/dly/hbf_delay_ref.c``), which also computes the
-double-precision round-trip delay of the configured geometry.
+this page (``dv/unit/dly/hbf_delay_ref.c``). The same file computes the
+double-precision round-trip delay of the configured geometry, from the
+physical units and without any fixed-point step, and every applied delay is
+checked against it within 1 u (1/16 sample).
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - What it covers
-     - Result
    * - ``make unit-dly``
-     - ``hbf_dly`` fed with seeds from the model. Linear probe (128 elements,
-       0.3 mm), convex probe (60 mm radius, 0.45 mm pitch) and phased probe
-       (64 elements, 0.2 mm). Focused, plane and diverging transmits, 10 to
-       40 MS/s, line steering from -0.6 to 0.6 rad, directivity cutoffs of 0,
-       0.5 and 0.71, depths to 16,384 samples. The first event has its line
-       origin on element 40 (zero distance at depth 0).
-     - 48,516,096 lane delays bit-exact. Error against double precision
-       at most 0.735 u, mean magnitude 0.260 u, mean -0.015 u, none above
-       1 u (1/16 sample).
+     - ``hbf_dly`` fed with seeds from the model. Linear, convex and phased
+       probes, focused, plane and diverging transmits, steering to both
+       sides, directivity cutoffs and depths to 16,384 samples. One event has
+       its line origin on an element (zero distance at depth 0).
    * - ``make unit-geom``
      - ``hbf_geom`` and one ``hbf_dly`` from table writes and
-       ``prep_valid``. Line constants, seed rows, line setup, transmit seeds
-       and the lane delays of engine 0 for linear (focused, plane,
-       diverging), phased (focused) and convex (focused) events, with
-       re-seeds, 32 lines at 10 MS/s and a focal crossing inside a line. A
-       reset in the middle of an event with a re-seed pending, and a table
-       write in the first cycle after it.
-     - 1,304 seed rows, 120 line setups, 163 transmit seeds and 1,579,312
-       lane delays bit-exact.
+       ``prep_valid``: line constants, seed rows, line setup, transmit seeds
+       and the lane delays of engine 0, with re-seeds, a focal crossing
+       inside a line and a reset in the middle of an event.
    * - ``make unit-seed_load``
-     - ``hbf_geom`` with all eight ``hbf_dly`` over four events: 8 lines at
-       one depth sample per 8 cycles (above 40 MS/s), 32 lines at one per
-       33 cycles (10 MS/s), 16 lines at one per 16 cycles and 8 lines again.
-       Each event is prepared while the one before it runs.
-     - 6,451,200 lane delays, 1,920 seed rows and 240 transmit seeds
-       bit-exact. No frame waited for re-seeds, and no event waited for its
-       first seeds.
-
-Only the full size (``GROUPS = 8``) is simulated. The reduced size passes
-Verilator lint and slang. Timing has not been run through synthesis.
+     - ``hbf_geom`` with all eight ``hbf_dly`` over a sequence of events,
+       each prepared while the one before it runs.
