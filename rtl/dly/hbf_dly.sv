@@ -15,14 +15,14 @@ module hbf_dly #(
   localparam int unsigned SEED_W = $bits(rx_seed_t);
   localparam int unsigned STATE_WORDS = SLOTS * GROUPS;
   localparam int unsigned SEED_WORDS = 2 * STATE_WORDS;
-  localparam int unsigned TRACK_LAT = 5;
+  localparam int unsigned TRACK_LAT = 1 + SEARCH_STEPS / 2;
   localparam int unsigned TX_STAGE = TRACK_LAT + 2;
   localparam int unsigned ROUND_STAGE = TX_STAGE + 2;
   localparam int unsigned FIRST_GROUP = ENGINE_INDEX % GROUPS;
   localparam int unsigned LAST_GROUP = (ENGINE_INDEX + GROUPS - 1) % GROUPS;
   localparam int unsigned SUM_W = TX_W + 2;
-  localparam int unsigned OFFSET_W = 24;
-  localparam int unsigned TX_FRAC_ALL = TX_FRAC + 2;
+  localparam int unsigned DISTANCE_SHIFT = TX_FRAC - DIST_FRAC;
+  localparam int unsigned COSINE_SHIFT = 15 + DIST_FRAC - PROJ_FRAC;
 
   typedef struct packed {
     logic valid;
@@ -319,7 +319,7 @@ module hbf_dly #(
   // distance sum and directivity product
   logic signed [DIST_W+2:0] distance_sum[LANES];
   logic [DIST_W+15:0] cone[LANES];
-  logic signed [PROJ_W+3:0] proj_scaled[LANES];
+  logic signed [PROJ_W+COSINE_SHIFT:0] proj_scaled[LANES];
   logic zero_distance[LANES];
   logic signed [TX_W-1:0] base_hold;
   logic [15:0] dir_cos;
@@ -333,38 +333,39 @@ module hbf_dly #(
           {3'b000, distance_hold[lane]}
       ) + (DIST_W + 3)'(tx_distance_term);
       cone[lane] <= dir_cos * distance_hold[lane];
-      proj_scaled[lane] <= (PROJ_W + 4)'(proj_hold[lane]) <<< 3;
+      proj_scaled[lane] <= (PROJ_W + COSINE_SHIFT + 1)'(proj_hold[lane]) <<< COSINE_SHIFT;
       zero_distance[lane] <= (distance_hold[lane] == '0);
     end
   end
 
-  // quarter units at 2^-20 and the directivity compare
+  // transmit plus receive and the directivity compare
   logic signed [SUM_W-1:0] total[LANES];
   logic dir_ok[LANES];
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      total[lane]  <= SUM_W'(base_hold) + (SUM_W'(distance_sum[lane]) <<< TX_FRAC);
+      total[lane]  <= SUM_W'(base_hold) + (SUM_W'(distance_sum[lane]) <<< DISTANCE_SHIFT);
       dir_ok[lane] <= zero_distance[lane] || (proj_scaled[lane] >= $signed({2'b00, cone[lane]}));
     end
   end
 
-  // round half to even to 1/16 sample, then the event's offset
-  logic signed [OFFSET_W-1:0] delay_offset;
-  logic signed [OFFSET_W-1:0] delay_units[LANES];
+  // round half to even to 1/128 sample, then the event's offset
+  logic signed [APPLIED_W-1:0] delay_offset;
+  logic signed [APPLIED_W-1:0] delay_units[LANES];
   logic dir_ok_hold[LANES];
 
-  assign delay_offset = OFFSET_W'(ctl.ctx_cfg[command[ROUND_STAGE].ctx].delay_offset);
+  assign delay_offset = APPLIED_W'(ctl.ctx_cfg[command[ROUND_STAGE].ctx].delay_offset) <<<
+      SUBPHASE_W;
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic signed [SUM_W-TX_FRAC_ALL-1:0] whole;
-      logic [TX_FRAC_ALL-1:0] fraction;
+      logic signed [SUM_W-ROUND_SHIFT-1:0] whole;
+      logic [ROUND_SHIFT-1:0] fraction;
       logic round_up;
-      whole = total[lane][SUM_W-1:TX_FRAC_ALL];
-      fraction = total[lane][TX_FRAC_ALL-1:0];
-      round_up = fraction[TX_FRAC_ALL-1] && ((fraction[TX_FRAC_ALL-2:0] != '0) || whole[0]);
-      delay_units[lane] <= OFFSET_W'(whole) + OFFSET_W'(round_up) + delay_offset;
+      whole = total[lane][SUM_W-1:ROUND_SHIFT];
+      fraction = total[lane][ROUND_SHIFT-1:0];
+      round_up = fraction[ROUND_SHIFT-1] && ((fraction[ROUND_SHIFT-2:0] != '0) || whole[0]);
+      delay_units[lane] <= APPLIED_W'(whole) + APPLIED_W'(round_up) + delay_offset;
       dir_ok_hold[lane] <= dir_ok[lane];
     end
   end
@@ -372,7 +373,7 @@ module hbf_dly #(
   // pad to DLY_LAT
   localparam int unsigned PAD = DLY_LAT - ROUND_STAGE - 1;
 
-  logic signed [OFFSET_W-1:0] delay_pipe[PAD+1][LANES];
+  logic signed [APPLIED_W-1:0] delay_pipe[PAD+1][LANES];
   logic dir_pipe[PAD+1][LANES];
 
   always_comb begin
@@ -390,8 +391,8 @@ module hbf_dly #(
   always_comb begin
     dly.out_valid = command[DLY_LAT].valid;
     for (int lane = 0; lane < LANES; lane++) begin
-      dly.out_index[lane]  = DELAY_W'(delay_pipe[PAD][lane] >>> PHASE_W);
-      dly.out_frac[lane]   = {delay_pipe[PAD][lane][PHASE_W-1:0], SUBPHASE_W'(0)};
+      dly.out_index[lane]  = DELAY_W'(delay_pipe[PAD][lane] >>> FRAC_W);
+      dly.out_frac[lane]   = delay_pipe[PAD][lane][FRAC_W-1:0];
       dly.out_dir_ok[lane] = dir_pipe[PAD][lane];
     end
   end

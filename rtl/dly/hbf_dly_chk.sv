@@ -32,9 +32,9 @@ module hbf_dly_chk #(
   function automatic logic resid_ok(input logic signed [RESID_W-1:0] resid,
                                     input logic [DIST_W-1:0] distance);
     if (distance == '0) begin
-      return resid < 0 && resid >= -(RESID_W'(1) <<< 14);
+      return resid < 0 && resid >= -(RESID_W'(1) <<< (SQUARE_SHIFT - 2));
     end
-    return resid >= 0 && resid < (RESID_W'({1'b0, distance}) <<< 17);
+    return resid >= 0 && resid < (RESID_W'({1'b0, distance}) <<< (SQUARE_SHIFT + 1));
   endfunction
 
   logic state_ok;

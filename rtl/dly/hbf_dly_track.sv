@@ -17,15 +17,16 @@ module hbf_dly_track (
   import hbf_geom_pkg::*;
 
   localparam int unsigned SUM_W = 48;
-  localparam int unsigned REM_W = SUM_W - 16;
+  localparam int unsigned REM_W = SUM_W - SQUARE_SHIFT;
   localparam int unsigned CAND_W = DIST_W + 1;
-  localparam int unsigned STAGES = 4;
-  localparam int unsigned SEARCH_BASE = 64;
+  localparam int unsigned STAGES = SEARCH_STEPS / 2;
+  localparam int unsigned SEARCH_BASE = 2 ** (SEARCH_STEPS - 1);
+  localparam int unsigned OFFSET_LOW = SEARCH_BASE * SEARCH_BASE + SEARCH_BASE;
 
   typedef struct packed {
     logic hold;
     logic signed [REM_W-1:0] remainder;
-    logic [15:0] low;
+    logic [SQUARE_SHIFT-1:0] low;
     logic signed [CAND_W-1:0] candidate;
     logic [CAND_W+1:0] term;
     logic signed [DIFF_W-1:0] diff1;
@@ -59,7 +60,8 @@ module hbf_dly_track (
   always_comb begin
     logic signed [SUM_W-1:0] sum;
     logic signed [SUM_W-1:0] offset;
-    offset = (SUM_W'($signed({1'b0, distance_in})) * 128 - SUM_W'(4160)) <<< 16;
+    offset = (SUM_W'($signed({1'b0, distance_in})) * (2 * SEARCH_BASE) - SUM_W'(OFFSET_LOW)) <<<
+        SQUARE_SHIFT;
     if (load) begin
       sum = SUM_W'(resid_in);
       stage_next[0].candidate = CAND_W'({1'b0, distance_in});
@@ -73,27 +75,25 @@ module hbf_dly_track (
     end
     stage_next[0].hold = load;
     stage_next[0].term = {1'b0, distance_in, 1'b0} - (CAND_W + 2)'(SEARCH_BASE + 1);
-    stage_next[0].remainder = sum[SUM_W-1:16];
-    stage_next[0].low = sum[15:0];
+    stage_next[0].remainder = sum[SUM_W-1:SQUARE_SHIFT];
+    stage_next[0].low = sum[SQUARE_SHIFT-1:0];
     stage_next[0].proj_step = proj_step_in;
   end
 
-  // search steps, two per stage
-  always_comb begin
-    stage_next[1] = step(step(stage[0], 6), 5);
-    stage_next[2] = step(step(stage[1], 4), 3);
-    stage_next[3] = step(step(stage[2], 2), 1);
+  // search steps, two per stage, the highest first
+  for (genvar s = 1; s < STAGES; s++) begin : g_stage
+    assign stage_next[s] = step(step(stage[s-1], SEARCH_STEPS + 1 - 2 * s), SEARCH_STEPS - 2 * s);
   end
 
   always_ff @(posedge clk) begin
     stage <= stage_next;
   end
 
-  // last step and the new state
+  // last two steps and the new state
   search_t last;
   logic [CAND_W+2:0] last_unused;
 
-  assign last = step(stage[3], 0);
+  assign last = step(step(stage[STAGES-1], 1), 0);
   assign last_unused = {last.hold, last.term};
 
   always_ff @(posedge clk) begin

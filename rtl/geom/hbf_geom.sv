@@ -717,6 +717,10 @@ module hbf_geom (
   );
 
   // collector: rows, the transmit seed and the line setup
+  localparam int unsigned BASE_SHIFT = TX_FRAC - COORD_FRAC;
+  localparam int unsigned DISTANCE_SHIFT = TX_FRAC - DIST_FRAC;
+  localparam int unsigned JUMP_SHIFT = DIST_FRAC + PHASE_W - 1;
+
   rx_seed_t [LANES-1:0] row;
   logic [ROOT_IN_W/2-1:0] aperture_max;
   logic [ROOT_IN_W/2-1:0] focal_distance;
@@ -780,7 +784,7 @@ module hbf_geom (
     end
     if (result_valid && result.kind == ITEM_BASE) begin
       event_base[result.tag.buffer] <= (ctl.ctx_cfg[event_ctx[result.tag.buffer]].tx_mode == TX_DIVERGING) ?
-          -(TX_W'(result.distance) <<< (TX_FRAC - 8)) : (TX_W'(result.distance) <<< (TX_FRAC - 8));
+          -(TX_W'(result.distance) <<< BASE_SHIFT) : (TX_W'(result.distance) <<< BASE_SHIFT);
     end
     if (job_pop) begin
       collect_job <= job_head;
@@ -790,17 +794,18 @@ module hbf_geom (
         collect_tx.distance <= '0;
         collect_tx.diff1 <= result.diff1;
         collect_tx.base <= result.plane_distance;
-        first_sum <= (TX_W + 3)'(result.plane_distance) + ((TX_W + 3)'(aperture_max) <<< TX_FRAC);
+        first_sum <= (TX_W + 3)'(result.plane_distance) +
+            ((TX_W + 3)'(aperture_max) <<< DISTANCE_SHIFT);
       end else begin
         logic signed [TX_W+2:0] transmit;
         collect_tx.resid <= result.resid;
         collect_tx.distance <= DIST_W'(result.distance);
         collect_tx.diff1 <= result.diff1;
         collect_tx.base <= event_base[job_head.buffer];
-        transmit = (TX_W + 3)'(result.distance) <<< TX_FRAC;
+        transmit = (TX_W + 3)'(result.distance) <<< DISTANCE_SHIFT;
         if (job_head.focal_sample != '0) transmit = -transmit;
         first_sum <= (TX_W + 3)'(event_base[job_head.buffer]) + transmit +
-            ((TX_W + 3)'(aperture_max) <<< TX_FRAC);
+            ((TX_W + 3)'(aperture_max) <<< DISTANCE_SHIFT);
       end
     end
   end
@@ -809,12 +814,12 @@ module hbf_geom (
   always_ff @(posedge clk) begin
     if (collect_state == C_ROUND) begin
       logic signed [TX_W+2:0] whole;
-      logic [TX_FRAC+1:0] fraction;
+      logic [ROUND_SHIFT-1:0] fraction;
       logic round_up;
-      whole = first_sum >>> (TX_FRAC + 2);
-      fraction = first_sum[TX_FRAC+1:0];
-      round_up = fraction[TX_FRAC+1] && ((fraction[TX_FRAC:0] != '0) || whole[0]);
-      first_delay <= whole + (TX_W + 3)'(round_up) + (TX_W + 3)'(collect_offset);
+      whole = first_sum >>> ROUND_SHIFT;
+      fraction = first_sum[ROUND_SHIFT-1:0];
+      round_up = fraction[ROUND_SHIFT-1] && ((fraction[ROUND_SHIFT-2:0] != '0) || whole[0]);
+      first_delay <= whole + (TX_W + 3)'(round_up) + ((TX_W + 3)'(collect_offset) <<< SUBPHASE_W);
     end
   end
 
@@ -867,9 +872,10 @@ module hbf_geom (
       seed.setup_buf <= collect_job.buffer;
       seed.setup_slot <= SLOT_W'(collect_job.line >> ENGINE_BITS);
       seed.setup.diff2 <= collect_job.diff2;
-      seed.setup.first_bound <= DELAY_W'((first_delay >>> PHASE_W) + 5);
+      seed.setup.first_bound <= DELAY_W'((first_delay >>> FRAC_W) + 5);
       seed.setup.focal_sample <= collect_job.focal_sample;
-      seed.setup.focal_jump <= collect_job.focal ? DELAY_W'(focal_distance >> 5) + DELAY_W'(2) : '0;
+      seed.setup.focal_jump <= collect_job.focal ?
+          DELAY_W'(focal_distance >> JUMP_SHIFT) + DELAY_W'(2) : '0;
       seed.setup.entry_step <= event_entry[collect_job.buffer];
       seed.setup.ap_center0 <= collect_job.ap_center0;
       seed.setup.ap_center_step <= collect_job.ap_center_step;

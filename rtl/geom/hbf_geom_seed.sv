@@ -301,7 +301,7 @@ module hbf_geom_seed (
     if (carry_sum.kind == ITEM_BASE) begin
       operand <= ROOT_IN_W'(dist2_sum) << 2;
     end else begin
-      operand <= ROOT_IN_W'(dist2_sum >> 14);
+      operand <= ROOT_IN_W'(dist2_sum >> (SQUARE_SHIFT - 2));
     end
   end
 
@@ -397,7 +397,7 @@ module hbf_geom_seed (
         {2'b00, payload_root[MUL_LAT].dist2}
     ) - ($signed(
         {2'b00, SQ_W'(square) - SQ_W'(distance[MUL_LAT])}
-    ) <<< 16) - (1 <<< 14));
+    ) <<< SQUARE_SHIFT) - (1 <<< (SQUARE_SHIFT - 2)));
     result.diff1 <= payload_root[MUL_LAT].diff1;
     result.proj <= payload_root[MUL_LAT].proj;
     result.proj_step <= payload_root[MUL_LAT].proj_step;

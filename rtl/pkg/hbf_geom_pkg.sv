@@ -2,22 +2,33 @@ package hbf_geom_pkg;
 
   import hbf_pkg::*;
 
-  // tracker arithmetic, distances in quarter units
-  localparam int unsigned DIST_W = 22;
+  // fraction bits of u: coordinates, distances and the transmit terms
+  localparam int unsigned COORD_FRAC = 10;
+  localparam int unsigned DIST_FRAC = 5;
+  localparam int unsigned TX_FRAC = 22;
+  localparam int unsigned PROJ_FRAC = 14;
+
+  // a squared coordinate over a squared distance
+  localparam int unsigned SQUARE_SHIFT = 2 * (COORD_FRAC - DIST_FRAC);
+
+  // tracker arithmetic
+  localparam int unsigned DIST_W = 25;
   localparam int unsigned DIST2_W = 58;
-  localparam int unsigned RESID_W = 42;
+  localparam int unsigned RESID_W = 37;
   localparam int unsigned DIFF_W = 46;
   localparam int unsigned DIFF2_W = 32;
   localparam int unsigned PROJ_W = 36;
   localparam int unsigned PSTEP_W = 24;
   localparam int unsigned TX_W = 44;
+  localparam int unsigned SEARCH_STEPS = 10;
   localparam int unsigned SEED_BLOCK = 256;
   localparam int unsigned BLOCK_NUM_W = DEPTH_W - $clog2(SEED_BLOCK);
   localparam int unsigned BLOCK_W = BLOCK_NUM_W + 1;
   localparam logic [BLOCK_NUM_W-1:0] BLOCK_NONE = '1;
 
-  // fractional bits of the transmit terms and of the applied delay sum
-  localparam int unsigned TX_FRAC = 20;
+  // applied delay in 1/128 sample
+  localparam int unsigned APPLIED_W = DELAY_W + FRAC_W;
+  localparam int unsigned ROUND_SHIFT = TX_FRAC - SUBPHASE_W;
 
   // geometry formats
   localparam int unsigned COORD_W = 32;

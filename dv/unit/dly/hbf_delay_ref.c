@@ -55,7 +55,10 @@ static uint64_t isqrt64(uint64_t v) {
 
 static int64_t scale_pos(int64_t v) { return (int64_t)asr128((i128)v * scale + (1 << 23), 24); }
 
-static int64_t round_dist(int64_t d2) { return (int64_t)((isqrt64((uint64_t)d2 >> 14) + 1) >> 1); }
+// distances in 2^-5 u from squares in 2^-20 u^2
+static int64_t round_dist(int64_t d2) { return (int64_t)((isqrt64((uint64_t)d2 >> 8) + 1) >> 1); }
+
+static int64_t residual(int64_t d2, int64_t q) { return d2 - 1024 * (q * q - q) - 256; }
 
 static void rot(int64_t theta, int64_t *sine, int64_t *cosine) {
   int flip = 0;
@@ -149,12 +152,13 @@ static i128 tx_term(const line_t *ln, int64_t n) {
   int64_t q, proj;
   track(ln, n, src_x, src_z, 0, 0, &q, &proj);
   int64_t sign = (cfg.tx_mode == TX_FOCUSED && n < ln->focal_sample) ? -1 : 1;
-  return (i128)tx_base + ((i128)(sign * q) << 20);
+  return (i128)tx_base + ((i128)(sign * q) << 17);
 }
 
+// applied delay in 1/128 sample
 static int64_t applied(const line_t *ln, int64_t n, int64_t q) {
-  i128 z = tx_term(ln, n) + ((i128)q << 20);
-  return rhe(z, 22) + cfg.delay_offset;
+  i128 z = tx_term(ln, n) + ((i128)q << 17);
+  return rhe(z, 19) + 8 * (int64_t)cfg.delay_offset;
 }
 
 void hbf_ref_probe(int kind, int count, int pitch, int radius) {
@@ -241,7 +245,7 @@ void hbf_ref_event(int tx_mode, int lines, int samples, int fs_khz, int sound_mp
       if (ln->focal_sample > 0 && ln->focal_sample < samples) {
         int64_t vx = point_x(ln, ln->focal_sample) - src_x;
         int64_t vz = point_z(ln, ln->focal_sample) - src_z;
-        ln->focal_jump = (round_dist(vx * vx + vz * vz) >> 5) + 2;
+        ln->focal_jump = (round_dist(vx * vx + vz * vz) >> 8) + 2;
       }
     }
 
@@ -273,7 +277,7 @@ void hbf_ref_event(int tx_mode, int lines, int samples, int fs_khz, int sound_mp
         if (q > qmax) qmax = q;
       }
     }
-    ln->first_bound = asr(applied(ln, 0, qmax), 4) + 5;
+    ln->first_bound = asr(applied(ln, 0, qmax), 7) + 5;
   }
 }
 
@@ -295,7 +299,7 @@ void hbf_ref_rx_seed(int l, int block, int e, long long *resid, long long *diff1
   int64_t d2, g, p, ps;
   seed_point(&line[l], (int64_t)block * 256, ex[e], ez[e], probe.nx[e], probe.nz[e], &d2, &g, &p, &ps);
   int64_t q = round_dist(d2);
-  *resid = d2 - 65536 * (q * q - q) - 16384;
+  *resid = residual(d2, q);
   *diff1 = g;
   *distance = (int)q;
   *proj = p;
@@ -318,20 +322,21 @@ void hbf_ref_tx_seed(int l, int block, int *plane, long long *resid, long long *
   seed_point(ln, n0, src_x, src_z, 0, 0, &d2, &g, &p, &ps);
   int64_t q = round_dist(d2);
   *plane = 0;
-  *resid = d2 - 65536 * (q * q - q) - 16384;
+  *resid = residual(d2, q);
   *diff1 = g;
   *distance = (int)q;
   *base = tx_base;
 }
 
-void hbf_ref_delay(int l, int n, int e, int *index, int *phase, int *dir_ok) {
+void hbf_ref_delay(int l, int n, int e, int *index, int *frac, int *dir_ok, int *distance) {
   const line_t *ln = &line[l];
   int64_t q, proj;
   track(ln, n, ex[e], ez[e], probe.nx[e], probe.nz[e], &q, &proj);
   int64_t d = applied(ln, n, q);
-  *index = (int)asr(d, 4);
-  *phase = (int)(d & 15);
-  *dir_ok = (q == 0) || (8 * proj >= (int64_t)cfg.dir_cos * q);
+  *index = (int)asr(d, 7);
+  *frac = (int)(d & 127);
+  *dir_ok = (q == 0) || (64 * proj >= (int64_t)cfg.dir_cos * q);
+  *distance = (int)q;
 }
 
 // round-trip delay of the configured geometry in double precision, in u;

@@ -64,8 +64,9 @@ import "DPI-C" function void hbf_ref_delay(
   int n,
   int e,
   output int index,
-  output int phase,
-  output int dir_ok
+  output int frac,
+  output int dir_ok,
+  output int distance
 );
 import "DPI-C" function int hbf_ref_true_delay(
   int l,

@@ -8,6 +8,7 @@ module hbf_tb_dly;
   localparam int unsigned ENGINE_INDEX = 3;
   localparam int unsigned WATCHDOG = 8_000_000;
   localparam int PITCH = 2400;
+  localparam int QUICK_DEPTH = 3072;
 
   logic clk;
   logic rst_n;
@@ -51,7 +52,9 @@ module hbf_tb_dly;
   longint checked;
   longint measured;
   longint over_limit;
+  longint zero_distance;
   real error_max;
+  real square_sum;
   real error_sum;
   real bias_sum;
   real event_max;
@@ -71,24 +74,29 @@ module hbf_tb_dly;
       for (int lane = 0; lane < LANES; lane++) begin
         int  element;
         int  index;
-        int  phase;
+        int  frac;
         int  dir_ok;
+        int  distance;
         real reference;
         real error;
         element = entry.group * LANES + lane;
-        hbf_ref_delay(entry.slot, entry.depth, element, index, phase, dir_ok);
+        hbf_ref_delay(entry.slot, entry.depth, element, index, frac, dir_ok, distance);
         if ($signed(
                 dly.out_index[lane]
-            ) != index || dly.out_frac[lane] != FRAC_W'(phase) << SUBPHASE_W ||
+            ) != index || dly.out_frac[lane] != FRAC_W'(frac) ||
                 dly.out_dir_ok[lane] != dir_ok[0]) begin
           $fatal(1, "slot %0d depth %0d element %0d: got %0d/%0d/%0d, model %0d/%0d/%0d",
                  entry.slot, entry.depth, element, $signed(dly.out_index[lane]),
-                 dly.out_frac[lane][FRAC_W-1-:PHASE_W], dly.out_dir_ok[lane], index, phase, dir_ok);
+                 dly.out_frac[lane], dly.out_dir_ok[lane], index, frac, dir_ok);
         end
         checked++;
+        if (distance == 0) zero_distance++;
+
+        // the applied delay in 1/16 sample against double precision
         if (hbf_ref_true_delay(entry.slot, entry.depth, element, reference) != 0) begin
-          error = real'(index * 16 + phase) - reference;
+          error = (real'(index) * real'(FRAC_STEPS) + real'(frac)) / real'(2 ** SUBPHASE_W) - reference;
           bias_sum += error;
+          square_sum += error * error;
           if (error < 0.0) error = -error;
           if (error > error_max) error_max = error;
           if (error > event_max) event_max = error;
@@ -250,9 +258,20 @@ module hbf_tb_dly;
                            input int fs_khz, input int line_pos0, input int line_pos_step,
                            input int steer0, input int steer_step, input int source_x,
                            input int source_z, input int tx_angle, input int delay_offset,
-                           input int dir_cos, input int seed_value);
-    hbf_ref_event(tx_mode, slots, samples, fs_khz, 1540, line_pos0, line_pos_step, steer0,
-                  steer_step, 0, source_x, source_z, tx_angle, delay_offset, 32, dir_cos);
+                           input int dir_cos, input int seed_value, input bit deep);
+    int lines;
+    int depth;
+
+    // the default run keeps one line of a deep event and cuts the others short
+    lines = slots;
+    depth = samples;
+    if (!sweep) begin
+      if (deep) lines = 1;
+      else if (depth > QUICK_DEPTH) depth = QUICK_DEPTH;
+    end
+
+    hbf_ref_event(tx_mode, lines, depth, fs_khz, 1540, line_pos0, line_pos_step, steer0, steer_step,
+                  0, source_x, source_z, tx_angle, delay_offset, 32, dir_cos);
     ctl.ctx_cfg[ctx] = '0;
     ctl.ctx_cfg[ctx].delay_offset = 16'(delay_offset);
     ctl.ctx_cfg[ctx].dir_cos = 16'(dir_cos);
@@ -261,9 +280,9 @@ module hbf_tb_dly;
     event_sum = 0.0;
     event_measured = 0;
     fork
-      seed_event(ctx % 2, slots, samples);
+      seed_event(ctx % 2, lines, depth);
       begin
-        run_frames(ctx, slots, samples, seed_value);
+        run_frames(ctx, lines, depth, seed_value);
         event_active = 0;
       end
     join
@@ -294,13 +313,17 @@ module hbf_tb_dly;
   endtask
 
   int unsigned seed_arg;
+  bit sweep;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed_arg)) seed_arg = 1;
+    sweep = $test$plusargs("sweep");
     checked = 0;
     measured = 0;
     over_limit = 0;
+    zero_distance = 0;
     error_max = 0.0;
+    square_sum = 0.0;
     error_sum = 0.0;
     bias_sum = 0.0;
     focal_skipped = 0;
@@ -319,40 +342,42 @@ module hbf_tb_dly;
     @(negedge clk);
 
     // the image point on an element: line origin exactly at element 40
-    run_event(0, TX_FOCUSED, 2, 600, 40000, 40 * 256, 256, 0, 0, 0, 160000, 0, 0, 23170, seed_arg);
+    run_event(0, TX_FOCUSED, 2, 600, 40000, 40 * 256, 256, 0, 0, 0, 160000, 0, 0, 23170, seed_arg,
+              0);
 
     // accuracy sweep to 16,384 samples
     run_event(1, TX_FOCUSED, 4, 16384, 40000, 20 * 256 + 77, 29 * 256 + 3, -6000, 3000, -8000,
-              240000, 0, -5, 0, seed_arg + 1);
+              240000, 0, -5, 0, seed_arg + 1, 0);
     run_event(2, TX_FOCUSED, 4, 16384, 10000, 5 * 256 + 200, 40 * 256 + 64, 0, 2200, 16000, 480000,
-              0, 37, 16384, seed_arg + 2);
+              0, 37, 16384, seed_arg + 2, 1);
     run_event(3, TX_PLANE, 3, 16384, 40000, 60 * 256, 8 * 256, 8000, -2500, 0, 0, 3000, 0, 0,
-              seed_arg + 3);
+              seed_arg + 3, 0);
     run_event(0, TX_DIVERGING, 2, 16384, 20000, 10 * 256 + 128, 100 * 256, 3000, 0, 0, -120000, 0,
-              11, 0, seed_arg + 4);
+              11, 0, seed_arg + 4, 0);
     run_event(1, TX_FOCUSED, 1, 1000, 40000, 63 * 256 + 128, 0, 8191, 0, 0, 80000, 0, 0, 0,
-              seed_arg + 5);
+              seed_arg + 5, 0);
 
     // convex probe, 60 mm radius, 0.45 mm pitch
     load_probe(PROBE_CONVEX, 128, 3600, 480000);
     run_event(2, TX_FOCUSED, 3, 16384, 20000, 20 * 256 + 128, 40 * 256, -2000, 1600, 0, 320000, 0,
-              0, 0, seed_arg + 6);
+              0, 0, seed_arg + 6, 0);
     run_event(3, TX_PLANE, 2, 16384, 40000, 50 * 256, 30 * 256, 1000, -3000, 0, 0, -1500, 2, 0,
-              seed_arg + 7);
+              seed_arg + 7, 0);
 
     // phased probe, 64 elements at 0.2 mm
     load_probe(PROBE_PHASED, 64, 1600, 0);
     run_event(0, TX_FOCUSED, 3, 16384, 40000, 31 * 256 + 128, 0, -9830, 9830, 0, 480000, 0, 0, 0,
-              seed_arg + 8);
+              seed_arg + 8, 1);
     run_event(1, TX_DIVERGING, 2, 16384, 10000, 31 * 256 + 128, 0, -6000, 12000, 0, -80000, 0, -3,
-              0, seed_arg + 9);
+              0, seed_arg + 9, 0);
 
-    $display("lane results checked bit-exact: %0d", checked);
+    $display("lane results checked bit-exact: %0d, %0d at zero distance", checked, zero_distance);
     $display(
-        "delay error against double precision in 1/16 sample: max %0.4f, mean magnitude %0.4f, mean %0.4f, %0d over 1/16 sample, %0d skipped at a focal crossing",
-        error_max, error_sum / real'(measured), bias_sum / real'(measured), over_limit,
-        focal_skipped);
-    if (checked == 0) $fatal(1, "no results checked");
+        "delay error against double precision in 1/16 sample: max %0.4f, mean magnitude %0.4f, rms %0.4f, mean %0.4f, %0d over 1/16 sample, %0d skipped at a focal crossing",
+        error_max, error_sum / real'(measured), $sqrt(square_sum / real'(measured)),
+        bias_sum / real'(measured), over_limit, focal_skipped);
+    if (checked == 0 || measured == 0) $fatal(1, "no results checked");
+    if (zero_distance == 0) $fatal(1, "no lane at zero distance");
     if (over_limit != 0) $fatal(1, "delay accuracy target missed");
     $display("TEST PASSED");
     $finish;

@@ -131,19 +131,20 @@ module hbf_tb_seed_load;
         hbf_ref_select(entry.buffer);
         for (int lane = 0; lane < LANES; lane++) begin
           int index;
-          int phase;
+          int frac;
           int dir_ok;
-          hbf_ref_delay(entry.line, entry.depth, entry.group * LANES + lane, index, phase, dir_ok);
+          int distance;
+          hbf_ref_delay(entry.line, entry.depth, entry.group * LANES + lane, index, frac, dir_ok,
+                        distance);
           if ($signed(
                   dly.out_index[lane]
-              ) != index || dly.out_frac[lane] != FRAC_W'(phase) << SUBPHASE_W ||
+              ) != index || dly.out_frac[lane] != FRAC_W'(frac) ||
                   dly.out_dir_ok[lane] != dir_ok[0]) begin
             $fatal(
                 1,
                 "engine %0d buffer %0d line %0d depth %0d element %0d: got %0d/%0d/%0d, model %0d/%0d/%0d",
                 e, entry.buffer, entry.line, entry.depth, entry.group * LANES + lane,
-                dly.out_index[lane], dly.out_frac[lane][FRAC_W-1-:PHASE_W], dly.out_dir_ok[lane], index, phase,
-                dir_ok);
+                dly.out_index[lane], dly.out_frac[lane], dly.out_dir_ok[lane], index, frac, dir_ok);
           end
           results_checked++;
         end
