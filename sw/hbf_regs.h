@@ -164,7 +164,7 @@
 
 /* table windows: word index = (offset - base) / 4 */
 #define HBF_TBL_INTERP_BASE        0x1000u
-#define HBF_TBL_INTERP_WORDS       128u
+#define HBF_TBL_INTERP_WORDS       136u
 #define HBF_TBL_WINDOW_BASE        0x2000u
 #define HBF_TBL_WINDOW_WORDS       256u
 #define HBF_TBL_OFFSET_BASE        0x3000u

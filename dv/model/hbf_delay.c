@@ -76,12 +76,39 @@ int64_t hbf_vector(int64_t x, int64_t y)
   return z;
 }
 
-/* nearest root of a squared distance in quarter units, ties up */
+/* nearest root of a squared distance in 2^-5 u, ties up */
 int64_t hbf_distance_root(int64_t squared)
 {
   if (squared < 0)
     squared = 0;
-  return ((int64_t)hbf_isqrt((uint64_t)squared >> 14) + 1) >> 1;
+  return ((int64_t)hbf_isqrt((uint64_t)squared >> 8) + 1) >> 1;
+}
+
+/* residual of a squared distance against a tracked distance */
+int64_t hbf_distance_residual(int64_t squared, int64_t distance)
+{
+  return squared - 1024 * (distance * distance - distance) - 256;
+}
+
+/* the hardware's update: residual against the lowest candidate, then a
+ * binary search of 10 steps over q - 512 .. q + 511 */
+void hbf_search_step(struct hbf_track *track, int64_t difference)
+{
+  int64_t candidate = track->distance - 512;
+  int64_t residual = track->residual + difference + 1024 * (1024 * track->distance - 262656);
+  int j;
+
+  for (j = 9; j >= 0; j--) {
+    int64_t step = (int64_t)1 << j;
+    int64_t trial = residual - 1024 * step * (2 * candidate + step - 1);
+
+    if (trial >= 0 || candidate + step <= 0) {
+      candidate += step;
+      residual = trial;
+    }
+  }
+  track->distance = candidate;
+  track->residual = residual;
 }
 
 static int64_t scale_position(const struct hbf_fixed_event *fixed, int64_t value)
@@ -245,12 +272,15 @@ void hbf_seed(const struct hbf_fixed_line *line, int64_t n0, int64_t x, int64_t 
   track->projection = (vx * nx + vz * nz + 1024) >> 11;
   track->projection_step = (line->dx * nx + line->dz * nz + ((int64_t)1 << 21)) >> 22;
   track->distance = hbf_distance_root(track->squared);
+  track->residual = hbf_distance_residual(track->squared, track->distance);
 }
 
 void hbf_advance(const struct hbf_fixed_line *line, struct hbf_track *track)
 {
+  int64_t difference = track->difference;
+
   hbf_advance_state(line, track);
-  track->distance = hbf_distance_root(track->squared);
+  hbf_search_step(track, difference);
 }
 
 /* the distance is left stale, for lanes outside the aperture */
@@ -261,7 +291,7 @@ void hbf_advance_state(const struct hbf_fixed_line *line, struct hbf_track *trac
   track->projection += track->projection_step;
 }
 
-/* transmit distance of depth n in 2^-20 Q, from a tracked source distance */
+/* transmit distance of depth n in 2^-22 u, from a tracked source distance */
 int64_t hbf_transmit(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, int64_t n,
                      const struct hbf_track *source)
 {
@@ -274,20 +304,21 @@ int64_t hbf_transmit(const struct hbf_fixed_event *fixed, const struct hbf_fixed
     return start + (n - n0) * step;
   }
   if (fixed->tx_mode == HBF_TX_FOCUSED && n < line->focal_sample)
-    return fixed->base - source->distance * ((int64_t)1 << 20);
-  return fixed->base + source->distance * ((int64_t)1 << 20);
+    return fixed->base - source->distance * ((int64_t)1 << 17);
+  return fixed->base + source->distance * ((int64_t)1 << 17);
 }
 
+/* applied delay in 1/128 sample */
 int64_t hbf_applied_delay(const struct hbf_fixed_event *fixed, int64_t transmit, int64_t distance)
 {
-  int64_t sum = transmit + distance * ((int64_t)1 << 20);
+  int64_t sum = transmit + distance * ((int64_t)1 << 17);
 
-  return hbf_round_half_even(sum, 22) + fixed->delay_offset;
+  return hbf_round_half_even(sum, 19) + 8 * fixed->delay_offset;
 }
 
 int hbf_direction_ok(const struct hbf_fixed_event *fixed, const struct hbf_track *track)
 {
-  return track->distance == 0 || 8 * track->projection >= fixed->dir_cos * track->distance;
+  return track->distance == 0 || 64 * track->projection >= fixed->dir_cos * track->distance;
 }
 
 /* state of depth n by the closed form from its block seed */
@@ -302,6 +333,7 @@ void hbf_track_at(const struct hbf_fixed_line *line, int64_t n, int64_t x, int64
   track->difference += k * line->diff2;
   track->projection += k * track->projection_step;
   track->distance = hbf_distance_root(track->squared);
+  track->residual = hbf_distance_residual(track->squared, track->distance);
 }
 
 /* aperture of a line at depth n, with the reciprocal of its half-width */
@@ -379,7 +411,7 @@ void hbf_setup_bounds(const struct hbf_fixed_event *fixed, int line_index, int64
     int64_t vx = hbf_point_x(line, line->focal_sample) - fixed->sx;
     int64_t vz = hbf_point_z(line, line->focal_sample) - fixed->sz;
 
-    *focal_jump = (hbf_distance_root(vx * vx + vz * vz) >> 5) + 2;
+    *focal_jump = (hbf_distance_root(vx * vx + vz * vz) >> 8) + 2;
   }
 
   /* largest receive distance at depth 0 over the aperture and one element each side */
@@ -395,5 +427,5 @@ void hbf_setup_bounds(const struct hbf_fixed_event *fixed, int line_index, int64
   }
   /* with no element near the centre the distance counts as zero */
   hbf_seed(line, 0, fixed->sx, fixed->sz, 0, 0, &source);
-  *first_bound = (hbf_applied_delay(fixed, hbf_transmit(fixed, line, 0, &source), largest) >> 4) + 5;
+  *first_bound = (hbf_applied_delay(fixed, hbf_transmit(fixed, line, 0, &source), largest) >> HBF_FRAC_BITS) + 5;
 }

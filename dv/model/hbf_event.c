@@ -64,7 +64,7 @@ static void adc_ready(struct hbf_trigger *trigger)
   if (trigger->adc || trigger->adc_rows < 0)
     return;
   trigger->adc_rows = -1;
-  if (!trigger->has_event || trigger->scene->count == 0)
+  if (!trigger->has_event || !hbf_scene_has_echo(trigger->scene))
     return;
 
   echo_ready(trigger);
@@ -100,7 +100,7 @@ int hbf_adc_sample(struct hbf_trigger *trigger, int channel, int k)
   adc_ready(trigger);
   if (trigger->adc && k >= trigger->adc_first && k < trigger->adc_first + trigger->adc_rows)
     return trigger->adc[channel * trigger->adc_rows + (k - trigger->adc_first)];
-  if (!trigger->has_event || scene->count == 0)
+  if (!trigger->has_event || !hbf_scene_has_echo(scene))
     return hbf_noise_sample(scene, trigger->number, channel, k);
 
   echo_ready(trigger);
@@ -241,8 +241,8 @@ int hbf_event_rows(struct hbf_trigger *trigger)
     for (n = 0; n < event_depth(trigger); n++) {
       walker_step(&walker, n);
       for (e = 0; e < walker.channels; e++)
-        if (walker.weight[e] && (walker.delay[e] >> 4) + 5 > trigger->rows_needed)
-          trigger->rows_needed = (int)((walker.delay[e] >> 4) + 5);
+        if (walker.weight[e] && (walker.delay[e] >> HBF_FRAC_BITS) + 5 > trigger->rows_needed)
+          trigger->rows_needed = (int)((walker.delay[e] >> HBF_FRAC_BITS) + 5);
     }
   }
   return trigger->rows_needed;
@@ -348,10 +348,10 @@ void hbf_event_run(struct hbf_trigger *trigger)
       for (e = 0; e < walker.channels; e++) {
         if (!walker.weight[e])
           continue;
-        if (trigger->data_end >= 0 && (walker.delay[e] >> 4) + 4 >= trigger->data_end)
+        if (trigger->data_end >= 0 && (walker.delay[e] >> HBF_FRAC_BITS) + 4 >= trigger->data_end)
           ended = 1;
-        if ((walker.delay[e] >> 4) + 5 > frame_end)
-          frame_end = (walker.delay[e] >> 4) + 5;
+        if ((walker.delay[e] >> HBF_FRAC_BITS) + 5 > frame_end)
+          frame_end = (walker.delay[e] >> HBF_FRAC_BITS) + 5;
       }
       if (ended) {
         length = (int)n;
@@ -360,7 +360,7 @@ void hbf_event_run(struct hbf_trigger *trigger)
         /* a tag-only frame can start before the ring reaches its bound, so
          * an overwritten lane there leaves the overrun flag open */
         for (e = 0; e < walker.channels; e++) {
-          int64_t start = (walker.delay[e] >> 4) - HBF_WINDOW_PRE;
+          int64_t start = (walker.delay[e] >> HBF_FRAC_BITS) - HBF_WINDOW_PRE;
 
           if (walker.weight[e] && start + 7 < trigger->data_end && frame_end - start > ring_depth)
             uncertain |= HBF_FLAG_OVERRUN;
@@ -374,15 +374,14 @@ void hbf_event_run(struct hbf_trigger *trigger)
       for (e = 0; e < walker.channels; e++) {
         int64_t index;
         int64_t start;
-        int phase;
-        int64_t sum = 0;
-        int64_t interpolated;
+        int fraction;
+        int window[HBF_TAPS];
         int tap;
 
         if (!walker.weight[e])
           continue;
-        index = walker.delay[e] >> 4;
-        phase = (int)(walker.delay[e] & 15);
+        index = walker.delay[e] >> HBF_FRAC_BITS;
+        fraction = (int)(walker.delay[e] & ((1 << HBF_FRAC_BITS) - 1));
         start = index - HBF_WINDOW_PRE;
         if (frame_end - start > ring_depth) {
           flags |= HBF_FLAG_OVERRUN;
@@ -395,9 +394,8 @@ void hbf_event_run(struct hbf_trigger *trigger)
 
         /* rows never written since reset read as zero tap by tap */
         for (tap = 0; tap < HBF_TAPS; tap++)
-          sum += (int64_t)trigger->interp[phase][tap] * view_sample(&view, trigger, e, (int)(start + tap));
-        interpolated = hbf_saturate(hbf_round_half_up(sum, 13), 16);
-        accumulator += interpolated * walker.weight[e];
+          window[tap] = view_sample(&view, trigger, e, (int)(start + tap));
+        accumulator += hbf_interpolate(trigger->interp, fraction, window) * walker.weight[e];
       }
       trigger->rf[line][n] = hbf_rf_round(accumulator, (int)trigger->event.rf_shift);
     }
@@ -439,6 +437,8 @@ void hbf_event_trim(struct hbf_trigger *trigger)
 
   free(trigger->adc);
   trigger->adc = NULL;
+  free(trigger->exact_rows);
+  trigger->exact_rows = NULL;
   hbf_echo_free(&trigger->echo);
   trigger->echo_ready = 0;
   for (line = 0; line < HBF_MAX_LINES; line++)
@@ -551,7 +551,7 @@ double hbf_event_delay_error(struct hbf_trigger *trigger)
 
         if (!walker.weight[e])
           continue;
-        error = fabs(walker.delay[e] - 16.0 * hbf_geometry_line_delay(&trigger->geometry, line, (int)n, e));
+        error = fabs(ldexp((double)walker.delay[e], 4 - HBF_FRAC_BITS) - 16.0 * hbf_geometry_line_delay(&trigger->geometry, line, (int)n, e));
         if (error > worst)
           worst = error;
       }
@@ -560,62 +560,65 @@ double hbf_event_delay_error(struct hbf_trigger *trigger)
   return worst;
 }
 
-/* the same figure for delays rounded ideally to 1/16 sample and ideal
- * interpolation, which bounds what any beamformer with that step reaches */
-double hbf_event_rounding_bound(struct hbf_trigger *trigger, int first_depth, int depth_count)
+/* unrounded echo of every channel over the rows an event reads */
+static void exact_rows_ready(struct hbf_trigger *trigger)
 {
-  static struct line_walker walker;
-  double signal = 0.0;
-  double error = 0.0;
-  int line;
+  int channel;
 
-  if (!trigger->computed || !trigger->has_event)
-    return -1.0;
+  if (trigger->exact_rows)
+    return;
   echo_ready(trigger);
-  for (line = 0; line < trigger->lines; line++) {
-    int end = first_depth + depth_count < trigger->rf_length[line] ? first_depth + depth_count : trigger->rf_length[line];
-    int64_t n;
-    int e;
+  trigger->exact_first = -HBF_TAPS;
+  trigger->exact_count = hbf_event_rows(trigger) + 2 * HBF_TAPS;
+  trigger->exact_rows = malloc((size_t)trigger->exact_count * hbf.channels * sizeof(double));
+  trigger->exact_peak = 0.0;
+  for (channel = 0; channel < hbf.channels; channel++) {
+    double *rows = &trigger->exact_rows[(size_t)channel * trigger->exact_count];
+    int row;
 
-    walker_start(&walker, trigger, line);
-    for (n = 0; n < end; n++) {
-      double exact = 0.0;
-      double rounded = 0.0;
-
-      walker_step(&walker, n);
-      if (n < first_depth)
-        continue;
-      for (e = 0; e < walker.channels; e++) {
-        double delay;
-
-        if (!walker.weight[e] || !channel_enabled(trigger, e))
-          continue;
-        delay = hbf_geometry_line_delay(&trigger->geometry, line, (int)n, e);
-        exact += walker.weight[e] * hbf_echo_exact(&trigger->echo, e, delay);
-        rounded += walker.weight[e] * hbf_echo_exact(&trigger->echo, e, nearbyint(16.0 * delay) / 16.0);
-      }
-      signal += exact * exact;
-      error += (rounded - exact) * (rounded - exact);
-    }
+    hbf_echo_render_exact(&trigger->echo, channel, trigger->exact_first, trigger->exact_count, rows);
+    for (row = 0; row < trigger->exact_count; row++)
+      if (fabs(rows[row]) > trigger->exact_peak)
+        trigger->exact_peak = fabs(rows[row]);
   }
-  if (signal <= 0.0)
-    return -1.0;
-  return error > 0.0 ? 10.0 * log10(signal / error) : 200.0;
 }
 
-/* the RF figure against a double-precision sum at the applied delays, which
- * leaves out the delay step and keeps the interpolator and rounding error */
-double hbf_event_datapath_accuracy(struct hbf_trigger *trigger, int first_depth, int depth_count)
+static double exact_row(const struct hbf_trigger *trigger, int channel, int64_t row)
+{
+  int64_t offset = row - trigger->exact_first;
+
+  if (offset < 0 || offset >= trigger->exact_count)
+    return hbf_echo_exact(&trigger->echo, channel, (double)row);
+  return trigger->exact_rows[(size_t)channel * trigger->exact_count + offset];
+}
+
+static double below_rms(double signal, double error)
+{
+  if (error <= 0.0)
+    return 200.0;
+  return 10.0 * log10(signal / error);
+}
+
+/* The RF error against the double-precision delay-and-sum, split into
+ * three parts that add up to it: the delay step (the exact echo at the
+ * applied delays), the interpolator (the loaded table, with its rows mixed
+ * exactly, on the unrounded echo) and the fixed point (the bit-true output
+ * against that filter). Each is in dB below the output rms, parts[4] is
+ * that rms and parts[5] the peak of the unrounded echo. */
+int hbf_event_accuracy_parts(struct hbf_trigger *trigger, int first_depth, int depth_count, double *parts)
 {
   static struct line_walker walker;
   double gain = 2.0 / ldexp(1.0, (int)trigger->event.rf_shift);
+  double scale = 1.0 / ldexp(1.0, (int)trigger->event.rf_shift);
   double signal = 0.0;
-  double error = 0.0;
+  double error[4] = {0.0, 0.0, 0.0, 0.0};
+  long count = 0;
   int line;
+  int part;
 
   if (!trigger->computed || !trigger->has_event || trigger->event.out_iq)
-    return -1.0;
-  echo_ready(trigger);
+    return 0;
+  exact_rows_ready(trigger);
   for (line = 0; line < trigger->lines; line++) {
     int end = first_depth + depth_count < trigger->rf_length[line] ? first_depth + depth_count : trigger->rf_length[line];
     int64_t n;
@@ -624,21 +627,44 @@ double hbf_event_datapath_accuracy(struct hbf_trigger *trigger, int first_depth,
     walker_start(&walker, trigger, line);
     for (n = 0; n < end; n++) {
       double exact = 0.0;
-      double difference;
+      double stepped = 0.0;
+      double filtered = 0.0;
+      double output;
 
       walker_step(&walker, n);
-      if (n < first_depth)
+      if (n < first_depth || trigger->rf_unknown[line][n])
         continue;
-      for (e = 0; e < walker.channels; e++)
-        if (walker.weight[e] && channel_enabled(trigger, e))
-          exact += walker.weight[e] * hbf_echo_exact(&trigger->echo, e, walker.delay[e] / 16.0);
+      for (e = 0; e < walker.channels; e++) {
+        int64_t start = (walker.delay[e] >> HBF_FRAC_BITS) - HBF_WINDOW_PRE;
+        double window[HBF_TAPS];
+        int tap;
+
+        if (!walker.weight[e] || !channel_enabled(trigger, e))
+          continue;
+        exact += walker.weight[e] * hbf_echo_exact(&trigger->echo, e, hbf_geometry_line_delay(&trigger->geometry, line, (int)n, e));
+        stepped += walker.weight[e] * hbf_echo_exact(&trigger->echo, e, ldexp((double)walker.delay[e], -HBF_FRAC_BITS));
+        for (tap = 0; tap < HBF_TAPS; tap++)
+          window[tap] = exact_row(trigger, e, start + tap);
+        filtered += walker.weight[e] *
+                    hbf_interpolate_exact(trigger->interp, (int)(walker.delay[e] & ((1 << HBF_FRAC_BITS) - 1)), window);
+      }
       exact *= gain;
-      difference = trigger->rf[line][n] - exact;
+      stepped *= gain;
+      filtered *= scale;
+      output = trigger->rf[line][n];
+      count++;
       signal += exact * exact;
-      error += difference * difference;
+      error[0] += (output - exact) * (output - exact);
+      error[1] += (stepped - exact) * (stepped - exact);
+      error[2] += (filtered - stepped) * (filtered - stepped);
+      error[3] += (output - filtered) * (output - filtered);
     }
   }
   if (signal <= 0.0)
-    return -1.0;
-  return error > 0.0 ? 10.0 * log10(signal / error) : 200.0;
+    return 0;
+  for (part = 0; part < 4; part++)
+    parts[part] = below_rms(signal, error[part]);
+  parts[4] = sqrt(signal / count);
+  parts[5] = trigger->exact_peak;
+  return 1;
 }

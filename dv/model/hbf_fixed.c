@@ -75,3 +75,34 @@ uint64_t hbf_isqrt_bitwise(uint64_t value)
   }
   return root;
 }
+
+/* lane interpolator: the coefficients of the phase and the next row are
+ * mixed by the sub-phase, then the 8-tap sum is rounded to 16 bits */
+int64_t hbf_interpolate(const int16_t table[HBF_ROWS][HBF_TAPS], int fraction, const int *window)
+{
+  int phase = fraction >> HBF_SUBPHASE_BITS;
+  int subphase = fraction & ((1 << HBF_SUBPHASE_BITS) - 1);
+  int64_t sum = 0;
+  int tap;
+
+  for (tap = 0; tap < HBF_TAPS; tap++) {
+    int64_t coefficient = (int64_t)table[phase][tap] * (8 - subphase) + (int64_t)table[phase + 1][tap] * subphase;
+
+    sum += coefficient * window[tap];
+  }
+  return hbf_saturate(hbf_round_half_up(sum, 16), 16);
+}
+
+/* the same filter in double precision with the coefficients mixed exactly,
+ * on the output scale of hbf_interpolate */
+double hbf_interpolate_exact(const int16_t table[HBF_ROWS][HBF_TAPS], int fraction, const double *window)
+{
+  int phase = fraction >> HBF_SUBPHASE_BITS;
+  double weight = (fraction & ((1 << HBF_SUBPHASE_BITS) - 1)) / 8.0;
+  double sum = 0.0;
+  int tap;
+
+  for (tap = 0; tap < HBF_TAPS; tap++)
+    sum += (table[phase][tap] + weight * (table[phase + 1][tap] - table[phase][tap])) * window[tap];
+  return sum / 8192.0;
+}

@@ -5,6 +5,13 @@
 
 static int reset_epoch;
 
+/* the interpolator's last row resets to the one-sample delay, an impulse in
+ * tap 4, and rows 0 to 15 to zero */
+static void interp_reset(void)
+{
+  hbf.interp[HBF_PHASES][HBF_WINDOW_PRE + 1] = 16384;
+}
+
 void hbf_model_init(int groups, int engines, int bank_words)
 {
   int i;
@@ -20,6 +27,7 @@ void hbf_model_init(int groups, int engines, int bank_words)
   hbf.channels = hbf.groups * HBF_LANES;
   hbf.last_started = -1;
   hbf_control_reset();
+  interp_reset();
   hbf_memory_reset();
   hbf_scene_release();
   hbf_scene_state.kind = HBF_SCENE_NONE;
@@ -34,6 +42,7 @@ void hbf_model_init(int groups, int engines, int bank_words)
 void hbf_model_core_reset(void)
 {
   hbf_control_reset();
+  interp_reset();
   reset_epoch++;
   hbf.epoch = reset_epoch;
 }
@@ -352,6 +361,22 @@ double hbf_model_accuracy_db(int trigger_number, int first_depth, int depth_coun
   struct hbf_trigger *trigger = hbf_trigger_find(trigger_number);
 
   return trigger ? hbf_event_accuracy(trigger, first_depth, depth_count) : -1.0;
+}
+
+int hbf_model_accuracy_parts(int trigger_number, int first_depth, int depth_count, double *peak, double *rms,
+                             double *total, double *delay_step, double *interpolator, double *fixed_point)
+{
+  struct hbf_trigger *trigger = hbf_trigger_find(trigger_number);
+  double parts[6] = {-1.0, -1.0, -1.0, -1.0, 0.0, 0.0};
+  int found = trigger ? hbf_event_accuracy_parts(trigger, first_depth, depth_count, parts) : 0;
+
+  *peak = parts[5];
+  *rms = parts[4];
+  *total = parts[0];
+  *delay_step = parts[1];
+  *interpolator = parts[2];
+  *fixed_point = parts[3];
+  return found;
 }
 
 double hbf_model_delay_error_max(int trigger_number)

@@ -9,6 +9,7 @@ extern "C" {
 #define HBF_SCENE_POINTS 0
 #define HBF_SCENE_SPECKLE 1
 #define HBF_SCENE_NOISE 2
+#define HBF_SCENE_LINE_POINTS 3
 
 /* hbf_model_trigger flags */
 #define HBF_TRIG_SKIPPED 0x1u
@@ -39,7 +40,8 @@ extern "C" {
 void hbf_model_init(int groups, int engines, int bank_words);
 
 /* core reset: registers, sequencer, output state and the row count return
- * to reset values. offsets and interpolator coefficients clear, the probe
+ * to reset values. offsets and interpolator rows 0 to 15 clear, row 16
+ * returns to the one-sample delay, the probe
  * table returns to its reset entries, and the element, window and I/Q
  * tables and the memory image are kept. trigger numbers of this interface
  * keep counting while TRIGGER_COUNT restarts */
@@ -76,8 +78,10 @@ int hbf_model_swap_applied(int trigger_number);
 
 /* echo data */
 
-/* scatterer set of every later trigger: points, speckle or silence with
- * noise. the same seed gives the same samples */
+/* scatterer set of every later trigger: points on a grid, speckle, silence
+ * with noise, or line points (one point every 128 depth samples on every
+ * line of the trigger's own event, starting at depth 64). the same seed gives
+ * the same samples */
 void hbf_model_scene(int kind, unsigned seed);
 
 /* peak ADC code of the strongest echo (2000 after init) and rms of the
@@ -189,9 +193,10 @@ unsigned hbf_model_line_flags(int trigger_number, int line);
  * event, or 16-bit I and Q. returns 0 if the sample is past the line end */
 int hbf_model_line_sample(int trigger_number, int line, int sample, int *i_value, int *q_value);
 
-/* bit-true applied delay of one channel at a depth sample, in 1/16 sample
+/* bit-true applied delay of one channel at a depth sample, in 1/128 sample
  * relative to the trigger row: the sample index is the value shifted right
- * by 4 (floor) and the interpolation phase its low 4 bits */
+ * by 7 (floor), the interpolation phase the next 4 bits and the sub-phase
+ * the low 3 bits */
 int hbf_model_delay_fixed(int trigger_number, int line, int channel, int depth);
 
 /* one field of the line setup that hbf_geom delivers with the first seeds
@@ -213,6 +218,19 @@ int hbf_model_weight(int trigger_number, int line, int channel, int depth);
  * positive number of dB below the rms, or -1 if the band holds no signal.
  * call after hbf_model_trigger of that trigger */
 double hbf_model_accuracy_db(int trigger_number, int first_depth, int depth_count);
+
+/* the same figure for an RF event split into its causes, each in dB below
+ * the output rms: *peak is the largest magnitude of the unrounded echo
+ * over the rows the event reads (at most 8191 for an echo that the ADC
+ * does not clip), *rms the rms of the double-precision output in RF codes,
+ * *total as above, *delay_step for the exact echo at the
+ * applied delays, *interpolator for the loaded table in double precision
+ * (rows mixed exactly by the sub-phase) on the unrounded echo against the
+ * exact echo at the applied delays, and *fixed_point for the bit-true output
+ * against that filter. the three errors add up to the total error. returns
+ * 0 if the band holds no signal or the event is not RF */
+int hbf_model_accuracy_parts(int trigger_number, int first_depth, int depth_count, double *peak, double *rms,
+                             double *total, double *delay_step, double *interpolator, double *fixed_point);
 
 /* worst delay error of a sweep in 1/16 sample over every line, channel with
  * nonzero weight and depth of the trigger's event */

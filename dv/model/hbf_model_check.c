@@ -191,16 +191,18 @@ static double sinc(double x)
   return fabs(x) < 1e-12 ? 1.0 : sin(HBF_PI * x) / (HBF_PI * x);
 }
 
-static int16_t interp_table[16][8];
+static int16_t interp_table[17][8];
 
-/* windowed-sinc fractional delay, unit gain, Q1.14 */
-static void load_tables(void)
+/* windowed-sinc fractional delay, unit gain, Q1.14. the 17th row, the delay
+ * of one sample, is an impulse in tap 4, which is also its reset value, so a
+ * setup that writes 16 rows relies on the reset */
+static void load_tables(int rows)
 {
   int phase;
   int tap;
   int i;
 
-  for (phase = 0; phase < 16; phase++) {
+  for (phase = 0; phase < 17; phase++) {
     double taps[8];
     double sum = 0.0;
 
@@ -213,7 +215,8 @@ static void load_tables(void)
     }
     for (tap = 0; tap < 8; tap++) {
       interp_table[phase][tap] = (int16_t)lround(16384.0 * taps[tap] / sum);
-      write_register(HBF_TBL_INTERP(phase, tap), (unsigned)interp_table[phase][tap] & 0xffffu);
+      if (phase < rows)
+        write_register(HBF_TBL_INTERP(phase, tap), (unsigned)interp_table[phase][tap] & 0xffffu);
     }
   }
   for (i = 0; i < 256; i++)
@@ -275,7 +278,7 @@ static void write_event(int entry, const hbf_event_t *event)
 static void setup_block(int slots)
 {
   hbf_model_init(8, 8, 264);
-  load_tables();
+  load_tables(17);
   load_probe(0, HBF_KIND_LINEAR, 128, 300e-6, 0.0);
   load_probe(1, HBF_KIND_CONVEX, 128, 400e-6, 50e-3);
   load_probe(2, HBF_KIND_PHASED, 64, 150e-6, 0.0);
@@ -459,6 +462,40 @@ struct sweep_case {
   int fs_khz;
 };
 
+/* states walked by the hardware's residual search that differ from the
+ * closed form of the page, for every channel_step-th channel and the
+ * virtual source of one line */
+static int walk_mismatches(int trigger, int line, int channel_step, int depth_count)
+{
+  const struct hbf_fixed_event *fixed = &hbf_trigger_find(trigger)->fixed;
+  const struct hbf_fixed_line *setup = &fixed->line[line];
+  int mismatch = 0;
+  int channel;
+  int depth;
+
+  for (channel = 0; channel < 128 + channel_step; channel += channel_step) {
+    int source = channel >= 128;
+    int64_t x = source ? fixed->sx : fixed->ex[channel];
+    int64_t z = source ? fixed->sz : fixed->ez[channel];
+    int64_t nx = source ? 0 : fixed->nx[channel];
+    int64_t nz = source ? 0 : fixed->nz[channel];
+    struct hbf_track walk;
+    struct hbf_track direct;
+
+    for (depth = 0; depth < depth_count; depth++) {
+      if (depth % 256 == 0)
+        hbf_seed(setup, depth, x, z, nx, nz, &walk);
+      else
+        hbf_advance(setup, &walk);
+      hbf_track_at(setup, depth, x, z, nx, nz, &direct);
+      if (walk.squared != direct.squared || walk.distance != direct.distance || walk.residual != direct.residual ||
+          walk.projection != direct.projection)
+        mismatch++;
+    }
+  }
+  return mismatch;
+}
+
 /* applied delays against the double-precision round trip */
 static void check_delay_sweep(void)
 {
@@ -510,34 +547,14 @@ static void check_delay_sweep(void)
     worst = hbf_model_delay_error_max(trigger);
     expect(worst >= 0.0 && worst <= 1.0, cases[c].name, worst, 1.0);
 
-    /* tracker walk against the closed form */
-    {
-      struct hbf_trigger *record = hbf_trigger_find(trigger);
-      const struct hbf_fixed_event *fixed = &record->fixed;
-      const struct hbf_fixed_line *setup = &fixed->line[cases[c].lines - 1];
-      struct hbf_track walk;
-      struct hbf_track direct;
-      int mismatch = 0;
-
-      for (channel = 0; channel < 128; channel += 21) {
-        for (depth = 0; depth < 16384; depth++) {
-          if (depth % 256 == 0)
-            hbf_seed(setup, depth, fixed->ex[channel], fixed->ez[channel], fixed->nx[channel], fixed->nz[channel], &walk);
-          else
-            hbf_advance(setup, &walk);
-          hbf_track_at(setup, depth, fixed->ex[channel], fixed->ez[channel], fixed->nx[channel], fixed->nz[channel], &direct);
-          if (walk.squared != direct.squared || walk.distance != direct.distance || walk.projection != direct.projection)
-            mismatch++;
-        }
-      }
-      expect(mismatch == 0, "tracker walk against closed form", mismatch, 0);
-    }
+    /* tracker walk by the residual search against the closed form */
+    expect(walk_mismatches(trigger, cases[c].lines - 1, 21, 16384) == 0, "tracker walk against closed form", 0, 0);
 
     /* sampled delays and the mean error */
     for (line = 0; line < cases[c].lines; line++) {
       for (depth = 0; depth < 16384; depth += 97) {
         for (channel = 0; channel < 128; channel += 5) {
-          int fixed = hbf_model_delay_fixed(trigger, line, channel, depth);
+          double fixed = hbf_model_delay_fixed(trigger, line, channel, depth) / 8.0;
           double exact = 16.0 * hbf_model_delay_exact(trigger, line, channel, depth);
 
           if (!hbf_model_weight(trigger, line, channel, depth))
@@ -562,9 +579,9 @@ static void check_delay_sweep(void)
     printf("delay sweep mean error %-9s %+.4f/16 sample over %ld samples\n", mode_names[mode], mean, mode_count[mode]);
     expect(mode_count[mode] > 0, "sweep covers the transmit mode", mode_count[mode], 1);
 
-    /* the base fraction biases point-source modes by up to 1/16 u, and a
-     * line near the virtual source by up to 1/8 u more */
-    expect(fabs(mean) <= 3.0 / 16.0, "mean delay error of the transmit mode", mean, 0.0);
+    /* the base fraction biases point-source modes by up to 1/64 u, and a
+     * line near the virtual source by up to 1/64 u more */
+    expect(fabs(mean) <= 2.0 / 64.0, "mean delay error of the transmit mode", mean, 0.0);
   }
 }
 
@@ -588,9 +605,10 @@ static void check_point_on_element(void)
 
     expect(weight == (channel == 37 ? 32768 : 0), "one-element aperture", weight, channel == 37 ? 32768 : 0);
   }
-  expect(hbf_model_delay_fixed(0, 0, 37, 0) == event.delay_offset, "zero distance delay", hbf_model_delay_fixed(0, 0, 37, 0),
-         event.delay_offset);
+  expect(hbf_model_delay_fixed(0, 0, 37, 0) == 8 * event.delay_offset, "zero distance delay", hbf_model_delay_fixed(0, 0, 37, 0),
+         8 * event.delay_offset);
   expect(fabs(hbf_model_delay_exact(0, 0, 37, 0)) < 1e-9, "zero exact delay", hbf_model_delay_exact(0, 0, 37, 0), 0.0);
+  expect(walk_mismatches(0, 0, 1, 2048) == 0, "tracker walk from zero distance", 0, 0);
 }
 
 /* first bound of a line whose aperture holds no element counts q(0) as zero */
@@ -615,14 +633,14 @@ static void check_first_bound_outside(void)
 
   /* plane wave at zero angle, so T(0) = 0 on the probe face */
   bound = hbf_model_line_setup(0, 0, HBF_SETUP_FIRST_BOUND);
-  expect(bound == (37 >> 4) + 5, "first bound with no element in the aperture", bound, (37 >> 4) + 5);
+  expect(bound == ((8 * 37) >> 7) + 5, "first bound with no element in the aperture", bound, ((8 * 37) >> 7) + 5);
 
   /* a line inside the array counts its farthest aperture element */
   for (channel = 59; channel <= 61; channel++)
     if (hbf_model_delay_fixed(0, 1, channel, 0) > largest)
       largest = hbf_model_delay_fixed(0, 1, channel, 0);
   inside = hbf_model_line_setup(0, 1, HBF_SETUP_FIRST_BOUND);
-  expect(largest > 16 * 7 && inside == (largest >> 4) + 5, "first bound inside the array", inside, (largest >> 4) + 5);
+  expect(largest > 128 * 7 && inside == (largest >> 7) + 5, "first bound inside the array", inside, (largest >> 7) + 5);
 }
 
 static const uint64_t fb_base = 0x10000000u;
@@ -645,8 +663,9 @@ static int direct_rf(int trigger, int line, int depth, int shift, int previous_r
   for (channel = 0; channel < 128; channel++) {
     int weight = hbf_model_weight(trigger, line, channel, depth);
     int delay = hbf_model_delay_fixed(trigger, line, channel, depth);
-    int index = delay >> 4;
-    int phase = delay & 15;
+    int index = delay >> 7;
+    int phase = (delay >> 3) & 15;
+    int subphase = delay & 7;
     double sum = 0.0;
     double value;
     int tap;
@@ -663,9 +682,9 @@ static int direct_rf(int trigger, int line, int depth, int shift, int previous_r
         sample = 0;
       else
         sample = hbf_model_adc(trigger - 1, channel, row + previous_rows);
-      sum += interp_table[phase][tap] * (double)sample;
+      sum += (interp_table[phase][tap] * (8.0 - subphase) + interp_table[phase + 1][tap] * (double)subphase) * sample;
     }
-    value = floor((sum + 4096.0) / 8192.0);
+    value = floor((sum + 32768.0) / 65536.0);
     value = fmin(fmax(value, -32768.0), 32767.0);
     accumulator += value * weight;
   }
@@ -704,7 +723,7 @@ static void check_output(void)
       expect(hbf_model_line_length(0, line) == 2048, "first event line length", hbf_model_line_length(0, line), 2048);
       for (depth = 0; depth < 2048; depth++) {
         for (channel = 0; channel < 128; channel++) {
-          int start = (hbf_model_delay_fixed(0, line, channel, depth) >> 4) - 3;
+          int start = (hbf_model_delay_fixed(0, line, channel, depth) >> 7) - 3;
 
           if (!hbf_model_weight(0, line, channel, depth) || start >= 0)
             continue;
@@ -758,8 +777,8 @@ static void check_output(void)
     int channel;
 
     for (channel = 0; channel < 128; channel++)
-      if (hbf_model_weight(1, line, channel, 0) && (hbf_model_delay_fixed(1, line, channel, 0) >> 4) + 5 > largest)
-        largest = (hbf_model_delay_fixed(1, line, channel, 0) >> 4) + 5;
+      if (hbf_model_weight(1, line, channel, 0) && (hbf_model_delay_fixed(1, line, channel, 0) >> 7) + 5 > largest)
+        largest = (hbf_model_delay_fixed(1, line, channel, 0) >> 7) + 5;
     expect(hbf_model_line_setup(1, line, HBF_SETUP_FIRST_BOUND) >= largest, "first bound", hbf_model_line_setup(1, line, HBF_SETUP_FIRST_BOUND), largest);
     expect(hbf_model_line_setup(1, line, HBF_SETUP_ENTRY_STEP) == 9, "entry step", hbf_model_line_setup(1, line, HBF_SETUP_ENTRY_STEP), 9);
     expect(hbf_model_line_setup(1, line, HBF_SETUP_AP_CENTER0) == (60 + line) * 65536, "aperture centre", hbf_model_line_setup(1, line, HBF_SETUP_AP_CENTER0),
@@ -772,7 +791,7 @@ static void check_output(void)
 
       expect(focal > 0 && focal < 2048 && jump > 0, "focal crossing inside the line", focal, 1000);
       for (channel = 0; channel < 128; channel++) {
-        int step = (hbf_model_delay_fixed(1, line, channel, focal) >> 4) - (hbf_model_delay_fixed(1, line, channel, focal - 1) >> 4);
+        int step = (hbf_model_delay_fixed(1, line, channel, focal) >> 7) - (hbf_model_delay_fixed(1, line, channel, focal - 1) >> 7);
 
         expect(step <= jump + 2, "step at the focal crossing", step, jump + 2);
       }
@@ -862,7 +881,7 @@ static void check_data_end(void)
 
     for (depth = 0; depth < 2048 && want == 2048; depth++)
       for (channel = 0; channel < 128; channel++)
-        if (hbf_model_weight(1, line, channel, depth) && (hbf_model_delay_fixed(1, line, channel, depth) >> 4) + 4 >= 1500)
+        if (hbf_model_weight(1, line, channel, depth) && (hbf_model_delay_fixed(1, line, channel, depth) >> 7) + 4 >= 1500)
           want = depth;
     expect(hbf_model_line_length(1, line) == want, "length at the data end", hbf_model_line_length(1, line), want);
     expect(hbf_model_line_flags(1, line) == (HBF_FLAG_ENDED_EARLY | HBF_FLAG_INVALID), "data end flags", hbf_model_line_flags(1, line), 3);
@@ -1050,7 +1069,9 @@ static void check_reduced(void)
   int depth;
 
   hbf_model_init(2, 2, 72);
-  load_tables();
+  load_tables(16);
+  expect(interp_table[16][4] == 16384 && interp_table[16][0] == 0 && interp_table[16][7] == 0, "last row is the reset impulse",
+         interp_table[16][4], 16384);
   load_probe(0, HBF_KIND_LINEAR, 32, 300e-6, 0.0);
   write_register(HBF_FB_BASE_LO, (unsigned)fb_base);
   write_register(HBF_FB_SLOT_STRIDE, (unsigned)slot_stride);
@@ -1139,90 +1160,135 @@ static void check_iq_output(void)
   }
 }
 
-/* output error against the double-precision beamformer */
-static void check_accuracy(void)
+/* output error against the double-precision beamformer, per depth band,
+ * for the cases of the top-level accuracy test */
+/* a band whose rms is 30 dB below that of all depths holds no echo to
+ * speak of, and its figure is reported but not checked */
+#define ACCURACY_WEAK_BAND 0.0316
+
+struct accuracy_case {
+  const char *name;
+  int probe;
+  int tx_mode;
+  int fs_khz;
+  int samples;
+};
+
+static hbf_event_t accuracy_event(const struct accuracy_case *setup, int lines)
 {
-  static const struct {
-    int scene;
-    int divisor;
-    int out_iq;
-    double target;
-  } cases[] = {
-      {HBF_SCENE_POINTS, 8, 0, 50.0},
-      {HBF_SCENE_SPECKLE, 8, 0, 50.0},
-      {HBF_SCENE_POINTS, 4, 0, 40.0},
-      {HBF_SCENE_SPECKLE, 4, 0, 40.0},
-      {HBF_SCENE_SPECKLE, 8, 1, 50.0},
+  hbf_event_t event = base_event();
+
+  event.probe = (uint32_t)setup->probe;
+  event.tx_mode = (uint32_t)setup->tx_mode;
+  event.fs_khz = (uint32_t)setup->fs_khz;
+  event.samples = (uint32_t)setup->samples;
+  event.lines = (uint32_t)lines;
+  event.fnum = 48;
+  event.rf_shift = 13;
+  event.dir_cos = 16384;
+  event.tx_source_x = 0;
+  event.tx_source_z = position_code(setup->probe == 0 ? 20e-3 : 30e-3);
+  event.tx_angle = setup->probe == 0 ? 6 * 286 : 0;
+  if (setup->probe == 2) {
+    event.line_pos0 = 8064;
+    event.steer0 = -30 * 286;
+    event.steer_step = 60 * 286 / (lines - 1);
+  } else {
+    event.line_pos0 = 40 * 256;
+    event.line_pos_step = 48 * 256 / (lines - 1);
+  }
+  return event;
+}
+
+/* the design's default interpolator table, as the top-level tests load it */
+static int load_default_table(void)
+{
+  FILE *file = fopen(HBF_INTERP_COEFS, "r");
+  char text[128];
+  int count = 0;
+
+  if (!file)
+    return 0;
+  while (count < 17 * 8 && fgets(text, sizeof(text), file)) {
+    long value;
+
+    if (text[0] != '#' && sscanf(text, "%ld", &value) == 1) {
+      write_register(HBF_TBL_INTERP(count / 8, count % 8), (unsigned)value & 0xffffu);
+      count++;
+    }
+  }
+  fclose(file);
+  return count == 17 * 8;
+}
+
+static void check_accuracy(int long_run)
+{
+  static const struct accuracy_case cases[] = {
+      {"linear focused", 0, HBF_TX_FOCUSED, 40000, 1024}, {"linear plane", 0, HBF_TX_PLANE, 10000, 512},
+      {"convex focused", 1, HBF_TX_FOCUSED, 10000, 512},  {"convex plane", 1, HBF_TX_PLANE, 40000, 1024},
+      {"phased focused", 2, HBF_TX_FOCUSED, 40000, 1024}, {"phased plane", 2, HBF_TX_PLANE, 10000, 512},
+      {"linear focused", 0, HBF_TX_FOCUSED, 10000, 1024}, {"linear plane", 0, HBF_TX_PLANE, 40000, 2048},
+      {"convex focused", 1, HBF_TX_FOCUSED, 40000, 2048}, {"convex plane", 1, HBF_TX_PLANE, 10000, 1024},
+      {"phased focused", 2, HBF_TX_FOCUSED, 10000, 1024}, {"phased plane", 2, HBF_TX_PLANE, 40000, 2048},
   };
   static const char *const scene_names[2] = {"points", "speckle"};
-  double worst[2][2] = {{INFINITY, INFINITY}, {INFINITY, INFINITY}};
-  double target[2][2] = {{0.0, 0.0}, {0.0, 0.0}};
-  int measured[2][2] = {{0, 0}, {0, 0}};
-  unsigned c;
-  int scene;
-  int band;
+  int case_count = long_run ? 12 : 6;
+  int lines = long_run ? 8 : 4;
+  int missed = 0;
+  int bands = 0;
+  int c;
+  int combination;
 
-  for (c = 0; c < sizeof(cases) / sizeof(cases[0]); c++) {
-    hbf_event_t event = base_event();
-    int range;
+  for (c = 0; c < case_count; c++) {
+    hbf_event_t event = accuracy_event(&cases[c], lines);
 
-    setup_block(4);
-    event.samples = 3072;
-    event.rf_shift = 10;
-    event.fnum = 32;
-    if (cases[c].out_iq) {
-      event.out_iq = 1;
-      event.decim = 4;
-      event.iq_taps = 32;
-      event.iq_shift = 16;
-      event.nco_step = (uint32_t)(4294967296.0 / cases[c].divisor);
-    }
-    expect(run_sequence(&event, 1) == 1, "accuracy event accepted", c, 1);
-    hbf_model_scene_level(2000, 0);
-    hbf_model_scene_pulse(40000 / cases[c].divisor, 60);
-    hbf_model_scene(cases[c].scene, 11 + c);
-    hbf_model_trigger_start(0);
-    hbf_model_trigger(0, hbf_model_event_rows(0) + 16, 0, 0);
+    for (combination = 0; combination < 4; combination++) {
+      int scene = combination / 2;
+      int divisor = combination % 2 ? 4 : 8;
+      double target = divisor == 8 ? 50.0 : 40.0;
+      double whole[6];
+      int band;
 
-    scene = cases[c].scene == HBF_SCENE_POINTS ? 0 : 1;
-    band = cases[c].divisor == 8 ? 0 : 1;
-    target[scene][band] = cases[c].target;
-    for (range = 0; range < 3; range++) {
-      int decimation = cases[c].out_iq ? 4 : 1;
-      int first = (256 + range * 896) / decimation;
-      double db = hbf_model_accuracy_db(0, first, 896 / decimation);
+      setup_block(4);
+      expect(load_default_table(), "default interpolator table read", 0, 1);
+      expect(run_sequence(&event, 1) == 1, "accuracy event accepted", c, 1);
+      hbf_model_scene_level(scene ? 1200 : 1000, 0);
+      hbf_model_scene_pulse(cases[c].fs_khz / divisor, 60);
+      hbf_model_scene(scene ? HBF_SCENE_SPECKLE : HBF_SCENE_LINE_POINTS, 11 + c);
+      hbf_model_trigger_start(0);
+      hbf_model_trigger(0, hbf_model_event_rows(0) + 16, 0, 0);
+      expect(hbf_model_accuracy_parts(0, 0, cases[c].samples, &whole[5], &whole[4], &whole[0], &whole[1], &whole[2], &whole[3]), "accuracy of the case", c,
+             1);
+      expect(whole[5] < 8191.5, "echo within the ADC range", whole[5], 8191.5);
+      printf("accuracy %-14s %2d MS/s %-7s fs/%d  all depths: %5.1f dB (delay step %5.1f, interpolator %5.1f, fixed point %5.1f)\n",
+             cases[c].name, cases[c].fs_khz / 1000, scene_names[scene], divisor, whole[0], whole[1], whole[2], whole[3]);
+      for (band = 0; band < cases[c].samples; band += 256) {
+        double parts[6];
+        int weak;
 
-      double bound = cases[c].out_iq ? -1.0 : hbf_event_rounding_bound(hbf_trigger_find(0), first, 896);
-
-      printf("accuracy %-7s fs/%d %s depth %4d..%4d: %.1f dB below rms", cases[c].scene == HBF_SCENE_POINTS ? "points" : "speckle",
-             cases[c].divisor, cases[c].out_iq ? "iq" : "rf", first * decimation, (first + 896 / decimation) * decimation, db);
-      if (bound >= 0.0)
-        printf(" (ideal 1/16 rounding %.1f dB, datapath at applied delays %.1f dB)", bound,
-               hbf_event_datapath_accuracy(hbf_trigger_find(0), first, 896));
-      printf("\n");
-      expect(db >= cases[c].target, "accuracy target", db, cases[c].target);
-      measured[scene][band]++;
-      if (!(db >= worst[scene][band]))
-        worst[scene][band] = db;
+        if (!hbf_model_accuracy_parts(0, band, 256, &parts[5], &parts[4], &parts[0], &parts[1], &parts[2], &parts[3]))
+          continue;
+        weak = parts[4] < whole[4] * ACCURACY_WEAK_BAND;
+        if (!weak) {
+          bands++;
+          if (parts[0] < target)
+            missed++;
+        }
+        printf("accuracy %-14s %2d MS/s %-7s fs/%d depth %5d: %5.1f dB (delay step %5.1f, interpolator %5.1f, fixed point %5.1f)%s\n",
+               cases[c].name, cases[c].fs_khz / 1000, scene_names[scene], divisor, band, parts[0], parts[1], parts[2], parts[3],
+               weak ? " no signal" : (parts[0] < target ? " MISSED" : ""));
+      }
     }
   }
-
-  /* worst depth range per scene and band */
-  for (scene = 0; scene < 2; scene++) {
-    for (band = 0; band < 2; band++) {
-      int met = measured[scene][band] > 0 && worst[scene][band] >= target[scene][band];
-
-      printf("accuracy summary %-7s up to fs/%d: worst %.1f dB below rms, target %.0f dB, %s\n", scene_names[scene],
-             band == 0 ? 8 : 4, worst[scene][band], target[scene][band], met ? "met" : "MISSED");
-      expect(met, "accuracy summary target", worst[scene][band], target[scene][band]);
-    }
-  }
+  printf("accuracy: %d of %d bands below the target\n", missed, bands);
+  expect(bands > 0, "accuracy bands measured", bands, 1);
+  expect(missed == 0, "accuracy targets", missed, 0);
 }
 
 int main(int argc, char **argv)
 {
   if (argc > 1 && strcmp(argv[1], "accuracy") == 0) {
-    check_accuracy();
+    check_accuracy(argc > 2 && strcmp(argv[2], "long") == 0);
   } else {
     check_rounding();
     check_isqrt();

@@ -16,6 +16,9 @@
 #define HBF_CONTEXTS 4
 #define HBF_TAPS 8
 #define HBF_PHASES 16
+#define HBF_ROWS 17
+#define HBF_SUBPHASE_BITS 3
+#define HBF_FRAC_BITS 7
 #define HBF_WINDOW_PRE 3
 #define HBF_WINDOW_ENTRIES 256
 #define HBF_IQ_TAPS 64
@@ -43,12 +46,14 @@ struct hbf_iq_setup {
 };
 
 int32_t hbf_rf_round(int64_t accumulator, int shift);
+int64_t hbf_interpolate(const int16_t table[HBF_ROWS][HBF_TAPS], int fraction, const int *window);
+double hbf_interpolate_exact(const int16_t table[HBF_ROWS][HBF_TAPS], int fraction, const double *window);
 int32_t hbf_cosine(int index);
 void hbf_mix(int32_t rf, int depth, uint32_t nco_step, int32_t *i_value, int32_t *q_value);
 int hbf_iq_line(const int32_t *rf, int length, const struct hbf_iq_setup *setup,
                 int32_t *i_out, int32_t *q_out);
 
-/* fixed-point geometry of one event, in 2^-8 Q unless noted */
+/* fixed-point geometry of one event, in 2^-10 u unless noted */
 struct hbf_fixed_line {
   int64_t pos;
   int64_t steer;
@@ -98,6 +103,7 @@ struct hbf_track {
   int64_t projection;
   int64_t projection_step;
   int64_t distance;
+  int64_t residual;
 };
 
 struct hbf_aperture {
@@ -117,6 +123,8 @@ int hbf_aperture_weight(const struct hbf_aperture *aperture, const uint16_t *win
 void hbf_rotate(int64_t theta, int64_t *sine, int64_t *cosine);
 int64_t hbf_vector(int64_t x, int64_t y);
 int64_t hbf_distance_root(int64_t squared);
+int64_t hbf_distance_residual(int64_t squared, int64_t distance);
+void hbf_search_step(struct hbf_track *track, int64_t difference);
 int64_t hbf_point_x(const struct hbf_fixed_line *line, int64_t n);
 int64_t hbf_point_z(const struct hbf_fixed_line *line, int64_t n);
 void hbf_fixed_setup(struct hbf_fixed_event *fixed, const hbf_event_t *event, const uint32_t *probe_table,
@@ -199,11 +207,13 @@ void hbf_scene_build(int kind, unsigned seed);
 const struct hbf_scene *hbf_scene_snapshot(void);
 void hbf_scene_release(void);
 double hbf_scene_peak(const struct hbf_scene *scene);
+int hbf_scene_has_echo(const struct hbf_scene *scene);
 double hbf_pulse(double centre_hz, int bandwidth_percent, double time, double *support);
 double hbf_noise(unsigned seed, int trigger, int channel, int k);
 void hbf_echo_prepare(struct hbf_echo *echo, const struct hbf_geometry *geometry, const struct hbf_scene *scene);
 void hbf_echo_free(struct hbf_echo *echo);
 double hbf_echo_exact(const struct hbf_echo *echo, int channel, double sample_time);
+void hbf_echo_render_exact(const struct hbf_echo *echo, int channel, int first_row, int rows, double *value);
 void hbf_echo_render(const struct hbf_echo *echo, int trigger, int first_row, int rows, int16_t *samples);
 
 /* sparse memory image of 32-bit words */
@@ -241,7 +251,7 @@ struct hbf_trigger {
   int samples_unknown;
   int lost_row[8];
 
-  int16_t interp[HBF_PHASES][HBF_TAPS];
+  int16_t interp[HBF_ROWS][HBF_TAPS];
   uint16_t window[HBF_WINDOW_ENTRIES];
   int16_t offset[HBF_MAX_CHANNELS];
   struct hbf_iq_setup iq;
@@ -255,6 +265,10 @@ struct hbf_trigger {
   int16_t *adc;
   int echo_ready;
   struct hbf_echo echo;
+  int exact_first;
+  int exact_count;
+  double *exact_rows;
+  double exact_peak;
 
   int computed;
   int lines;
@@ -295,7 +309,7 @@ struct hbf_state {
   uint32_t pattern_chan[4];
 
   /* tables */
-  int16_t interp[HBF_PHASES][HBF_TAPS];
+  int16_t interp[HBF_ROWS][HBF_TAPS];
   uint16_t window[HBF_WINDOW_ENTRIES];
   int16_t offset[HBF_MAX_CHANNELS];
   uint32_t probe[HBF_PROBES * 4];
@@ -368,8 +382,7 @@ void hbf_event_trim(struct hbf_trigger *trigger);
 int hbf_event_rows(struct hbf_trigger *trigger);
 double hbf_event_accuracy(struct hbf_trigger *trigger, int first_depth, int depth_count);
 double hbf_event_delay_error(struct hbf_trigger *trigger);
-double hbf_event_rounding_bound(struct hbf_trigger *trigger, int first_depth, int depth_count);
-double hbf_event_datapath_accuracy(struct hbf_trigger *trigger, int first_depth, int depth_count);
+int hbf_event_accuracy_parts(struct hbf_trigger *trigger, int first_depth, int depth_count, double *parts);
 int hbf_adc_sample(struct hbf_trigger *trigger, int channel, int k);
 int hbf_noise_sample(const struct hbf_scene *scene, int trigger, int channel, int k);
 int hbf_ring_sample(struct hbf_trigger *trigger, int channel, int row);

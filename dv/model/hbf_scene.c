@@ -168,33 +168,75 @@ static int compare_arrival(const void *a, const void *b)
 
 /* neighbouring channels see nearly the same order, so each channel starts
  * from the order of the one before and finishes with an insertion sort */
+int hbf_scene_has_echo(const struct hbf_scene *scene)
+{
+  return scene->count > 0 || scene->kind == HBF_SCENE_LINE_POINTS;
+}
+
+/* point targets on the lines of one event */
+static int line_points(const struct hbf_geometry *geometry, double **x, double **z, double **strength)
+{
+  int lines = geometry->lines < HBF_MAX_LINES ? geometry->lines : HBF_MAX_LINES;
+  int per_line = geometry->samples > 64 ? (geometry->samples - 64 + 127) / 128 : 0;
+  int count = 0;
+  int line;
+  int n;
+
+  *x = malloc((lines * per_line + 1) * sizeof(double));
+  *z = malloc((lines * per_line + 1) * sizeof(double));
+  *strength = malloc((lines * per_line + 1) * sizeof(double));
+  for (line = 0; line < lines; line++) {
+    for (n = 64; n < geometry->samples; n += 128) {
+      hbf_geometry_point(geometry, line, n, &(*x)[count], &(*z)[count]);
+      (*strength)[count] = 1.0;
+      count++;
+    }
+  }
+  return count;
+}
+
 void hbf_echo_prepare(struct hbf_echo *echo, const struct hbf_geometry *geometry, const struct hbf_scene *scene)
 {
-  int *order = malloc((scene->count + 1) * sizeof(int));
-  double *time = malloc((scene->count + 1) * sizeof(double));
+  const double *scatterer_x = scene->x;
+  const double *scatterer_z = scene->z;
+  const double *strength = scene->strength;
+  double *own_x = NULL;
+  double *own_z = NULL;
+  double *own_strength = NULL;
+  int count = scene->count;
+  int *order;
+  double *time;
   int channel;
   int i;
 
+  if (scene->kind == HBF_SCENE_LINE_POINTS) {
+    count = line_points(geometry, &own_x, &own_z, &own_strength);
+    scatterer_x = own_x;
+    scatterer_z = own_z;
+    strength = own_strength;
+  }
+  order = malloc((count + 1) * sizeof(int));
+  time = malloc((count + 1) * sizeof(double));
   hbf_echo_free(echo);
   echo->scene = scene;
   echo->geometry = *geometry;
-  echo->scale = scene->amplitude / hbf_scene_peak(scene);
+  echo->scale = scene->amplitude / (scene->kind == HBF_SCENE_LINE_POINTS ? 1.0 : hbf_scene_peak(scene));
   hbf_pulse(geometry->centre_hz, scene->bandwidth_percent, 0.0, &echo->support);
   echo->support *= geometry->fs;
-  echo->count = scene->count;
-  for (i = 0; i < scene->count; i++)
+  echo->count = count;
+  for (i = 0; i < count; i++)
     order[i] = i;
 
   for (channel = 0; channel < geometry->elements; channel++) {
-    double *arrival = malloc(2 * (scene->count + 1) * sizeof(double));
+    double *arrival = malloc(2 * (count + 1) * sizeof(double));
 
-    for (i = 0; i < scene->count; i++)
-      time[i] = hbf_geometry_delay(geometry, scene->x[i], scene->z[i], channel);
+    for (i = 0; i < count; i++)
+      time[i] = hbf_geometry_delay(geometry, scatterer_x[i], scatterer_z[i], channel);
     if (channel == 0) {
       sort_key = time;
-      qsort(order, scene->count, sizeof(int), compare_arrival);
+      qsort(order, count, sizeof(int), compare_arrival);
     } else {
-      for (i = 1; i < scene->count; i++) {
+      for (i = 1; i < count; i++) {
         int moving = order[i];
         int j = i;
 
@@ -205,14 +247,17 @@ void hbf_echo_prepare(struct hbf_echo *echo, const struct hbf_geometry *geometry
         order[j] = moving;
       }
     }
-    for (i = 0; i < scene->count; i++) {
+    for (i = 0; i < count; i++) {
       arrival[2 * i] = time[order[i]];
-      arrival[2 * i + 1] = scene->strength[order[i]];
+      arrival[2 * i + 1] = strength[order[i]];
     }
     echo->arrival[channel] = arrival;
   }
   free(order);
   free(time);
+  free(own_x);
+  free(own_z);
+  free(own_strength);
 }
 
 void hbf_echo_free(struct hbf_echo *echo)
@@ -252,63 +297,77 @@ double hbf_echo_exact(const struct hbf_echo *echo, int channel, double sample_ti
   return sum * echo->scale;
 }
 
-/* samples of every channel of one trigger, rounded and saturated to 14 bits.
+/* echo of one channel at consecutive rows, unrounded and without noise.
  * each pulse is stepped by recurrences of its carrier and envelope instead
  * of calling exp and cos per sample, which is ten times faster and stays
  * within 1e-12 of hbf_pulse */
-void hbf_echo_render(const struct hbf_echo *echo, int trigger, int first_row, int rows, int16_t *samples)
+void hbf_echo_render_exact(const struct hbf_echo *echo, int channel, int first_row, int rows, double *value)
 {
   const struct hbf_geometry *geometry = &echo->geometry;
   const struct hbf_scene *scene = echo->scene;
-  double *value = malloc(rows * sizeof(double));
+  const double *arrival = echo->arrival[channel];
   double half_width = 0.5 * geometry->centre_hz * (scene->bandwidth_percent > 0 ? scene->bandwidth_percent : 60) / 100.0;
   double sigma = sqrt(2.0 * log(2.0)) / (2.0 * HBF_PI * half_width) * geometry->fs;
   double omega = 2.0 * HBF_PI * geometry->centre_hz / geometry->fs;
   double step_cos = cos(omega);
   double step_sin = sin(omega);
   double decay = exp(-1.0 / (sigma * sigma));
-  int channel;
   int i;
   int k;
 
-  for (channel = 0; channel < geometry->elements; channel++) {
-    const double *arrival = echo->arrival[channel];
+  for (k = 0; k < rows; k++)
+    value[k] = 0.0;
+  if (!arrival)
+    return;
+  for (i = 0; i < echo->count; i++) {
+    int begin = (int)ceil(arrival[2 * i] - echo->support) - first_row;
+    int end = (int)floor(arrival[2 * i] + echo->support) - first_row;
+    double time;
+    double envelope;
+    double ratio;
+    double carrier_cos;
+    double carrier_sin;
+    double amplitude = echo->scale * arrival[2 * i + 1];
 
-    for (k = 0; k < rows; k++)
-      value[k] = scene->noise_rms ? scene->noise_rms * hbf_noise(scene->seed, trigger, channel, first_row + k) : 0.0;
-    for (i = 0; i < echo->count; i++) {
-      int begin = (int)ceil(arrival[2 * i] - echo->support) - first_row;
-      int end = (int)floor(arrival[2 * i] + echo->support) - first_row;
-      double time;
-      double envelope;
-      double ratio;
-      double carrier_cos;
-      double carrier_sin;
-      double amplitude = echo->scale * arrival[2 * i + 1];
+    if (begin < 0)
+      begin = 0;
+    if (end >= rows)
+      end = rows - 1;
+    if (begin > end)
+      continue;
+    time = first_row + begin - arrival[2 * i];
+    envelope = exp(-0.5 * time * time / (sigma * sigma));
+    ratio = exp(-(2.0 * time + 1.0) / (2.0 * sigma * sigma));
+    carrier_cos = cos(omega * time);
+    carrier_sin = sin(omega * time);
+    for (k = begin; k <= end; k++) {
+      double next_cos = carrier_cos * step_cos - carrier_sin * step_sin;
 
-      if (begin < 0)
-        begin = 0;
-      if (end >= rows)
-        end = rows - 1;
-      if (begin > end)
-        continue;
-      time = first_row + begin - arrival[2 * i];
-      envelope = exp(-0.5 * time * time / (sigma * sigma));
-      ratio = exp(-(2.0 * time + 1.0) / (2.0 * sigma * sigma));
-      carrier_cos = cos(omega * time);
-      carrier_sin = sin(omega * time);
-      for (k = begin; k <= end; k++) {
-        double next_cos = carrier_cos * step_cos - carrier_sin * step_sin;
-
-        value[k] += amplitude * envelope * carrier_cos;
-        carrier_sin = carrier_sin * step_cos + carrier_cos * step_sin;
-        carrier_cos = next_cos;
-        envelope *= ratio;
-        ratio *= decay;
-      }
+      value[k] += amplitude * envelope * carrier_cos;
+      carrier_sin = carrier_sin * step_cos + carrier_cos * step_sin;
+      carrier_cos = next_cos;
+      envelope *= ratio;
+      ratio *= decay;
     }
-    for (k = 0; k < rows; k++)
-      samples[channel * rows + k] = (int16_t)hbf_saturate(lround(value[k]), HBF_SAMPLE_BITS);
+  }
+}
+
+/* samples of every channel of one trigger with noise, rounded and
+ * saturated to 14 bits */
+void hbf_echo_render(const struct hbf_echo *echo, int trigger, int first_row, int rows, int16_t *samples)
+{
+  const struct hbf_scene *scene = echo->scene;
+  double *value = malloc(rows * sizeof(double));
+  int channel;
+  int k;
+
+  for (channel = 0; channel < echo->geometry.elements; channel++) {
+    hbf_echo_render_exact(echo, channel, first_row, rows, value);
+    for (k = 0; k < rows; k++) {
+      double noise = scene->noise_rms ? scene->noise_rms * hbf_noise(scene->seed, trigger, channel, first_row + k) : 0.0;
+
+      samples[channel * rows + k] = (int16_t)hbf_saturate(lround(noise + value[k]), HBF_SAMPLE_BITS);
+    }
   }
   free(value);
 }

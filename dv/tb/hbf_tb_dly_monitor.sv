@@ -80,13 +80,15 @@ module hbf_tb_dly_monitor
         hbf_tb_pkg::dly_mismatches++;
         if (hbf_tb_pkg::dly_mismatches <= 10)
           hbf_tb_pkg::fail($sformatf(
-                           "delay: trigger %0d line %0d channel %0d depth %0d: seen %0d/16 expected %0d/16%s",
+                           "delay: trigger %0d line %0d channel %0d depth %0d: seen %0d/%0d expected %0d/%0d%s",
                            trigger_number,
                            line,
                            channel,
                            tag.depth,
                            seen,
+                           FRAC_STEPS,
                            expected,
+                           FRAC_STEPS,
                            other_source(
                                trigger_number, line, channel, tag.depth, seen
                            )

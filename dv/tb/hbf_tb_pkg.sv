@@ -110,9 +110,21 @@ package hbf_tb_pkg;
     int first_depth,
     int depth_count
   );
+  import "DPI-C" function int hbf_model_accuracy_parts(
+    int trigger_number,
+    int first_depth,
+    int depth_count,
+    output real peak,
+    output real rms,
+    output real total,
+    output real delay_step,
+    output real interpolator,
+    output real fixed_point
+  );
 
   localparam int SCENE_POINTS = 0;
   localparam int SCENE_SPECKLE = 1;
+  localparam int SCENE_LINE_POINTS = 3;
   localparam int unsigned TRIG_SKIPPED = 32'h1;
 
   // The model binds an event to a trigger when it is first asked about it,

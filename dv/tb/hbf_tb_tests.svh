@@ -255,44 +255,131 @@
     settle();
   endtask
 
-  // error against the double-precision beamformer per depth band
-  task automatic test_accuracy();
-    int centre_khz[4] = '{5000, 10000, 5000, 10000};
-    int scene[4] = '{SCENE_POINTS, SCENE_POINTS, SCENE_SPECKLE, SCENE_SPECKLE};
-    real target[4] = '{50.0, 40.0, 50.0, 40.0};
-    prepare();
+  // accuracy cases: probe, transmit, rate and depth
+  localparam int ACCURACY_CASES = 12;
+  localparam int ACCURACY_BAND = 256;
+  localparam int ACCURACY_BANDWIDTH = 60;
+  localparam real ACCURACY_WEAK_BAND_DB = 30.0;
+  int accuracy_probe[ACCURACY_CASES] = '{0, 0, 1, 1, 2, 2, 0, 0, 1, 1, 2, 2};
+  int accuracy_mode[ACCURACY_CASES] = '{0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1};
+  int accuracy_rate[ACCURACY_CASES] = '{
+      40000, 10000, 10000, 40000, 40000, 10000, 10000, 40000, 40000, 10000, 10000, 40000
+  };
+  int accuracy_samples[ACCURACY_CASES] = '{
+      512, 256, 256, 512, 512, 256, 1024, 2048, 2048, 1024, 1024, 2048
+  };
+  int accuracy_bands;
+  int accuracy_missed;
+
+  task automatic accuracy_fields(int index, int lines);
+    int probe = accuracy_probe[index];
     hbf_tb_sw_event_default();
-    set_field("lines", 8);
-    set_field("samples", 2048);
-    set_field("line_pos0", 40 * 256);
-    set_field("line_pos_step", 6 * 256);
+    set_field("probe", probe);
+    set_field("tx_mode", accuracy_mode[index]);
+    set_field("fs_khz", accuracy_rate[index]);
+    set_field("samples", accuracy_samples[index]);
+    set_field("lines", lines);
     set_field("fnum", 48);
-    write_current(0);
-    start(1);
-    for (int t = 0; t < 4; t++) begin
-      real whole;
-      hbf_model_scene_level(4000, 0);
-      hbf_model_scene_pulse(centre_khz[t], 60);
-      hbf_model_scene(scene[t], seed + t);
-      fire();
-      drain();
-      whole = hbf_model_accuracy_db(t, 0, 2048);
-      $display("accuracy: trigger %0d %s at %0d kHz: %.1f dB", t,
-               scene[t] == SCENE_POINTS ? "points" : "speckle", centre_khz[t], whole);
-      for (int band = 0; band < 2048; band += 256)
-      $display(
-          "accuracy:   depth %4d to %4d: %.1f dB",
-          band,
-          band + 255,
-          hbf_model_accuracy_db(
-              t, band, 256
-          )
-      );
-      check(whole >= target[t], $sformatf(
-            "accuracy %.1f dB below the %.0f dB target", whole, target[t]));
+    set_field("rf_shift", 13);
+    set_field("tx_source_x", 0);
+    set_field("tx_source_z", (probe == 0) ? 20 * 8000 : 30 * 8000);
+    set_field("tx_angle", (probe == 0) ? 6 * STEER_PER_DEGREE : 0);
+    if (probe == 2) begin
+      set_field("line_pos0", 8064);
+      set_field("steer0", -30 * STEER_PER_DEGREE);
+      set_field("steer_step", 60 * STEER_PER_DEGREE / (lines - 1));
+    end else begin
+      set_field("line_pos0", 40 * 256);
+      set_field("line_pos_step", 48 * 256 / (lines - 1));
+    end
+  endtask
+
+  // Every depth band of a trigger against its target, with the error split
+  // into its causes. A band 30 dB below the rms of the whole line holds no
+  // echo to speak of, so it is shown but not judged.
+  function automatic void accuracy_report(int number, int index, int scene, int divisor);
+    string probe_names[3] = '{"linear", "convex", "phased"};
+    string name = $sformatf("%s %s %0d MS/s %s fs/%0d", probe_names[accuracy_probe[index]],
+                            accuracy_mode[index] ? "plane" : "focused",
+                            accuracy_rate[index] / 1000, (scene == SCENE_SPECKLE) ? "speckle" : "points",
+                            divisor);
+    real target = (divisor == 8) ? 50.0 : 40.0;
+    real peak;
+    real rms;
+    real whole[4];
+    int found = hbf_model_accuracy_parts(number, 0, accuracy_samples[index], peak, rms, whole[0],
+                                         whole[1], whole[2], whole[3]);
+    check(found != 0, $sformatf("accuracy: trigger %0d has no signal", number));
+    check(peak < 8191.5, $sformatf("accuracy: trigger %0d echo peak %.0f clips the ADC", number, peak));
+    $display("accuracy: trigger %0d %s: %.1f dB (delay step %.1f, interpolator %.1f, fixed point %.1f)",
+             number, name, whole[0], whole[1], whole[2], whole[3]);
+    for (int band = 0; band < accuracy_samples[index]; band += ACCURACY_BAND) begin
+      real band_peak;
+      real band_rms;
+      real part[4];
+      bit quiet;
+      string verdict;
+      if (hbf_model_accuracy_parts(number, band, ACCURACY_BAND, band_peak, band_rms, part[0], part[1],
+                                   part[2], part[3]) == 0)
+        continue;
+      quiet = 20.0 * $log10(rms / band_rms) > ACCURACY_WEAK_BAND_DB;
+      if (!quiet) begin
+        accuracy_bands++;
+        if (part[0] < target) accuracy_missed++;
+      end
+      verdict = quiet ? " no signal" : ((part[0] < target) ? " MISSED" : "");
+      $display("accuracy:   depth %5d to %5d: %.1f dB (delay step %.1f, interpolator %.1f, fixed point %.1f)%s",
+               band, band + ACCURACY_BAND - 1, part[0], part[1], part[2], part[3], verdict);
+    end
+  endfunction
+
+  // Error against the double-precision beamformer, per case and depth band:
+  // linear, convex and phased probes, focused and plane-wave transmits, 40
+  // and 10 MS/s, each with points on its lines and with speckle, with the
+  // pulse centred at fs/8 and at fs/4. The first six cases are shallow to
+  // keep the run short. +long adds the other combination of each probe and
+  // transmit with the rates, deeper and with more lines.
+  task automatic test_accuracy();
+    bit long_run = $test$plusargs("long");
+    int cases = long_run ? ACCURACY_CASES : ACCURACY_CASES / 2;
+    int lines = long_run ? 8 : 4;
+    int sets = 4;
+    int total = sets * cases;
+
+    if (long_run) watchdog_cycles = 20_000_000;
+    else watchdog_cycles = 4_000_000;
+    prepare();
+    for (int entry = 0; entry < cases; entry++) begin
+      accuracy_fields(entry, lines);
+      set_field("line_base", entry * lines);
+      set_field("frame_first", entry == 0);
+      set_field("frame_last", entry == cases - 1);
+      write_current(entry);
+    end
+    start(cases);
+    for (int number = 0; number <= total; number++) begin
+      if (number < total) begin
+        int scene = (number / cases < 2) ? SCENE_LINE_POINTS : SCENE_SPECKLE;
+        int divisor = (number / cases) % 2 ? 4 : 8;
+        hbf_model_scene_level((scene == SCENE_SPECKLE) ? 1200 : 1000, 0);
+        hbf_model_scene_pulse(accuracy_rate[number % cases] / divisor, ACCURACY_BANDWIDTH);
+        hbf_model_scene(scene, seed + number);
+        fire();
+      end else begin
+        drain();
+      end
+      if (number > 0) begin
+        int last = number - 1;
+        accuracy_report(last, last % cases, (last / cases < 2) ? SCENE_LINE_POINTS : SCENE_SPECKLE,
+                        (last / cases) % 2 ? 4 : 8);
+      end
     end
     compare_image();
     check_counters();
+    $display("accuracy: %0d of %0d depth bands below their target", accuracy_missed, accuracy_bands);
+    check(accuracy_bands > 0, "accuracy: no depth band was judged");
+    check(accuracy_missed == 0, $sformatf(
+          "accuracy: %0d of %0d depth bands below their target", accuracy_missed, accuracy_bands));
   endtask
 
   // three-angle compounding at full rate with a slow, throttled memory
@@ -679,6 +766,8 @@
     settle();
   endtask
 
+  `include "hbf_tb_tests_geom.svh"
+
   initial begin
     startup();
     u_adc.set_rate(40000);
@@ -709,6 +798,7 @@
       "table_swap": test_table_swap();
       "axi_errors": test_axi_errors();
       "iq_full": test_iq_full();
+      "geometry_sweep": test_geometry_sweep();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test();
