@@ -17,12 +17,35 @@ Reference model
 the datapath pages. It decodes the register writes of a test, decides which
 event runs at each trigger, and predicts the DRAM image: line headers, sample
 blocks, compounding and descriptors. It also generates the echo data of a test
-(point-target grids and speckle phantoms, with the event's transmit pulse and
-geometry) and carries a double-precision delay-and-sum beamformer with exact
-delays and the exact echo, from which the delay and output accuracy are
-measured. ``make -C dv/model check`` runs the model's own checks, such as its
-delays against the double-precision delays over a sweep of probes and
-transmit modes.
+(point-target grids, points on the lines of the event and speckle phantoms,
+with the event's transmit pulse and geometry) and carries a double-precision
+delay-and-sum beamformer with exact delays and the exact echo, from which the
+delay and output accuracy are measured. ``make -C dv/model check`` runs the
+model's own checks, such as its delays against the double-precision delays
+over a sweep of probes and transmit modes, and the tracker's residual search
+against the closed form of the delay page.
+
+The output error is split into three parts that add up to it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Compared signals
+   * - delay step
+     - the exact echo at the applied delays against the exact echo at the
+       double-precision delays
+   * - interpolator
+     - the loaded table, with its rows blended exactly by the sub-phase, in
+       double precision on the unrounded echo, against the exact echo at the
+       applied delays
+   * - fixed point
+     - the bit-true output against that filter (ADC rounding, the blend and
+       output roundings and saturation)
+
+The test pulse is a Gaussian-modulated cosine with a fractional bandwidth of
+60% at -6 dB, the pulse of the lane page. ``make -C dv/model accuracy`` prints
+the figures of the top-level accuracy cases from the model alone.
 
 Top-level testbench
 -------------------
@@ -45,7 +68,9 @@ Top-level testbench
        assertions; the whole memory image is compared with the model's
    * - delay monitor
      - bound into every ``hbf_dly``; compares every lane delay with the
-       model's bit-true delay and with the double-precision delay
+       model's bit-true delay in 1/128 sample, and every delay of a lane with
+       a nonzero weight with the double-precision delay within 1/16 sample,
+       and reports the largest, mean and mean magnitude error
 
 Top-level tests
 ---------------
@@ -68,8 +93,13 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
      - steering, line positions, focal depths and depths to 16,384 samples;
        every delay against the double-precision delay, maximum and mean error
    * - ``accuracy``
-     - output error against the double-precision beamformer, point targets and
-       speckle, fs/8 and fs/4, per depth band
+     - output error against the double-precision beamformer per case and depth
+       band of 256 samples, split into delay step, interpolator and fixed
+       point: linear, convex and phased probes, focused and plane-wave
+       transmits, 40 and 10 MS/s, points on the lines and speckle, pulses
+       centred at fs/8 (target 50 dB) and fs/4 (target 40 dB). A band more
+       than 30 dB below the rms of its whole line is shown but not judged.
+       ``+long`` runs twelve deeper cases with more lines
    * - ``throughput``
      - 8 lines at 40 MS/s with compounding, 500 ns latency, write-ready low
        half the time
@@ -102,6 +132,13 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
      - AXI read and write error responses
    * - ``iq_full``
      - 8 lines at 40 MS/s with I/Q, decimation 1 and 64 taps
+   * - ``geometry_sweep``
+     - linear, convex and phased probes with focused, plane-wave and
+       diverging transmits, lines steered to both sides, one event to 16,384
+       samples; the middle line of every event starts on an element (zero
+       distance, one-element aperture); delay monitor and DRAM image.
+       ``+heavy`` takes every event to 16,384 samples with nine lines, at 40
+       and at 10 MS/s
 
 Unit testbenches
 ----------------

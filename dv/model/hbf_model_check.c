@@ -281,7 +281,7 @@ static void setup_block(int slots)
   load_tables(17);
   load_probe(0, HBF_KIND_LINEAR, 128, 300e-6, 0.0);
   load_probe(1, HBF_KIND_CONVEX, 128, 400e-6, 50e-3);
-  load_probe(2, HBF_KIND_PHASED, 64, 150e-6, 0.0);
+  load_probe(2, HBF_KIND_PHASED, 64, 200e-6, 0.0);
   load_iq_set(0, 32, 0.1);
   write_register(HBF_FB_BASE_LO, 0x10000000u);
   write_register(HBF_FB_SLOT_STRIDE, 0x00400000u);
@@ -1200,7 +1200,8 @@ static hbf_event_t accuracy_event(const struct accuracy_case *setup, int lines)
   return event;
 }
 
-/* the design's default interpolator table, as the top-level tests load it */
+/* the design's default interpolator table and the window, as the top-level
+ * tests load them */
 static int load_default_table(void)
 {
   FILE *file = fopen(HBF_INTERP_COEFS, "r");
@@ -1209,6 +1210,9 @@ static int load_default_table(void)
 
   if (!file)
     return 0;
+  for (count = 0; count < 256; count++)
+    write_register(HBF_TBL_WINDOW(count), (unsigned)lround(32768.0 * (0.5 + 0.5 * cos(HBF_PI * count / 256.0))));
+  count = 0;
   while (count < 17 * 8 && fgets(text, sizeof(text), file)) {
     long value;
 
@@ -1224,9 +1228,9 @@ static int load_default_table(void)
 static void check_accuracy(int long_run)
 {
   static const struct accuracy_case cases[] = {
-      {"linear focused", 0, HBF_TX_FOCUSED, 40000, 1024}, {"linear plane", 0, HBF_TX_PLANE, 10000, 512},
-      {"convex focused", 1, HBF_TX_FOCUSED, 10000, 512},  {"convex plane", 1, HBF_TX_PLANE, 40000, 1024},
-      {"phased focused", 2, HBF_TX_FOCUSED, 40000, 1024}, {"phased plane", 2, HBF_TX_PLANE, 10000, 512},
+      {"linear focused", 0, HBF_TX_FOCUSED, 40000, 512},  {"linear plane", 0, HBF_TX_PLANE, 10000, 256},
+      {"convex focused", 1, HBF_TX_FOCUSED, 10000, 256},  {"convex plane", 1, HBF_TX_PLANE, 40000, 512},
+      {"phased focused", 2, HBF_TX_FOCUSED, 40000, 512},  {"phased plane", 2, HBF_TX_PLANE, 10000, 256},
       {"linear focused", 0, HBF_TX_FOCUSED, 10000, 1024}, {"linear plane", 0, HBF_TX_PLANE, 40000, 2048},
       {"convex focused", 1, HBF_TX_FOCUSED, 40000, 2048}, {"convex plane", 1, HBF_TX_PLANE, 10000, 1024},
       {"phased focused", 2, HBF_TX_FOCUSED, 10000, 1024}, {"phased plane", 2, HBF_TX_PLANE, 40000, 2048},
