@@ -529,7 +529,8 @@ Every test is self-checking and runs with a fixed seed (``+seed=N``).
        credit loop at one frame per boundary
 
 The engine testbench replaces ``hbf_dly`` with a behavioural stand-in whose
-delays follow a simple rule known to the reference, and it drives the ring
-responses and the context state itself. A window that is read before it is
-written fails the test through its ``unwritten`` flag. The testbench selects
+delays, with every phase and sub-phase, follow a simple rule known to the
+reference, and it drives the ring responses and the context state itself. A
+window that is read before it is written fails the test through its
+``unwritten`` flag. The testbench selects
 the engine index with ``+define+HBF_TB_ENGINE=e`` (1 by default).
