@@ -97,7 +97,7 @@ Not built
    * - choice of interpolator table per event
      - not built. One 17-row table of 8 taps cannot hold the interpolation
        error well below both accuracy targets. For a 60% pulse the default
-       table reaches -52.3 dB at fs/8 and -41.5 dB at fs/4 (mean over the
+       table reaches -54.7 dB at fs/8 and -41.2 dB at fs/4 (mean over the
        128 delay fractions), and a table designed for fs/4 alone reaches
        -44.4 dB at fs/4 but only -31.6 dB at fs/8. Events would select one
        of two loadable tables, as ``hbf_iq`` selects its coefficient set

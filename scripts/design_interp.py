@@ -5,8 +5,8 @@ Row r delays the window by 3 + r/16 samples. Rows 0 and 16 are impulses, and
 rows 1 to 15 are weighted least-squares fits rounded to signed Q1.14. The
 weighting is the power spectrum of a Gaussian pulse of 60% fractional
 bandwidth at -6 dB, summed over centre frequencies from fs/32 to fs/4, with
-the weight of each centre adjusted until the margins to the output-accuracy
-targets are equal. Each lane blends rows p and p + 1 by the sub-phase, so
+the weight of each centre adjusted until the margins to the interpolator's
+share of the output-accuracy targets are equal. Each lane blends rows p and p + 1 by the sub-phase, so
 the error is measured on the blended, quantized filters at all 128 delay
 fractions. The table is written one coefficient per line in TBL_INTERP
 order (row * 8 + tap).
@@ -33,6 +33,10 @@ ITERATIONS = 20
 # error target in dB below the signal for a pulse centred up to each edge
 TARGETS = ((1 / 8, 50.0), (1 / 4, 40.0))
 
+# the interpolator's share of each target: what the worst delay-step error of
+# the model's accuracy cases (52.2 dB at fs/8, 46.4 dB at fs/4) leaves of it
+BUDGETS = ((1 / 8, 54.0), (1 / 4, 41.1))
+
 
 def pulse_power(centre):
     half_width = 0.5 * centre * BANDWIDTH
@@ -41,11 +45,11 @@ def pulse_power(centre):
     return power / power.sum()
 
 
-def target_db(centre):
-    for edge, target in TARGETS:
+def target_db(centre, limits=TARGETS):
+    for edge, target in limits:
         if centre <= edge + 1e-12:
             return target
-    return TARGETS[-1][1]
+    return limits[-1][1]
 
 
 def design_row(delay, weight):
@@ -99,14 +103,14 @@ def main():
                         default=root / "dv" / "tests" / "cases" / "interp_coefs.txt")
     args = parser.parse_args()
 
-    targets = np.array([target_db(c) for c in CENTRES])
+    budgets = np.array([target_db(c, BUDGETS) for c in CENTRES])
     scale = np.ones(len(CENTRES))
     best = None
     for _ in range(ITERATIONS):
         weight = sum(s * pulse_power(c) for s, c in zip(scale, CENTRES))
         fixed = design_table(weight)
         mean, _ = figures(fixed)
-        margin = -mean - targets
+        margin = -mean - budgets
         if best is None or margin.min() > best[0]:
             best = (margin.min(), fixed)
         scale *= 10 ** ((margin.mean() - margin) / 10)
@@ -123,11 +127,12 @@ def main():
             out.write(f"{int(value)}\n")
 
     mean, worst = figures(fixed)
+    targets = np.array([target_db(c) for c in CENTRES])
     status = 0
     print("centre   mean error  worst error  target")
     for centre, m, w, t in zip(CENTRES, mean, worst, targets):
         print(f"fs*{centre:.4f}  {m:7.1f} dB   {w:7.1f} dB  {-t:5.0f} dB")
-        status |= m > -t
+        status |= int(m > -t)
     return status
 
 

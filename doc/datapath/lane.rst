@@ -402,7 +402,10 @@ frequencies from fs/32 to fs/4. The test pulse is a Gaussian-modulated cosine
 with a fractional bandwidth of 60% at -6 dB, which is typical of the
 conventional probes the scanner drives. The weight of each centre frequency
 is adjusted by the script until the margins of the interpolation error to the
-output-accuracy targets (50 dB up to fs/8, 40 dB above) are equal.
+interpolator's share of the output-accuracy targets are equal. The share is
+what the largest error of the 1/128-sample delay step in the model's accuracy
+cases (52.2 dB below the output at fs/8 and 46.4 dB at fs/4) leaves of each
+target, which is 54.0 dB up to fs/8 and 41.1 dB above.
 
 The error figure is the energy of the difference between the test pulse
 filtered by the blended, quantized filter and the same pulse ideally delayed,
@@ -417,43 +420,42 @@ script prints it for each centre frequency.
      - Worst fraction
      - Target
    * - fs/32
-     - -51.6 dB
-     - -48.5 dB
+     - -54.1 dB
+     - -51.1 dB
      - -50 dB
    * - fs/16
-     - -58.4 dB
-     - -55.2 dB
+     - -60.1 dB
+     - -56.8 dB
      - -50 dB
    * - 3 fs/32
-     - -51.5 dB
-     - -48.2 dB
+     - -54.1 dB
+     - -50.6 dB
      - -50 dB
    * - fs/8
-     - -52.3 dB
-     - -48.9 dB
+     - -54.7 dB
+     - -51.6 dB
      - -50 dB
    * - 5 fs/32
-     - -50.6 dB
-     - -47.6 dB
+     - -49.5 dB
+     - -46.5 dB
      - -40 dB
    * - 3 fs/16
-     - -47.6 dB
-     - -44.6 dB
+     - -46.7 dB
+     - -43.6 dB
      - -40 dB
    * - 7 fs/32
-     - -46.9 dB
-     - -43.9 dB
+     - -46.3 dB
+     - -43.3 dB
      - -40 dB
    * - fs/4
-     - -41.5 dB
-     - -38.6 dB
+     - -41.2 dB
+     - -38.3 dB
      - -40 dB
 
-One table of 8 taps leaves about 1.5 dB of margin at fs/32, fs/8 and fs/4
-before the delay rounding and the rest of the datapath add their error. A
-table weighted for the fs/4 pulse alone reaches -44.4 dB there, but only
--31.6 dB at fs/8. With a pulse of 70% bandwidth the fs/4 figure of such a
-table drops to -38.8 dB.
+One table of 8 taps cannot serve the whole band with much margin. A table
+weighted for the fs/4 pulse alone reaches -44.4 dB there, but only -31.6 dB
+at fs/8, and with a pulse of 70% bandwidth its fs/4 figure drops to
+-38.8 dB.
 
 Weighting and product
 ---------------------

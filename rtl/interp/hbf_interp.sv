@@ -89,7 +89,7 @@ module hbf_interp
       // but the sum is exact because (8 - s) * low + s * high fits BLEND_W
       for (int t = 0; t < TAPS; t++) begin
         blend_q[l][t] <= (blend_t'(base_q[l][t]) <<< SUBPHASE_W)
-            + blend_t'(diff_q[l][t]) * blend_t'($signed({1'b0, sub_q[l]}));
+            + blend_t'(diff_q[l][t]) * blend_t'(sub_q[l]);
         blend_data_q[l][t] <= data_q[l][t];
       end
 

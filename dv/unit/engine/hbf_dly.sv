@@ -102,8 +102,10 @@ module hbf_dly
       channel = int'(dly.cmd_group) * LANES + l;
       delay   = lane_delay(dly.setup[dly.cmd_ctx[0]][dly.cmd_slot], channel, int'(dly.cmd_depth));
       index_pipe[0][l] <= DELAY_W'(delay >>> 4);
-      frac_pipe[0][l]  <= {PHASE_W'(delay), SUBPHASE_W'(lane_subphase(channel, int'(dly.cmd_depth)))};
-      dir_pipe[0][l]   <= lane_dir_ok(channel, int'(dly.cmd_depth));
+      frac_pipe[0][l] <= {
+        PHASE_W'(delay), SUBPHASE_W'(lane_subphase(channel, int'(dly.cmd_depth)))
+      };
+      dir_pipe[0][l] <= lane_dir_ok(channel, int'(dly.cmd_depth));
     end
     for (int d = 1; d < DLY_LAT; d++) begin
       index_pipe[d] <= index_pipe[d-1];

@@ -43,9 +43,9 @@ package hbf_lane_ref_pkg;
     int phase;
     int sub;
     phase = frac / 8;
-    sub = frac % 8;
-    low = 0;
-    high = 0;
+    sub   = frac % 8;
+    low   = 0;
+    high  = 0;
     for (int t = 0; t < 8; t++) begin
       low += longint'(coef[phase][t]) * longint'(data[t]);
       high += longint'(coef[phase+1][t]) * longint'(data[t]);

@@ -8,6 +8,7 @@ module hbf_tb_interp;
   localparam int unsigned WATCHDOG = 200000;
   localparam int unsigned RUN_CYCLES = 2500;
   localparam int unsigned TABLE_WORDS = INTERP_ROWS * TAPS;
+  localparam real PI = 3.14159265358979;
 
   typedef enum int {
     TABLE_RANDOM,
@@ -58,14 +59,14 @@ module hbf_tb_interp;
     longint total;
     longint scaled;
     phase = frac / 8;
-    sub = frac % 8;
-    low = 0;
-    high = 0;
+    sub   = frac % 8;
+    low   = 0;
+    high  = 0;
     for (int t = 0; t < TAPS; t++) begin
       low += longint'(coef_model[phase][t]) * longint'(data[t]);
       high += longint'(coef_model[phase+1][t]) * longint'(data[t]);
     end
-    total = longint'(8 - sub) * low + longint'(sub) * high;
+    total  = longint'(8 - sub) * low + longint'(sub) * high;
     scaled = (total + 32768) >>> 16;
     if (scaled > 32767) return 32767;
     if (scaled < -32768) return -32768;
@@ -73,7 +74,9 @@ module hbf_tb_interp;
   endfunction
 
   function automatic sample_t random_sample(input table_mode_e mode);
-    case ($urandom_range(0, 7))
+    int pick;
+    pick = $urandom_range(0, 7);
+    case (pick)
       0: return (mode == TABLE_EXTREME) ? sample_t'(-8192) : sample_t'(8191);
       1: return (mode == TABLE_EXTREME) ? sample_t'(8191) : sample_t'(-8192);
       default: return sample_t'($urandom);
@@ -99,6 +102,8 @@ module hbf_tb_interp;
   function automatic int table_value(input table_mode_e mode, input int row, input int tap);
     real delay;
     real x;
+    real sinc;
+    real window;
     case (mode)
       TABLE_RANDOM: return $urandom_range(0, 65535);
       TABLE_EXTREME: return (tap % 2 == 0) ? 32767 : -32768;
@@ -109,8 +114,9 @@ module hbf_tb_interp;
         delay = real'(WINDOW_PRE) + real'(row) / 16.0;
         x = real'(tap) - delay;
         if (x == 0.0) return 16384;
-        return int'(16384.0 * $sin(3.14159265358979 * x) / (3.14159265358979 * x)
-                    * (0.54 + 0.46 * $cos(3.14159265358979 * x / 4.5)));
+        sinc   = $sin(PI * x) / (PI * x);
+        window = 0.54 + 0.46 * $cos(PI * x / 4.5);
+        return int'(16384.0 * sinc * window);
       end
     endcase
   endfunction
@@ -142,7 +148,8 @@ module hbf_tb_interp;
       @(negedge clk);
       if (c >= LATENCY) begin
         if (out_valid !== expected_valid[c-LATENCY]) begin
-          $fatal(1, "cycle %0d: out_valid %b, expected %b", c, out_valid, expected_valid[c-LATENCY]);
+          $fatal(1, "cycle %0d: out_valid %b, expected %b", c, out_valid,
+                 expected_valid[c-LATENCY]);
         end
         for (int l = 0; l < LANES; l++) begin
           int want;
