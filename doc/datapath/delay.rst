@@ -531,14 +531,24 @@ be written over the unloaded block 0.
 ``hbf_geom`` counts the events it has begun to prepare and, for every engine,
 the changes of ``eng_ctx``, each modulo 16. It starts preparing the event with
 count ``k`` only when every engine has left at least ``k - 1`` events, so that
-each engine has finished the older event in the same buffer, and that has held
-for 32 cycles. Comparing ``eng_ctx`` with the context number is not enough,
-because an engine three events behind sits on a context of the other buffer.
-The engine's ``release_valid`` for the older context must arrive within those
-32 cycles, because it clears the status flags of the buffer. Re-seeds of a
-context being run have priority over the first seeds of the next one.
-``prep_done`` is pulsed after the ``done_valid`` of block 0 of the event's last
-line.
+each engine has finished the older event in the same buffer, when no seed job
+of that buffer is still in flight, and when both have held for 32 cycles.
+Comparing ``eng_ctx`` with the context number is not enough, because an engine
+three events behind sits on a context of the other buffer. The engine's
+``release_valid`` for the older context must arrive within those 32 cycles,
+because it clears the status flags of the buffer. Re-seeds of a context being
+run have priority over the first seeds of the next one. ``prep_done`` is
+pulsed after the last line's block 0 has been collected.
+
+An engine can leave an event before its seeds arrive, for example when the
+event is skipped, and its release then clears the buffer before the seeds
+land. ``hbf_geom`` therefore sends no ``setup_valid`` and no ``done_valid`` of
+a block to an engine whose count of left events shows that it has left the
+event, decided two cycles before ``setup_valid`` (or ``done_valid`` when the
+block has no setup). The seed rows are still written. A setup or done that is
+sent reaches ``hbf_dly`` at most four cycles after the engine left, well
+before its release, which follows the leave by ``GROUPS + DLY_LAT + 2``
+cycles.
 
 Reset
 -----
@@ -633,23 +643,52 @@ Three unit testbenches compare the RTL bit for bit with a C reference model of
 this page (``dv/unit/dly/hbf_delay_ref.c``). The same file computes the
 double-precision round-trip delay of the configured geometry, from the
 physical units and without any fixed-point step, and every applied delay is
-checked against it within 1 u (1/16 sample).
+checked against it within 1 u (1/16 sample). Errors below are in 1/16 sample,
+seed 1.
 
 .. list-table::
    :header-rows: 1
+   :widths: 18 44 38
 
    * - Test
      - What it covers
+     - Result
    * - ``make unit-dly``
-     - ``hbf_dly`` fed with seeds from the model. Linear, convex and phased
-       probes, focused, plane and diverging transmits, steering to both
-       sides, directivity cutoffs and depths to 16,384 samples. One event has
-       its line origin on an element (zero distance at depth 0).
+     - ``hbf_dly`` fed with seeds from the model. Linear probe (128
+       elements, 0.3 mm), convex probe (60 mm radius, 0.45 mm pitch) and
+       phased probe (64 elements, 0.2 mm). Focused, plane and diverging
+       transmits, 10 to 40 MS/s, steering from -0.6 to 0.6 rad, directivity
+       cutoffs of 0, 0.5 and 0.71. The first event has its line origin on
+       element 40 (zero distance at depth 0). The default run takes one line
+       of the 10 MS/s linear and the phased focused events to 16,384 samples
+       and stops the others at 3,072.
+     - 10,767,360 lane delays bit-exact, 7 of them at zero distance. Error
+       at most 0.0946, mean magnitude 0.0326, rms 0.0383, mean 0.0053.
+   * - ``unit-dly`` with ``+sweep``
+     - Every line of every event to its full depth (16,384 samples for all
+       but the first and a 1,000-sample steered event).
+     - 48,516,096 lane delays bit-exact. Error at most 0.0990, mean
+       magnitude 0.0325, rms 0.0382, mean 0.0049, none above 1/16 sample.
    * - ``make unit-geom``
      - ``hbf_geom`` and one ``hbf_dly`` from table writes and
        ``prep_valid``: line constants, seed rows, line setup, transmit seeds
-       and the lane delays of engine 0, with re-seeds, a focal crossing
-       inside a line and a reset in the middle of an event.
+       and the lane delays of engine 0 for linear (focused, plane,
+       diverging), phased and convex events, with re-seeds, 32 lines at
+       10 MS/s, a focal crossing inside a line and a reset in the middle of
+       an event with a table write in the first cycle after it.
+     - 1,304 seed rows, 120 line setups, 163 transmit seeds and 1,579,312
+       lane delays bit-exact.
    * - ``make unit-seed_load``
-     - ``hbf_geom`` with all eight ``hbf_dly`` over a sequence of events,
-       each prepared while the one before it runs.
+     - ``hbf_geom`` with all eight ``hbf_dly`` over seven events of 8, 32, 4,
+       16, 32, 8 and 8 lines, each prepared while the one before it runs. The
+       engines skip the fifth as soon as its preparation begins, so its seeds
+       arrive after their releases, and the seventh then runs in its buffer.
+     - 4,632,576 lane delays, 1,568 seed rows and 164 transmit seeds
+       bit-exact, 32 rows of the skipped event after the release of engine 0
+       and no setup or done sent to an engine after it left. No frame waited
+       for re-seeds.
+
+The sweep runs with ``./hbf_tb_dly +sweep`` in ``build/unit/dly`` after
+``make unit-dly``. Only the full size (``GROUPS = 8``) is simulated. The
+reduced size passes Verilator lint and slang. The tracker loop has not been
+timed through synthesis.

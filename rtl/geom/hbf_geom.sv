@@ -203,16 +203,16 @@ module hbf_geom (
   logic [LINE_W:0] first_done;
   logic [LINE_W:0] first_issued;
 
-  // The buffer is free once every engine has left the event two before the
-  // one prepared. Events are counted wider than the context number because an
-  // engine three events behind sits on a context of the other buffer, and an
-  // engine with no lines can run up to four events ahead.
+  // a buffer is free once every engine has left the event two before the one
+  // prepared; laps are wider than the context number, because an engine can
+  // sit three events behind or, with no lines, up to four events ahead
   localparam int unsigned LAP_W = CTX_W + 2;
 
   ctx_t eng_ctx_seen[ENGINES];
   logic [LAP_W-1:0] eng_left[ENGINES];
   logic [LAP_W-1:0] prep_count;
   logic prep_begin;
+  logic jobs_idle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -235,7 +235,7 @@ module hbf_geom (
   end
 
   always_comb begin
-    buffer_free = 1'b1;
+    buffer_free = jobs_idle;
     for (int e = 0; e < ENGINES; e++) begin
       logic signed [LAP_W-1:0] lead;
       lead = $signed(eng_left[e] - prep_count + LAP_W'(1));
@@ -823,6 +823,48 @@ module hbf_geom (
     end
   end
 
+  // seed jobs in flight per buffer; a new event is prepared in a buffer only
+  // when none is left, so a late re-seed never lands on its first seeds
+  localparam int unsigned JOB_COUNT_W = $clog2(JOB_DEPTH + 3);
+
+  logic [JOB_COUNT_W-1:0] jobs_in_flight[2];
+  logic [LAP_W-1:0] event_lap[2];
+  logic select_buffer;
+  logic collect_left;
+
+  assign select_buffer = reseed_found ? reseed_buffer : prep_buffer;
+  assign jobs_idle = (jobs_in_flight[prep_buffer] == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < 2; b++) begin
+        jobs_in_flight[b] <= '0;
+        event_lap[b] <= '0;
+      end
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        jobs_in_flight[b] <= jobs_in_flight[b] + JOB_COUNT_W'(line_read && select_buffer == b[0]) -
+            JOB_COUNT_W'(collect_state == C_DONE && collect_job.buffer == b[0]);
+      end
+      if (prep_begin) begin
+        event_lap[prep_buffer] <= prep_count;
+      end
+    end
+  end
+
+  // an engine that has already left the event (a skipped one, say) gets no
+  // setup and no done, because its release may have passed and nothing else
+  // would clear the status before the next event in the buffer
+  always_ff @(posedge clk) begin
+    if (collect_state == C_ROUND) begin
+      logic [ENGINE_W-1:0] engine;
+      logic signed [LAP_W-1:0] lead;
+      engine = ENGINE_W'(collect_job.line % ENGINES);
+      lead   = $signed(eng_left[engine] - event_lap[collect_job.buffer] - LAP_W'(1));
+      collect_left <= (lead >= 0);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       collect_state <= C_IDLE;
@@ -837,11 +879,11 @@ module hbf_geom (
         C_IDLE:  if (job_pop) collect_state <= C_ROUND;
         C_ROUND: collect_state <= (collect_job.block == '0) ? C_SETUP : C_DONE;
         C_SETUP: begin
-          seed.setup_valid <= 1'b1;
+          seed.setup_valid <= !collect_left;
           collect_state <= C_DONE;
         end
         C_DONE: begin
-          seed.done_valid <= 1'b1;
+          seed.done_valid <= !collect_left;
           collect_state   <= C_IDLE;
         end
         default: collect_state <= C_IDLE;

@@ -9,7 +9,8 @@ module hbf_tb_seed_load;
 
   localparam int unsigned WATCHDOG = 3_000_000;
   localparam int PROBE = 0;
-  localparam int EVENTS = 4;
+  localparam int EVENTS = 7;
+  localparam int SKIPPED = 4;
 
   logic clk;
   logic rst_n;
@@ -39,7 +40,10 @@ module hbf_tb_seed_load;
   int event_lines[EVENTS];
   int event_samples[EVENTS];
   int event_period[EVENTS];
+  logic [EVENTS-1:0] event_begun;
   logic [EVENTS-1:0] event_prepared;
+  int skip_cycle;
+  int late_rows;
   int engines_done[EVENTS];
   longint results_checked;
   longint rows_checked;
@@ -73,6 +77,10 @@ module hbf_tb_seed_load;
         end
       end
       rows_checked++;
+      if (skip_cycle != 0 && cycle > skip_cycle + DLY_LAT + 3 && !event_prepared[SKIPPED] &&
+          seed.wr_buf == 1'(SKIPPED % 2) && seed.wr_engine == '0) begin
+        late_rows++;
+      end
     end
     if (rst_n && seed.done_valid) begin
       int line;
@@ -88,6 +96,10 @@ module hbf_tb_seed_load;
           seed.done_tx.distance != DIST_W'(distance)) begin
         $fatal(1, "transmit seed buffer %0d line %0d block %0d differs from the model",
                seed.done_buf, line, seed.done_block);
+      end
+      if (skip_cycle != 0 && cycle > skip_cycle + 8 && !event_prepared[SKIPPED] &&
+          seed.done_buf == 1'(SKIPPED % 2) && seed.done_engine == '0) begin
+        $fatal(1, "seeds of the skipped event sent to engine 0 after it left");
       end
       pending_block[seed.done_buf][seed.done_engine][seed.done_slot] <= int'(seed.done_block) + 1;
       dones_checked++;
@@ -161,8 +173,24 @@ module hbf_tb_seed_load;
         int slots;
         int frame_cycles;
         int start;
-        while (!event_prepared[ctx]) @(negedge clk);
         buffer = ctx % 2;
+
+        // a skipped event is left as soon as its preparation has begun, so
+        // that most of its seeds arrive after the release
+        if (ctx == SKIPPED) begin
+          while (!event_begun[ctx]) @(negedge clk);
+          if (e == 0) skip_cycle = cycle;
+          ctl.eng_ctx[e] = ctx_t'((ctx + 1) % CONTEXTS);
+          repeat (DLY_LAT + 2) @(negedge clk);
+          dly.release_valid = 1'b1;
+          dly.release_buf   = buffer[0];
+          @(negedge clk);
+          dly.release_valid = 1'b0;
+          engines_done[ctx]++;
+          continue;
+        end
+
+        while (!event_prepared[ctx]) @(negedge clk);
         slots = (event_lines[ctx] > e) ? (event_lines[ctx] - 1 - e) / ENGINES + 1 : 0;
         frame_cycles = event_period[ctx] / ((slots > 0) ? slots : 1);
         start = cycle;
@@ -260,9 +288,12 @@ module hbf_tb_seed_load;
   // previous one
   task automatic prepare(input int ctx, input int lines, input int samples, input int fs_khz,
                          input int period_cycles, input int steer0);
-    event_lines[ctx]   = lines;
+    int context_index;
+
+    context_index = ctx % CONTEXTS;
+    event_lines[ctx] = lines;
     event_samples[ctx] = samples;
-    event_period[ctx]  = period_cycles;
+    event_period[ctx] = period_cycles;
 
     // the model of a buffer changes only once the older event on it is checked
     if (ctx >= 2) begin
@@ -275,23 +306,24 @@ module hbf_tb_seed_load;
       for (int s = 0; s < SLOTS; s++) pending_block[ctx%2][e][s] = 0;
     end
     @(negedge clk);
-    ctl.ctx_cfg[ctx] = '0;
-    ctl.ctx_cfg[ctx].probe = 2'(PROBE);
-    ctl.ctx_cfg[ctx].tx_mode = TX_FOCUSED;
-    ctl.ctx_cfg[ctx].lines = 6'(lines);
-    ctl.ctx_cfg[ctx].samples = DEPTH_W'(samples);
-    ctl.ctx_cfg[ctx].fs_khz = 16'(fs_khz);
-    ctl.ctx_cfg[ctx].sound_mps = 12'(1540);
-    ctl.ctx_cfg[ctx].line_pos0 = 16'(4 * 256);
-    ctl.ctx_cfg[ctx].line_pos_step = 16'(3 * 256 + 50);
-    ctl.ctx_cfg[ctx].steer0 = 16'(steer0);
-    ctl.ctx_cfg[ctx].steer_step = 16'sd150;
-    ctl.ctx_cfg[ctx].tx_source_z = 24'(320000);
-    ctl.ctx_cfg[ctx].fnum = 8'd32;
-    ctl.ctx_allocated[ctx] = 1'b1;
+    ctl.ctx_cfg[context_index] = '0;
+    ctl.ctx_cfg[context_index].probe = 2'(PROBE);
+    ctl.ctx_cfg[context_index].tx_mode = TX_FOCUSED;
+    ctl.ctx_cfg[context_index].lines = 6'(lines);
+    ctl.ctx_cfg[context_index].samples = DEPTH_W'(samples);
+    ctl.ctx_cfg[context_index].fs_khz = 16'(fs_khz);
+    ctl.ctx_cfg[context_index].sound_mps = 12'(1540);
+    ctl.ctx_cfg[context_index].line_pos0 = 16'(4 * 256);
+    ctl.ctx_cfg[context_index].line_pos_step = 16'(3 * 256 + 50);
+    ctl.ctx_cfg[context_index].steer0 = 16'(steer0);
+    ctl.ctx_cfg[context_index].steer_step = 16'sd150;
+    ctl.ctx_cfg[context_index].tx_source_z = 24'(320000);
+    ctl.ctx_cfg[context_index].fnum = 8'd32;
+    ctl.ctx_allocated[context_index] = 1'b1;
     ctl.prep_valid = 1'b1;
     ctl.prep_ctx = ctx_t'(ctx);
     while (!ctl.prep_start) @(negedge clk);
+    event_begun[ctx] = 1'b1;
     @(negedge clk);
     ctl.prep_valid = 1'b0;
     while (!ctl.prep_done) @(negedge clk);
@@ -306,7 +338,10 @@ module hbf_tb_seed_load;
     dones_checked = 0;
     reseed_stalls = 0;
     reseed_stall_max = 0;
+    event_begun = '0;
     event_prepared = '0;
+    skip_cycle = 0;
+    late_rows = 0;
     for (int c = 0; c < EVENTS; c++) engines_done[c] = 0;
     rst_n = 1'b0;
     ctl.tbl_valid = 1'b0;
@@ -321,16 +356,24 @@ module hbf_tb_seed_load;
     load_probe(128, 2400);
 
     // 8 lines above 40 MS/s, then 32 lines at 10 MS/s prepared while the first
-    // runs, then two more, each prepared as soon as its buffer is free. The
+    // runs, then the others, each prepared as soon as its buffer is free. The
     // second event is a single seed block and the third leaves most slots
     // unused, so the fourth finds block 0 as the last load of buffer 1 there.
+    // The fifth is prepared once the engines are idle, they skip it as soon as
+    // its preparation begins, and the seventh takes its buffer.
     prepare(0, MAX_LINES / SLOTS, 1200, 40000, 8, -2000);
     prepare(1, MAX_LINES, 256, 10000, 33, -1500);
     prepare(2, MAX_LINES / 8, 600, 20000, 16, 1000);
     prepare(3, MAX_LINES / 2, 700, 20000, 16, 0);
+    while (engines_done[SKIPPED-1] != ENGINES) @(negedge clk);
+    prepare(SKIPPED, MAX_LINES, 256, 10000, 33, 500);
+    if (late_rows == 0) $fatal(1, "no seeds of the skipped event arrived after its release");
+    $display("%0d seed rows of the skipped event arrived after the release of engine 0", late_rows);
+    prepare(5, MAX_LINES / SLOTS, 300, 40000, 8, -800);
+    prepare(6, MAX_LINES / SLOTS, 300, 40000, 8, 800);
     for (int c = 0; c < EVENTS; c++) begin
       while (engines_done[c] != ENGINES) @(negedge clk);
-      ctl.ctx_allocated[c] = 1'b0;
+      if (c + CONTEXTS >= EVENTS) ctl.ctx_allocated[c%CONTEXTS] = 1'b0;
       $display("ctx %0d finished at cycle %0d", c, cycle);
     end
 
