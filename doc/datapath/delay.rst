@@ -584,8 +584,10 @@ Latency and throughput
    * - event constants
      - about 250 cycles before the first line
 
-Each search step is one subtract of the residual and a select, and the next
-step's term is formed beside it, so a cycle holds two dependent subtracts.
+A cycle holds two search steps. The first step's subtract and both possible
+subtracts of the second (one for each outcome of the first) are formed side by
+side from the residual and the term, so a pair costs one three-input subtract
+and two selects, and the terms of the next pair are formed beside them.
 The state written in the eighth cycle is read by the next command of the same
 slot and group, which comes at least 8 cycles later. The transmit state of a
 slot is advanced by the frame's first command (group
@@ -662,8 +664,9 @@ seed 1.
        element 40 (zero distance at depth 0). The default run takes one line
        of the 10 MS/s linear and the phased focused events to 16,384 samples
        and stops the others at 3,072.
-     - 10,767,360 lane delays bit-exact, 7 of them at zero distance. Error
-       at most 0.0946, mean magnitude 0.0326, rms 0.0383, mean 0.0053.
+     - 10,767,360 lane delays bit-exact, 7 of them at zero distance, and
+       every one of the 128 fractions applied. Error at most 0.0946, mean
+       magnitude 0.0326, rms 0.0383, mean 0.0053.
    * - ``unit-dly`` with ``+sweep``
      - Every line of every event to its full depth (16,384 samples for all
        but the first and a 1,000-sample steered event).

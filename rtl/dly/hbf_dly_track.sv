@@ -37,21 +37,60 @@ module hbf_dly_track (
   search_t stage[STAGES];
   search_t stage_next[STAGES];
 
-  // one binary-search step: try the candidate 2^j higher. The term
-  // 2 c + 2^j - 1 arrives precomputed, so a step costs one subtract. The term
-  // of the next step differs from it by a constant either way.
-  function automatic search_t step(input search_t s, input int unsigned j);
-    logic signed [CAND_W-1:0] trial;
-    logic signed [REM_W-1:0] trial_remainder;
+  // Two binary-search steps, trying the candidate 2^j and then 2^(j-1)
+  // higher. The term 2 c + 2^j - 1 arrives precomputed, and the second step's
+  // remainder is formed for both outcomes of the first beside it, so a pair
+  // costs one three-input subtract and a select, not two dependent subtracts.
+  function automatic search_t step_pair(input search_t s, input int unsigned j);
+    logic signed [REM_W-1:0] term_high;
+    logic signed [REM_W-1:0] term_low;
+    logic signed [REM_W-1:0] remainder_first;
+    logic signed [REM_W-1:0] remainder_taken;
+    logic signed [REM_W-1:0] remainder_passed;
+    logic signed [REM_W-1:0] remainder_second;
+    logic signed [CAND_W-1:0] trial_first;
+    logic signed [CAND_W-1:0] trial_taken;
+    logic signed [CAND_W-1:0] trial_passed;
+    logic signed [CAND_W-1:0] trial_second;
+    logic [CAND_W+1:0] term_taken;
+    logic [CAND_W+1:0] term_passed;
+    logic [CAND_W+1:0] term_second;
+    logic first;
+    logic second;
     search_t result;
+
+    // both outcomes of the first step
+    term_high = REM_W'($signed(s.term)) <<< j;
+    term_low = REM_W'($signed(s.term)) <<< (j - 1);
+    trial_first = s.candidate + CAND_W'(1 << j);
+    trial_taken = s.candidate + CAND_W'(3 << (j - 1));
+    trial_passed = s.candidate + CAND_W'(1 << (j - 1));
+    term_taken = s.term + (CAND_W + 2)'(3 << (j - 1));
+    term_passed = s.term - (CAND_W + 2)'(1 << (j - 1));
+    remainder_first = s.remainder - term_high;
+    remainder_taken = s.remainder - term_high - term_low - REM_W'(3 << (2 * j - 2));
+    remainder_passed = s.remainder - term_low + REM_W'(1 << (2 * j - 2));
+
+    // first step, then the second on the chosen branch
+    first = !s.hold && (trial_first <= 0 || remainder_first >= 0);
     result = s;
-    trial = s.candidate + CAND_W'(1 << j);
-    trial_remainder = s.remainder - (REM_W'($signed(s.term)) <<< j);
-    result.term = s.term - (CAND_W + 2)'((1 << j) >> 1);
-    if (!s.hold && (trial <= 0 || trial_remainder >= 0)) begin
-      result.candidate = trial;
-      result.remainder = trial_remainder;
-      result.term = s.term + (CAND_W + 2)'(2 << j) - (CAND_W + 2)'((1 << j) >> 1);
+    if (first) begin
+      result.candidate = trial_first;
+      result.remainder = remainder_first;
+      trial_second = trial_taken;
+      remainder_second = remainder_taken;
+      term_second = term_taken;
+    end else begin
+      trial_second = trial_passed;
+      remainder_second = remainder_passed;
+      term_second = term_passed;
+    end
+    second = !s.hold && (trial_second <= 0 || remainder_second >= 0);
+    result.term = term_second - (CAND_W + 2)'((1 << (j - 1)) >> 1);
+    if (second) begin
+      result.candidate = trial_second;
+      result.remainder = remainder_second;
+      result.term = term_second + (CAND_W + 2)'(2 << (j - 1)) - (CAND_W + 2)'((1 << (j - 1)) >> 1);
     end
     return result;
   endfunction
@@ -82,7 +121,7 @@ module hbf_dly_track (
 
   // search steps, two per stage, the highest first
   for (genvar s = 1; s < STAGES; s++) begin : g_stage
-    assign stage_next[s] = step(step(stage[s-1], SEARCH_STEPS + 1 - 2 * s), SEARCH_STEPS - 2 * s);
+    assign stage_next[s] = step_pair(stage[s-1], SEARCH_STEPS + 1 - 2 * s);
   end
 
   always_ff @(posedge clk) begin
@@ -93,7 +132,7 @@ module hbf_dly_track (
   search_t last;
   logic [CAND_W+2:0] last_unused;
 
-  assign last = step(step(stage[STAGES-1], 1), 0);
+  assign last = step_pair(stage[STAGES-1], 1);
   assign last_unused = {last.hold, last.term};
 
   always_ff @(posedge clk) begin

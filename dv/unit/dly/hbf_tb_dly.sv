@@ -53,6 +53,7 @@ module hbf_tb_dly;
   longint measured;
   longint over_limit;
   longint zero_distance;
+  logic [FRAC_STEPS-1:0] frac_seen;
   real error_max;
   real square_sum;
   real error_sum;
@@ -90,6 +91,7 @@ module hbf_tb_dly;
                  dly.out_frac[lane], dly.out_dir_ok[lane], index, frac, dir_ok);
         end
         checked++;
+        frac_seen[frac] = 1'b1;
         if (distance == 0) zero_distance++;
 
         // the applied delay in 1/16 sample against double precision
@@ -322,6 +324,7 @@ module hbf_tb_dly;
     measured = 0;
     over_limit = 0;
     zero_distance = 0;
+    frac_seen = '0;
     error_max = 0.0;
     square_sum = 0.0;
     error_sum = 0.0;
@@ -378,6 +381,7 @@ module hbf_tb_dly;
         bias_sum / real'(measured), over_limit, focal_skipped);
     if (checked == 0 || measured == 0) $fatal(1, "no results checked");
     if (zero_distance == 0) $fatal(1, "no lane at zero distance");
+    if (!(&frac_seen)) $fatal(1, "some of the %0d delay fractions never applied", FRAC_STEPS);
     if (over_limit != 0) $fatal(1, "delay accuracy target missed");
     $display("TEST PASSED");
     $finish;
