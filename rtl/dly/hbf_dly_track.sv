@@ -41,56 +41,63 @@ module hbf_dly_track (
   // higher. The term 2 c + 2^j - 1 arrives precomputed, and the second step's
   // remainder is formed for both outcomes of the first beside it, so a pair
   // costs one three-input subtract and a select, not two dependent subtracts.
+  // The next term of each of the four outcomes is a constant away from the
+  // term, so it is formed beside them too.
   function automatic search_t step_pair(input search_t s, input int unsigned j);
+    int half;
+    int up;
+    int down;
     logic signed [REM_W-1:0] term_high;
     logic signed [REM_W-1:0] term_low;
     logic signed [REM_W-1:0] remainder_first;
     logic signed [REM_W-1:0] remainder_taken;
     logic signed [REM_W-1:0] remainder_passed;
-    logic signed [REM_W-1:0] remainder_second;
     logic signed [CAND_W-1:0] trial_first;
     logic signed [CAND_W-1:0] trial_taken;
     logic signed [CAND_W-1:0] trial_passed;
-    logic signed [CAND_W-1:0] trial_second;
-    logic [CAND_W+1:0] term_taken;
-    logic [CAND_W+1:0] term_passed;
-    logic [CAND_W+1:0] term_second;
+    logic [CAND_W+1:0] term_after[4];
     logic first;
     logic second;
     search_t result;
 
-    // both outcomes of the first step
+    // steps of the second candidate and of the term after it
+    half = 1 << (j - 1);
+    up = 2 * half - half / 2;
+    down = half / 2;
+
+    // every outcome from the same operands
     term_high = REM_W'($signed(s.term)) <<< j;
     term_low = REM_W'($signed(s.term)) <<< (j - 1);
-    trial_first = s.candidate + CAND_W'(1 << j);
-    trial_taken = s.candidate + CAND_W'(3 << (j - 1));
-    trial_passed = s.candidate + CAND_W'(1 << (j - 1));
-    term_taken = s.term + (CAND_W + 2)'(3 << (j - 1));
-    term_passed = s.term - (CAND_W + 2)'(1 << (j - 1));
+    trial_first = s.candidate + CAND_W'(2 * half);
+    trial_taken = s.candidate + CAND_W'(3 * half);
+    trial_passed = s.candidate + CAND_W'(half);
     remainder_first = s.remainder - term_high;
-    remainder_taken = s.remainder - term_high - term_low - REM_W'(3 << (2 * j - 2));
-    remainder_passed = s.remainder - term_low + REM_W'(1 << (2 * j - 2));
+    remainder_taken = s.remainder - term_high - term_low - REM_W'(3 * half * half);
+    remainder_passed = s.remainder - term_low + REM_W'(half * half);
+    term_after[0] = s.term - (CAND_W + 2)'(half + down);
+    term_after[1] = s.term + (CAND_W + 2)'(up - half);
+    term_after[2] = s.term + (CAND_W + 2)'(3 * half - down);
+    term_after[3] = s.term + (CAND_W + 2)'(3 * half + up);
 
     // first step, then the second on the chosen branch
     first = !s.hold && (trial_first <= 0 || remainder_first >= 0);
-    result = s;
     if (first) begin
+      second = !s.hold && (trial_taken <= 0 || remainder_taken >= 0);
+    end else begin
+      second = !s.hold && (trial_passed <= 0 || remainder_passed >= 0);
+    end
+
+    result = s;
+    result.term = term_after[{first, second}];
+    if (first && second) begin
+      result.candidate = trial_taken;
+      result.remainder = remainder_taken;
+    end else if (first) begin
       result.candidate = trial_first;
       result.remainder = remainder_first;
-      trial_second = trial_taken;
-      remainder_second = remainder_taken;
-      term_second = term_taken;
-    end else begin
-      trial_second = trial_passed;
-      remainder_second = remainder_passed;
-      term_second = term_passed;
-    end
-    second = !s.hold && (trial_second <= 0 || remainder_second >= 0);
-    result.term = term_second - (CAND_W + 2)'((1 << (j - 1)) >> 1);
-    if (second) begin
-      result.candidate = trial_second;
-      result.remainder = remainder_second;
-      result.term = term_second + (CAND_W + 2)'(2 << (j - 1)) - (CAND_W + 2)'((1 << (j - 1)) >> 1);
+    end else if (second) begin
+      result.candidate = trial_passed;
+      result.remainder = remainder_passed;
     end
     return result;
   endfunction
