@@ -388,7 +388,7 @@ lowest candidate ``c = q - 512``,
 
 and finds the new ``q`` by a binary search of 10 steps over the candidates
 ``q - 512 .. q + 511``. Step ``j`` (``j = 9`` down to ``0``) tries
-``c + 2^j``. It subtracts ``2^10 * 2^j * (2 c + 2^j - 1)`` from the residual,
+``c + 2^j``, where ``c`` is the candidate reached so far. It subtracts ``2^10 * 2^j * (2 c + 2^j - 1)`` from the residual,
 which is the change of ``2^10 (c^2 - c)``, and takes the trial when the
 result is not negative or when ``c + 2^j <= 0``. The residual of the taken
 candidate is the new ``r``. The search result equals ``R(D2)`` whenever
