@@ -82,6 +82,10 @@ module hbf_tb_seed_load;
         late_rows++;
       end
     end
+    if (rst_n && seed.setup_valid && skip_cycle != 0 && cycle > skip_cycle + 8 &&
+        !event_prepared[SKIPPED] && seed.setup_buf == 1'(SKIPPED % 2) && seed.setup_engine == '0) begin
+      $fatal(1, "setup of the skipped event sent to engine 0 after it left");
+    end
     if (rst_n && seed.done_valid) begin
       int line;
       int plane;
