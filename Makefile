@@ -66,5 +66,18 @@ test:
 mutants:
 	python3 scripts/mutants.py run $(BUILD)/mutants
 
+# synthesis with the stock OpenROAD flow in FLOW_HOME, outside CI
+SYN_WORK = $(abspath $(BUILD))/syn
+ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK)
+
+.PHONY: synth
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	$(ORFS) synth
+	$(ORFS) run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=1_3_synth_timing
+	python3 scripts/synth_report.py $(SYN_WORK)/reports/asap7/hbf_top/base
+
 clean:
 	rm -rf $(BUILD)

@@ -8,5 +8,6 @@ Hornblende-BF
    interface
    datapath
    verification
+   synthesis
    design_review
    known_issues

@@ -1,0 +1,47 @@
+HBF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = hbf_top
+
+# HBF_REDUCED_DEFINES selects the reduced layout build
+ifeq ($(strip $(HBF_REDUCED_DEFINES)),)
+export DESIGN_NICKNAME = hbf_top
+HBF_SIZE_DEFINES =
+else
+export DESIGN_NICKNAME = hbf_top_reduced
+HBF_SIZE_DEFINES = $(HBF_REDUCED_DEFINES)
+endif
+
+# sources in the order of rtl/hbf_rtl.f, one level of nested lists
+HBF_SOURCES := $(shell cd $(HBF_ROOT) && while read -r word list; do \
+  if [ "$$word" = "-f" ]; then cat "$$list"; else echo "$$word"; fi; done < rtl/hbf_rtl.f)
+
+export VERILOG_FILES = $(addprefix $(HBF_ROOT)/,$(HBF_SOURCES))
+export VERILOG_INCLUDE_DIRS = $(HBF_ROOT)/rtl/pkg
+export VERILOG_DEFINES = -DHBF_ASAP7_MACROS $(HBF_SIZE_DEFINES)
+export SDC_FILE = $(HBF_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# platform macros that the RAM wrappers can choose
+HBF_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 fakeram7_64x256 \
+  fakeram7_256x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach macro,$(HBF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(HBF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55

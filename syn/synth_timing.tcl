@@ -1,0 +1,56 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# resets stay unbuffered until placement, so only data pins are timed here
+set_false_path -from [get_ports {rst_n afe_rst_n*}]
+
+set report $::env(REPORTS_DIR)/synth_timing.rpt
+set summary [open $::env(REPORTS_DIR)/synth_timing_summary.txt w]
+
+proc path_line {kind name path} {
+  set points [get_property $path points]
+  # logic depth counts the cells after the launching register
+  set cells 0
+  foreach point $points {
+    set pin [get_property $point pin]
+    if {![get_property $pin is_port] && [get_property $pin direction] == "output"} {
+      incr cells
+    }
+  }
+  if {[get_property [get_property [lindex $points 0] pin] is_register_clock]} {
+    incr cells -1
+  }
+  return [format "%s %s slack %.1f depth %d start %s end %s" $kind $name \
+    [get_property $path slack] $cells [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]]
+}
+
+# worst path per clock
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  set paths [find_timing_paths -path_delay max -corner WC -to $clock -group_path_count 1 \
+    -sort_by_slack]
+  if {[llength $paths] == 0} {
+    puts $summary "clock $name unconstrained"
+  } else {
+    puts $summary [path_line clock $name [lindex $paths 0]]
+  }
+}
+
+# worst path per top-level instance, by the endpoint's instance
+set units [dict create]
+foreach path [find_timing_paths -path_delay max -corner WC -group_path_count 20000 \
+    -endpoint_path_count 1 -sort_by_slack] {
+  set parts [split [get_full_name [get_property $path endpoint]] "/"]
+  set unit [expr {[llength $parts] > 2 ? [lindex $parts 0] : "hbf_top"}]
+  if {![dict exists $units $unit]} {
+    dict set units $unit 1
+    puts $summary [path_line unit $unit $path]
+  }
+}
+close $summary
+
+report_checks -path_delay max -corner WC -group_path_count 5 -fields {fanout} -digits 1 \
+  > $report
+report_tns -max >> $report
+report_wns -max >> $report
