@@ -22,8 +22,8 @@
       0: begin
         setup.probe = 0;
         setup.centre_element = 64;
-        setup.first_element = 30;
-        setup.steer = 20 * STEER_PER_DEGREE;
+        setup.first_element = 31;
+        setup.steer = 21 * STEER_PER_DEGREE;
         setup.tx_source_x = '{-5 * 8000, 0, 0};
         setup.tx_source_z = '{30 * 8000, 0, -20 * 8000};
         setup.tx_angle = -10 * STEER_PER_DEGREE;
@@ -31,8 +31,8 @@
       1: begin
         setup.probe = 1;
         setup.centre_element = 64;
-        setup.first_element = 30;
-        setup.steer = 10 * STEER_PER_DEGREE;
+        setup.first_element = 31;
+        setup.steer = 9 * STEER_PER_DEGREE;
         setup.tx_source_x = '{0, 0, 4 * 8000};
         setup.tx_source_z = '{40 * 8000, 0, -25 * 8000};
         setup.tx_angle = 8 * STEER_PER_DEGREE;
@@ -41,7 +41,7 @@
         setup.probe = GEOM_PHASED_PROBE;
         setup.centre_element = (GEOM_PHASED_ELEMENTS - 1) / 2;
         setup.first_element = setup.centre_element;
-        setup.steer = 40 * STEER_PER_DEGREE;
+        setup.steer = 39 * STEER_PER_DEGREE;
         setup.tx_source_x = '{8 * 8000, 0, 0};
         setup.tx_source_z = '{40 * 8000, 0, -10 * 8000};
         setup.tx_angle = 15 * STEER_PER_DEGREE;
@@ -66,7 +66,9 @@
 
   // An odd number of lines steered from one side to the other. The middle
   // line is unsteered and starts on an element, so its first sample lies at
-  // zero distance with a one-element aperture.
+  // zero distance with a one-element aperture. Steering and element offsets
+  // divide by 1 and 3, the half counts of 3 and 7 lines, so that the middle
+  // line lands exactly.
   task automatic geometry_fields(int kind, int mode, int lines, int fs_khz, int samples);
     geom_probe_t setup = geom_probe(kind);
     int half = (lines - 1) / 2;
@@ -103,14 +105,14 @@
   // Linear, convex and phased probes with focused, plane and diverging
   // transmits, all in one frame. A full-rate event costs about 8 core cycles
   // per depth sample, so only the steered linear focused event goes to
-  // 16,384 samples. +heavy takes every event that deep, with more lines and
+  // 16,384 samples. +heavy takes every event that deep, with seven lines and
   // at 10 MS/s as well.
   task automatic test_geometry_sweep();
     string names[GEOM_PROBES] = '{"linear", "convex", "phased"};
     string mode_names[GEOM_MODES] = '{"focused", "plane", "diverging"};
     bit heavy = $test$plusargs("heavy");
     int rates = heavy ? 2 : 1;
-    int lines = heavy ? 9 : 3;
+    int lines = heavy ? 7 : 3;
     int events = GEOM_PROBES * GEOM_MODES * rates;
     int entry = 0;
 
