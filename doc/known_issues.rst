@@ -16,9 +16,9 @@ Failing tests
    * - Test
      - Reason
    * - ``top-accuracy``
-     - 9 of the 36 depth bands of its six cases miss the output-accuracy
-       target, all of them in speckle and 7 in the first 256 samples of a
-       line (see below).
+     - 4 of the 36 depth bands of its six cases miss the output-accuracy
+       target, all of them in speckle and in the first 256 samples of a line
+       (see below).
    * - ``top-compound_inflight``
      - the seed check ``a_seed_not_overwritten`` of ``hbf_dly_chk`` fires in
        a sequence of short compounding events: the first seeds of an event
@@ -69,21 +69,21 @@ Missed targets
      - Best figure
      - Measured by
    * - Output error at least 50 dB below output RMS up to fs/8
-     - whole lines 51.4 to 53.1 dB (points) and 49.6 to 51.7 dB (speckle),
-       worst band 47.8 dB (phased probe, focused, speckle, depth 0 to 255)
+     - whole lines 53.0 to 55.1 dB (points) and 50.6 to 53.3 dB (speckle),
+       worst band 48.6 dB (phased probe, focused, speckle, depth 0 to 255)
      - ``make -C dv/model accuracy``
    * - Output error at least 40 dB below output RMS up to fs/4
-     - whole lines 42.0 to 42.8 dB (points) and 38.5 to 41.5 dB (speckle),
-       worst band 38.5 dB (convex probe, focused, 10 MS/s, speckle, depth 0
+     - whole lines 41.8 to 42.6 dB (points) and 38.3 to 41.3 dB (speckle),
+       worst band 38.3 dB (convex probe, focused, 10 MS/s, speckle, depth 0
        to 255)
      - ``make -C dv/model accuracy``
 
 ``make -C dv/model accuracy`` runs the cases of ``make top-accuracy`` in the
 model alone. The split of the error shows two causes of about the same size.
-The default interpolator table leaves 51 to 53 dB at fs/8 and 39 to 43 dB at
-fs/4 on its own, and the 1/128-sample delay step leaves 53 to 54 dB at fs/8
-and 46 to 48 dB at fs/4 in speckle. Together they fall up to 2.2 dB short at
-fs/8 and 1.5 dB short at fs/4. The fixed-point part (ADC rounding included)
+The default interpolator table leaves 54 to 56 dB at fs/8 and 39 to 44 dB at
+fs/4 on its own, and the 1/128-sample delay step leaves 52 to 57 dB at fs/8
+and 46 to 49 dB at fs/4 in speckle. Together they fall up to 1.4 dB short at
+fs/8 and 1.7 dB short at fs/4. The fixed-point part (ADC rounding included)
 is 53 dB or more everywhere. Speckle is hardest in the first 256 samples,
 where the aperture holds few elements and the rounding errors of neighbouring
 channels do not average out.
