@@ -130,6 +130,20 @@ are numbered by a free-running ``ROW_W``-bit counter. Row ``B + k`` of an event
 holds the samples taken ``k`` sample periods after the trigger edge. All row
 comparisons are made on the wrapped difference of two row numbers.
 
+Configuration checker
+---------------------
+
+``hbf_ctl_check`` walks the shadow copy of the event table when software
+requests a swap. A first walk applies the range and rate rules to words 0 to 2
+of every entry. A second walk, in ``hbf_ctl_span``, measures the delay span of
+every entry that passed: it keeps its own copy of the element positions from
+the table broadcast, forms the event and line constants in its own instance of
+``hbf_geom_line``, and evaluates every line at each checkpoint depth through
+one pipelined square-root unit, one line every 4 cycles. The checker shares no
+arithmetic unit with ``hbf_geom``, so seeds are never delayed by a walk. The
+rules, the arithmetic and the walk time are specified in the register manual
+(Configuration checker).
+
 Lines and engines
 -----------------
 

@@ -29,6 +29,7 @@
 #define HBF_SEQ_STATUS             0x0064u
 #define HBF_SWAP_STATUS            0x0070u
 #define HBF_SWAP_TRIGGER           0x0074u
+#define HBF_CHECK_SPAN             0x0078u
 #define HBF_TRIGGER_COUNT          0x0080u
 #define HBF_SKIP_COUNT             0x0084u
 #define HBF_DROP_COUNT             0x0088u
@@ -111,6 +112,13 @@
 #define HBF_SWAP_ST_REASON_SHIFT   16
 #define HBF_SWAP_ST_REASON_MASK    0x000F0000u
 
+/* CHECK_SPAN */
+#define HBF_CHECK_SPAN_SPAN_SHIFT  0
+#define HBF_CHECK_SPAN_SPAN_MASK   0x0000FFFFu
+#define HBF_CHECK_SPAN_ENTRY_SHIFT 16
+#define HBF_CHECK_SPAN_ENTRY_MASK  0x003F0000u
+#define HBF_SPAN_LIMIT             2048u
+
 #define HBF_SWAP_RESULT_NONE       0u
 #define HBF_SWAP_RESULT_ACCEPTED   1u
 #define HBF_SWAP_RESULT_REFUSED    2u
@@ -126,6 +134,7 @@
 #define HBF_REASON_DECIM           7u
 #define HBF_REASON_TAPS            8u
 #define HBF_REASON_TX_MODE         9u
+#define HBF_REASON_SPAN            10u
 
 /* checker limits */
 #define HBF_RATE_LIMIT_KHZ         40984u
@@ -410,7 +419,7 @@ static inline void hbf_event_unpack(const uint32_t words[HBF_EVT_WORDS], hbf_eve
 /*
  * Checker rules for one event, as applied on a swap request. Returns the
  * reason code of the first failing rule, or HBF_REASON_NONE. The delay span
- * rule is not applied by the hardware yet.
+ * rule needs the probe tables and is not covered here.
  */
 static inline uint32_t hbf_event_check(const hbf_event_t *ev, uint32_t engines, uint32_t slots)
 {

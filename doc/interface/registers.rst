@@ -133,6 +133,10 @@ zero). Unlisted bits read as zero and ignore writes.
      - ``SWAP_TRIGGER``
      - RO
      - trigger count at which the last accepted table took effect
+   * - 0x0078
+     - ``CHECK_SPAN``
+     - RO
+     - largest delay span met by the checker and its entry
    * - 0x0080
      - ``TRIGGER_COUNT``
      - RO
@@ -589,12 +593,18 @@ Configuration checker
 
 Setting ``CTRL.swap`` while ``SWAP_STATUS.checking`` and ``pending`` are both
 clear starts the checker and sets ``checking``. The value of ``SEQ_LEN`` is
-taken at that moment. A swap request while either bit is set is ignored. The
-checker first tests the length and then reads words 0, 1 and 2 of entries 0 to
-``SEQ_LEN - 1`` in order. It stops at the first entry that breaks a rule and
-refuses the swap with that entry's index and the lowest reason code that
-applies to it. Otherwise the swap is accepted. The result is posted within ``3
-* SEQ_LEN + 8`` cycles of the request.
+taken at that moment. A swap request while either bit is set is ignored.
+
+The checker walks the shadow copy twice. The first walk tests the length and
+then reads words 0, 1 and 2 of entries 0 to ``SEQ_LEN - 1`` in order, applying
+rules 1 to 9 below. It stops at the first entry that breaks one of them. The
+second walk applies the delay-span rule (code 10) to every entry before that
+one, or to every entry when the first walk found none, in increasing order,
+and stops at the first entry that breaks it. The swap is refused with the
+index of the lowest entry that breaks a rule and the lowest reason code that
+applies to that entry. Otherwise it is accepted. The first walk takes
+``3 * SEQ_LEN + 8`` cycles, and the second walk's time is given under
+`Delay-span rule`_.
 
 .. list-table::
    :header-rows: 1
@@ -630,6 +640,9 @@ applies to it. Otherwise the swap is accepted. The result is posted within ``3
    * - 9
      - ``TX_MODE``
      - ``tx_mode`` is 3
+   * - 10
+     - ``SPAN``
+     - the delay span of the event exceeds 2,048 samples at a checkpoint
 
 The rate limit is the engines' frame rate, f_core x 64/65 / 8 with f_core = 333
 MHz, in kHz and rounded down. It is the ``RATE_LIMIT_KHZ`` parameter of
@@ -637,11 +650,158 @@ MHz, in kHz and rounded down. It is the ``RATE_LIMIT_KHZ`` parameter of
 set.
 
 A refusal sets ``STATUS.SWAP_REFUSED`` and leaves the shadow copy and the
-active copy unchanged. An acceptance sets ``pending``.
+active copy unchanged. An acceptance sets ``pending``. The largest span met by
+the second walk is reported in ``CHECK_SPAN``.
 
-The delay-span rule (an event whose delay span exceeds 2,048 samples is
-refused) is not implemented yet. It needs the square-root units of
-``hbf_geom``, and until it is built software is responsible for the span.
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Offset
+     - Name
+     - Bits
+     - Contents
+   * - 0x0078
+     - ``CHECK_SPAN``
+     - 15:0
+     - largest ``span(n)`` of the last request, over every checkpoint the
+       second walk evaluated, saturated to 65535, or 0 when no checkpoint had
+       a weighted line
+   * -
+     -
+     - 21:16
+     - lowest entry at which that value was met
+
+``CHECK_SPAN`` is read-only, resets to zero, clears when a request starts the
+checker and holds its value from the end of the walk until the next request.
+It is not valid while ``SWAP_STATUS.checking`` is set.
+
+Delay-span rule
+~~~~~~~~~~~~~~~
+
+Every ring holds 2,048 samples of delay span plus a margin, so every window
+that the lanes of one event read at one depth sample must lie within 2,048
+rows. The checker measures that span with its own fixed-point geometry. It
+uses the event's words 0 to 9, the probe table and the element positions of
+the event's probe, and these tables must not be written while
+``SWAP_STATUS.checking`` is set. The verdict is specified for entries within
+the limits of the delay computation (Delay computation, Limits) and for
+element tables that follow the probe kind, that is, linear and phased elements
+all at the ``z`` of element 0 and convex elements on the probe's circle. For
+other entries it is not specified.
+
+The notation is that of the delay computation and of the lane pages: ``>>`` is
+an arithmetic shift right, ``isqrt(x)`` is the largest integer whose square
+does not exceed ``x``, and every other operation is exact. Distances are in
+2^-8 Q, so one sample of round-trip delay is 2^14.
+
+For the entry's probe, ``E`` is the element count with values above 128 taken
+as 128, ``Ex(i)`` and ``Ez(i)`` are the scaled element positions, ``Cz`` is
+``X(-radius)`` and ``Tx``, ``Sx`` and ``Sz`` are the scaled transmit origin and
+virtual source (Delay computation, Event constants and Transmit). Every line
+``l`` of the event has the origin ``Ox``, ``Oz``, the direction ``dx``,
+``dz`` and ``focal_sample`` of the delay computation, and ``ap_center0``,
+``ap_center_step`` and ``ap_half_step`` of its line setup. ``N`` is
+``samples``.
+
+Checkpoints
+^^^^^^^^^^^
+
+The span is evaluated at every depth ``n < N`` of this list.
+
+* ``n = 256 k`` for ``k = 0, 1, ...``, and ``n = N - 1``.
+* For every line, the depths at which its aperture reaches element 0 and
+  element ``E - 1``, with ``C0 = ap_center0 * 2^8``:
+
+  .. code-block:: text
+
+     n_low  = ceil(C0 / (ap_half_step - ap_center_step))
+              if C0 > 0 and ap_half_step > ap_center_step
+     n_high = ceil(((E - 1) * 2^24 - C0) / (ap_half_step + ap_center_step))
+              if (E - 1) * 2^24 > C0 and ap_half_step + ap_center_step > 0
+
+* For every line of a focused event with ``0 < focal_sample < N``, both sides
+  of the focal crossing, ``focal_sample - 1`` and ``focal_sample``.
+
+At each checkpoint every line of the event is evaluated at the same depth,
+whichever line the checkpoint came from.
+
+Span at one depth
+^^^^^^^^^^^^^^^^^
+
+For line ``l`` at depth ``n`` the sample point and the aperture are those of
+the delay computation and of ``hbf_apod``:
+
+.. code-block:: text
+
+   Px = Ox + ((n * dx + 2^10) >> 11)
+   Pz = Oz + ((n * dz + 2^10) >> 11)
+   C  = ap_center0 * 2^8 + n * ap_center_step
+   H  = max(2^23, min(n * ap_half_step, E * 2^23))
+   a  = max(0, -((H - C) >> 24))
+   b  = min(E - 1, (C + H) >> 24)
+
+Elements ``a`` to ``b`` are the aperture. A line with ``a > b`` has no
+weighted channel at this depth and is left out. Because the receive distance
+along the array has a single minimum, the largest receive distance of the
+aperture is at one of its ends and the smallest is no less than the distance
+from the sample point to the array surface.
+
+.. code-block:: text
+
+   r(i)  = isqrt((Px - Ex(i))^2 + (Pz - Ez(i))^2)
+   near  = max(0, Pz - Ez(0))                                linear, phased
+   near  = max(0, isqrt(Px^2 + (Pz - Cz)^2) + Cz)            convex
+   r_max = max(r(a), r(b))
+   r_min = min(r(a), r(b), near)
+
+The transmit term follows the event's mode, with ``(ts, tc) = ROT(tx_angle *
+2^15)``:
+
+.. code-block:: text
+
+   base = isqrt((Sx - Tx)^2 + Sz^2)
+   q_s  = isqrt((Px - Sx)^2 + (Pz - Sz)^2)
+   T    = base - q_s      focused, n < focal_sample
+   T    = base + q_s      focused, n >= focal_sample
+   T    = q_s - base      diverging
+   T    = ((Px - Tx) * ts + Pz * tc + 2^23) >> 24             plane
+
+The window rows of the line lie between
+
+.. code-block:: text
+
+   I_high = (T + r_max + delay_offset * 2^10) >> 14
+   I_low  = (T + r_min + delay_offset * 2^10) >> 14
+
+and over the lines that are not left out
+
+.. code-block:: text
+
+   span(n) = max(I_high) - min(I_low) + 8
+
+The 8 counts the taps of the windows at both ends (rows ``I - 3`` to
+``I + 4``). A depth at which every line is left out has no span. The entry
+breaks the rule when ``span(n)`` is above 2048 at any checkpoint, so a span
+of exactly 2,048 rows is accepted.
+
+The directivity cutoff is not applied, so every channel inside the aperture
+counts as weighted. The checker can therefore refuse an event whose weighted
+channels fit the ring (a phased line steered beyond the cutoff), but it never
+accepts one whose aperture does not. ``r_max`` and ``r_min`` differ from the
+tracked distances by less than one sample, which the ring margin covers.
+
+Walk time
+^^^^^^^^^
+
+The second walk reads words 0 to 9 of each entry, forms the event and line
+constants in its own copy of the line-constant unit of ``hbf_geom`` and then
+evaluates one line at one checkpoint every 4 cycles. An entry of ``L`` lines
+and ``N`` samples with ``K`` checkpoints (duplicates counted) takes at most
+``400 + 300 * L + 4 * L * K`` cycles, and ``K`` is at most
+``ceil(N / 256) + 1 + 4 * L``. For 64 entries of 32 lines and 16,384 samples
+the walk ends within 2.2 million cycles (6.6 ms at 333 MHz). The walk stops
+early at the first checkpoint whose span is above 2048.
 
 Swap
 ----
