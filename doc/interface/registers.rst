@@ -665,16 +665,17 @@ the second walk is reported in ``CHECK_SPAN``.
      - ``CHECK_SPAN``
      - 15:0
      - largest ``span(n)`` of the last request, over every checkpoint the
-       second walk evaluated, saturated to 65535, or 0 when no checkpoint had
-       a weighted line
+       second walk evaluated up to and including the one at which it stopped,
+       saturated to 65535, or 0 when no checkpoint had a weighted line
    * -
      -
      - 21:16
      - lowest entry at which that value was met
 
-``CHECK_SPAN`` is read-only, resets to zero, clears when a request starts the
-checker and holds its value from the end of the walk until the next request.
-It is not valid while ``SWAP_STATUS.checking`` is set.
+``CHECK_SPAN`` is read-only and resets to zero. It is cleared when the second
+walk starts, which it does for every request, and holds its value from the end
+of the walk until the next request. It is not valid while
+``SWAP_STATUS.checking`` is set.
 
 Delay-span rule
 ~~~~~~~~~~~~~~~
@@ -710,6 +711,8 @@ Checkpoints
 The span is evaluated at every depth ``n < N`` of this list.
 
 * ``n = 256 k`` for ``k = 0, 1, ...``, and ``n = N - 1``.
+* The depth at which the aperture half-width reaches half the array,
+  ``n_half = ceil(E * 2^23 / ap_half_step)``, if ``ap_half_step > 0``.
 * For every line, the depths at which its aperture reaches element 0 and
   element ``E - 1``, with ``C0 = ap_center0 * 2^8``:
 
@@ -724,7 +727,12 @@ The span is evaluated at every depth ``n < N`` of this list.
   of the focal crossing, ``focal_sample - 1`` and ``focal_sample``.
 
 At each checkpoint every line of the event is evaluated at the same depth,
-whichever line the checkpoint came from.
+whichever line the checkpoint came from. The checkpoints are taken in this
+order: ``0, 256, ...`` in increasing depth, then ``N - 1``, then ``n_half``,
+then for line 0,
+1 and so on its ``n_low``, ``n_high``, ``focal_sample - 1`` and
+``focal_sample``, each where it applies. A depth that appears twice is
+evaluated twice.
 
 Span at one depth
 ^^^^^^^^^^^^^^^^^
@@ -790,6 +798,10 @@ counts as weighted. The checker can therefore refuse an event whose weighted
 channels fit the ring (a phased line steered beyond the cutoff), but it never
 accepts one whose aperture does not. ``r_max`` and ``r_min`` differ from the
 tracked distances by less than one sample, which the ring margin covers.
+``n_low`` and ``n_high`` are taken with the half-width ``n * ap_half_step``
+before its limit. A line whose aperture centre moves (a steered linear line)
+and whose limited aperture reaches an array end after ``n_half`` therefore has
+no checkpoint at that depth.
 
 Walk time
 ^^^^^^^^^
@@ -799,7 +811,7 @@ constants in its own copy of the line-constant unit of ``hbf_geom`` and then
 evaluates one line at one checkpoint every 4 cycles. An entry of ``L`` lines
 and ``N`` samples with ``K`` checkpoints (duplicates counted) takes at most
 ``400 + 300 * L + 4 * L * K`` cycles, and ``K`` is at most
-``ceil(N / 256) + 1 + 4 * L``. For 64 entries of 32 lines and 16,384 samples
+``ceil(N / 256) + 2 + 4 * L``. For 64 entries of 32 lines and 16,384 samples
 the walk ends within 2.2 million cycles (6.6 ms at 333 MHz). The walk stops
 early at the first checkpoint whose span is above 2048.
 
