@@ -75,8 +75,9 @@ listed in the known issues.
      - high
      - Rings of 2,112 samples. The checker evaluates the aperture-saturation
        depth and both sides of a focal crossing too.
-     - ring size: ``top-ring_wrap``; the span check is not built (see the
-       known issues)
+     - ring size: ``top-ring_wrap``; span rule: ``unit-ctl`` (spans of
+       2,048 and 2,049 rows, a peak at a focal crossing and one at the
+       aperture limit between checkpoints)
    * - 8
      - A focused transmit's virtual-source distance jumps by 55 samples at
        the focal crossing for a line 1 mm off axis, and a line's first sample

@@ -82,6 +82,22 @@ focused and diverging transmits add a rounding bias of up to 1/16 u, because
 the fraction of the transmit base below one quarter unit is fixed for the
 event.
 
+Known defects
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Defect
+     - Effect
+   * - line positions left of element 0
+     - ``hbf_geom_line`` compares the line's element index with the unsigned
+       ``N_el - 2`` before it clamps it at 0, so a line position below 0 is
+       taken from elements ``N_el - 2`` and ``N_el - 1`` instead of 0 and 1.
+       ``hbf_geom`` and the span rule both use that origin. The random events
+       of ``unit-ctl`` keep every line position at or right of element 0
+
 Not built
 ---------
 
@@ -91,9 +107,14 @@ Not built
 
    * - Feature or check
      - State
-   * - delay-span check of the configuration checker (2,048 samples)
-     - not built; it needs the square-root units of ``hbf_geom``, and the
-       checker accepts such events
+   * - directivity in the delay-span rule
+     - the checker counts every channel inside the aperture as weighted, so
+       it can refuse an event whose weighted channels fit the ring (a phased
+       line steered beyond the directivity cutoff)
+   * - aperture-limit checkpoints of a moving aperture
+     - ``n_low`` and ``n_high`` use the half-width before its limit, so the
+       depth at which the limited aperture of a steered linear line reaches
+       an array end is not a checkpoint
    * - event-switch target (64 idle lane cycles per event)
      - not measured
    * - ``make coverage``, ``make formal``

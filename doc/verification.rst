@@ -140,8 +140,10 @@ Unit testbenches
      - an image model of the DRAM page
    * - ``ctl``
      - register access, SLVERR, write-one-to-clear against a hardware set,
-       tables, checker, swap, contexts, skipped triggers
-     - a register model of the testbench
+       tables, checker and its delay-span rule, swap, contexts, skipped
+       triggers
+     - a register model of the testbench and a C reference of the span rule
+       (``dv/unit/ctl/hbf_span_ref.c``)
 
 Planted faults
 --------------

@@ -685,7 +685,10 @@ that the lanes of one event read at one depth sample must lie within 2,048
 rows. The checker measures that span with its own fixed-point geometry. It
 uses the event's words 0 to 9, the probe table and the element positions of
 the event's probe, and these tables must not be written while
-``SWAP_STATUS.checking`` is set. The verdict is specified for entries within
+``SWAP_STATUS.checking`` is set. The checker keeps its own copy of them from
+the table broadcast. A reset returns its probe table to kind linear, 2
+elements, pitch 1 and radius 0, as in ``hbf_geom``, so both tables must be
+written again before the next request. The verdict is specified for entries within
 the limits of the delay computation (Delay computation, Limits) and for
 element tables that follow the probe kind, that is, linear and phased elements
 all at the ``z`` of element 0 and convex elements on the probe's circle. For
@@ -694,7 +697,8 @@ other entries it is not specified.
 The notation is that of the delay computation and of the lane pages: ``>>`` is
 an arithmetic shift right, ``isqrt(x)`` is the largest integer whose square
 does not exceed ``x``, and every other operation is exact. Distances are in
-2^-8 Q, so one sample of round-trip delay is 2^14.
+2^-10 u, the coordinate unit of the delay computation, so one sample of delay
+is 2^14.
 
 For the entry's probe, ``E`` is the element count with values above 128 taken
 as 128, ``Ex(i)`` and ``Ez(i)`` are the scaled element positions, ``Cz`` is
@@ -729,9 +733,8 @@ The span is evaluated at every depth ``n < N`` of this list.
 At each checkpoint every line of the event is evaluated at the same depth,
 whichever line the checkpoint came from. The checkpoints are taken in this
 order: ``0, 256, ...`` in increasing depth, then ``N - 1``, then ``n_half``,
-then for line 0,
-1 and so on its ``n_low``, ``n_high``, ``focal_sample - 1`` and
-``focal_sample``, each where it applies. A depth that appears twice is
+then for line 0, 1 and so on its ``n_low``, ``n_high``, ``focal_sample - 1``
+and ``focal_sample``, each where it applies. A depth that appears twice is
 evaluated twice.
 
 Span at one depth
@@ -795,8 +798,7 @@ of exactly 2,048 rows is accepted.
 
 The directivity cutoff is not applied, so every channel inside the aperture
 counts as weighted. The checker can therefore refuse an event whose weighted
-channels fit the ring (a phased line steered beyond the cutoff), but it never
-accepts one whose aperture does not. ``r_max`` and ``r_min`` differ from the
+channels fit the ring (a phased line steered beyond the cutoff). ``r_max`` and ``r_min`` differ from the
 tracked distances by less than one sample, which the ring margin covers.
 ``n_low`` and ``n_high`` are taken with the half-width ``n * ap_half_step``
 before its limit. A line whose aperture centre moves (a steered linear line)
@@ -810,9 +812,9 @@ The second walk reads words 0 to 9 of each entry, forms the event and line
 constants in its own copy of the line-constant unit of ``hbf_geom`` and then
 evaluates one line at one checkpoint every 4 cycles. An entry of ``L`` lines
 and ``N`` samples with ``K`` checkpoints (duplicates counted) takes at most
-``400 + 300 * L + 4 * L * K`` cycles, and ``K`` is at most
+``600 + 300 * L + 5 * L * K`` cycles, and ``K`` is at most
 ``ceil(N / 256) + 2 + 4 * L``. For 64 entries of 32 lines and 16,384 samples
-the walk ends within 2.2 million cycles (6.6 ms at 333 MHz). The walk stops
+the walk ends within 2.7 million cycles (8.0 ms at 333 MHz). The walk stops
 early at the first checkpoint whose span is above 2048.
 
 Swap

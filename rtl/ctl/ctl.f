@@ -1,5 +1,8 @@
 rtl/ctl/hbf_ctl_pkg.sv
 rtl/ctl/hbf_ctl_regs.sv
+rtl/ctl/hbf_ctl_span_tables.sv
+rtl/ctl/hbf_ctl_span_point.sv
+rtl/ctl/hbf_ctl_span.sv
 rtl/ctl/hbf_ctl_check.sv
 rtl/ctl/hbf_ctl_seq.sv
 rtl/ctl/hbf_ctl.sv

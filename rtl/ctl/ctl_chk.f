@@ -1,2 +1,3 @@
 rtl/ctl/hbf_ctl_chk.sv
+rtl/ctl/hbf_ctl_span_chk.sv
 rtl/ctl/hbf_ctl_bind.sv

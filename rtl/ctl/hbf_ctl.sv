@@ -46,6 +46,8 @@ module hbf_ctl
   logic check_accepted;
   logic [ENTRY_W-1:0] check_index;
   check_reason_e check_reason;
+  logic [15:0] check_span_max;
+  logic [ENTRY_W-1:0] check_span_entry;
 
   logic realigned;
   logic port_missing;
@@ -93,6 +95,7 @@ module hbf_ctl
       .seq_status      (seq_status),
       .swap_status     (swap_status),
       .swap_trigger    (swap_trigger),
+      .check_span      ({10'd0, check_span_entry, check_span_max}),
       .trigger_count   (trigger_count),
       .ctx_state       (ctx_state),
       .engine_state    (engine_state),
@@ -112,8 +115,14 @@ module hbf_ctl
       .busy       (check_busy),
       .done       (check_done),
       .accepted   (check_accepted),
+      .tbl_valid  (ctl.tbl_valid),
+      .tbl_id     (ctl.tbl_id),
+      .tbl_index  (ctl.tbl_index),
+      .tbl_data   (ctl.tbl_data),
       .fail_index (check_index),
-      .fail_reason(check_reason)
+      .fail_reason(check_reason),
+      .span_max   (check_span_max),
+      .span_entry (check_span_entry)
   );
 
   hbf_ctl_seq u_seq (

@@ -16,6 +16,9 @@ bind hbf_ctl hbf_ctl_chk u_ctl_chk (
     .stage_re     (stage_re),
     .stage_bank   (stage_bank),
     .check_re     (check_re),
+    .check_start  (check_start),
+    .check_length (check_length),
+    .check_raddr  (check_raddr),
     .evt_re       (evt_re),
     .evt_we       (evt_we),
     .active_bank  (active_bank),
@@ -27,4 +30,20 @@ bind hbf_ctl hbf_ctl_chk u_ctl_chk (
     .prep_start   (ctl.prep_start),
     .release_valid(ctl.release_valid),
     .release_ctx  (ctl.release_ctx)
+);
+
+bind hbf_ctl_span hbf_ctl_span_chk u_span_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .start         (start),
+    .busy          (busy),
+    .done          (done),
+    .line_write    (line_write),
+    .div_active    (div_active),
+    .job_valid     (job_valid),
+    .job_base      (job_base),
+    .span_valid    (span_valid),
+    .outstanding   (outstanding),
+    .checkpoint_run(checkpoint_run),
+    .state_idle    (state == S_IDLE)
 );

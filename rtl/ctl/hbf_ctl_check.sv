@@ -15,11 +15,19 @@ module hbf_ctl_check
     output logic [EVT_ADDR_W-1:0] raddr,
     input logic [31:0] rdata,
 
+    // table broadcast, for the span rule
+    input logic tbl_valid,
+    input table_e tbl_id,
+    input logic [TBL_INDEX_W-1:0] tbl_index,
+    input logic [31:0] tbl_data,
+
     output logic busy,
     output logic done,
     output logic accepted,
     output logic [ENTRY_W-1:0] fail_index,
-    output check_reason_e fail_reason
+    output check_reason_e fail_reason,
+    output logic [15:0] span_max,
+    output logic [ENTRY_W-1:0] span_entry
 );
 
   localparam int unsigned ENGINE_SHIFT = $clog2(ENGINES);
@@ -37,6 +45,17 @@ module hbf_ctl_check
     logic taps;
     logic tx_mode;
   } fail_t;
+
+  // span walk port
+  logic span_re;
+  logic [EVT_ADDR_W-1:0] span_raddr;
+
+  // range and rate walk
+  logic walk_busy;
+  logic walk_done;
+  logic walk_accepted;
+  logic [ENTRY_W-1:0] walk_index;
+  check_reason_e walk_reason;
 
   // issue side
   logic issuing;
@@ -79,8 +98,8 @@ module hbf_ctl_check
   assign issue_last = (SEQ_LEN_W'(issue_entry) == last_entry) && (issue_word == 2'(CHECK_WORDS - 1));
   // word 1 bit 15 is reserved
   assign unused_reserved = rdata[15];
-  assign re = issuing;
-  assign raddr = {issue_entry, EVENT_WORD_W'(issue_word)};
+  assign re = issuing || span_re;
+  assign raddr = issuing ? {issue_entry, EVENT_WORD_W'(issue_word)} : span_raddr;
 
   // address walk
   always_ff @(posedge clk) begin
@@ -89,10 +108,10 @@ module hbf_ctl_check
       issue_entry <= '0;
       issue_word <= '0;
       last_entry <= '0;
-      busy <= 1'b0;
+      walk_busy <= 1'b0;
     end else begin
       if (start && !busy) begin
-        busy <= 1'b1;
+        walk_busy <= 1'b1;
         issue_entry <= '0;
         issue_word <= '0;
         last_entry <= length - SEQ_LEN_W'(1);
@@ -108,8 +127,8 @@ module hbf_ctl_check
         end
       end
 
-      if (done) begin
-        busy <= 1'b0;
+      if (walk_done) begin
+        walk_busy <= 1'b0;
         issuing <= 1'b0;
       end
     end
@@ -127,7 +146,7 @@ module hbf_ctl_check
       first_samples <= '0;
       first_fs <= '0;
     end else begin
-      ret_valid <= issuing && !done;
+      ret_valid <= issuing && !walk_done;
       ret_word  <= issue_word;
       ret_entry <= issue_entry;
       ret_last  <= issue_last;
@@ -157,7 +176,7 @@ module hbf_ctl_check
       eval_taps <= '0;
       eval_per_engine <= '0;
     end else begin
-      eval_valid <= ret_valid && (ret_word == 2'd2) && !done;
+      eval_valid <= ret_valid && (ret_word == 2'd2) && !walk_done;
       eval_entry <= ret_entry;
       eval_last <= ret_last;
       eval_lines <= first_lines;
@@ -181,7 +200,7 @@ module hbf_ctl_check
       judge_last  <= 1'b0;
       judge_fail  <= '0;
     end else begin
-      judge_valid <= eval_valid && !done;
+      judge_valid <= eval_valid && !walk_done;
       judge_entry <= eval_entry;
       judge_last <= eval_last;
       judge_fail.lines <= (eval_lines == '0) || (32'(eval_lines) > MAX_LINES);
@@ -207,31 +226,93 @@ module hbf_ctl_check
     if (judge_fail.lines) first_reason = REASON_LINES;
   end
 
-  // result
+  // result of the range and rate walk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      walk_done <= 1'b0;
+      walk_accepted <= 1'b0;
+      walk_index <= '0;
+      walk_reason <= REASON_NONE;
+    end else begin
+      walk_done <= 1'b0;
+      if (start && !busy && ((length == '0) || (length > SEQ_LEN_W'(SEQ_ENTRIES)))) begin
+        walk_done <= 1'b1;
+        walk_accepted <= 1'b0;
+        walk_index <= '0;
+        walk_reason <= REASON_SEQ_LEN;
+      end else if (judge_valid && !walk_done && walk_busy) begin
+        if (first_reason != REASON_NONE) begin
+          walk_done <= 1'b1;
+          walk_accepted <= 1'b0;
+          walk_index <= judge_entry;
+          walk_reason <= first_reason;
+        end else if (judge_last) begin
+          walk_done <= 1'b1;
+          walk_accepted <= 1'b1;
+          walk_index <= '0;
+          walk_reason <= REASON_NONE;
+        end
+      end
+    end
+  end
+
+  // span walk over the entries before the first refused one
+  logic span_start;
+  logic [SEQ_LEN_W-1:0] span_count;
+  logic span_busy;
+  logic span_done;
+  logic span_fail;
+  logic [ENTRY_W-1:0] span_index;
+  logic [SEQ_LEN_W-1:0] walk_length;
+
+  assign span_start = walk_done;
+  assign span_count = walk_accepted ? walk_length : SEQ_LEN_W'(walk_index);
+
+  hbf_ctl_span u_span (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (span_start),
+      .count     (span_count),
+      .re        (span_re),
+      .raddr     (span_raddr),
+      .rdata     (rdata),
+      .tbl_valid (tbl_valid),
+      .tbl_id    (tbl_id),
+      .tbl_index (tbl_index),
+      .tbl_data  (tbl_data),
+      .busy      (span_busy),
+      .done      (span_done),
+      .fail      (span_fail),
+      .fail_index(span_index),
+      .span_max  (span_max),
+      .span_entry(span_entry)
+  );
+
+  assign busy = walk_busy || walk_done || span_busy || span_done || done;
+
+  // verdict
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_length <= '0;
       done <= 1'b0;
       accepted <= 1'b0;
       fail_index <= '0;
       fail_reason <= REASON_NONE;
     end else begin
       done <= 1'b0;
-      if (start && !busy && ((length == '0) || (length > SEQ_LEN_W'(SEQ_ENTRIES)))) begin
+      if (start && !busy) begin
+        walk_length <= length;
+      end
+      if (span_done) begin
         done <= 1'b1;
-        accepted <= 1'b0;
-        fail_index <= '0;
-        fail_reason <= REASON_SEQ_LEN;
-      end else if (judge_valid && !done && busy) begin
-        if (first_reason != REASON_NONE) begin
-          done <= 1'b1;
+        if (span_fail) begin
           accepted <= 1'b0;
-          fail_index <= judge_entry;
-          fail_reason <= first_reason;
-        end else if (judge_last) begin
-          done <= 1'b1;
-          accepted <= 1'b1;
-          fail_index <= '0;
-          fail_reason <= REASON_NONE;
+          fail_index <= span_index;
+          fail_reason <= REASON_SPAN;
+        end else begin
+          accepted <= walk_accepted;
+          fail_index <= walk_index;
+          fail_reason <= walk_reason;
         end
       end
     end

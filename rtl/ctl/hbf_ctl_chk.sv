@@ -21,6 +21,9 @@ module hbf_ctl_chk
     input logic stage_re,
     input logic stage_bank,
     input logic check_re,
+    input logic check_start,
+    input logic [SEQ_LEN_W-1:0] check_length,
+    input logic [EVT_ADDR_W-1:0] check_raddr,
     input logic evt_re,
     input logic evt_we,
     input logic active_bank,
@@ -64,6 +67,19 @@ module hbf_ctl_chk
   a_shadow_port_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_re && stage_bank != active_bank |-> !check_re && !evt_re);
+
+  // both walks stay inside the requested length
+  logic [SEQ_LEN_W-1:0] walk_length;
+
+  always_ff @(posedge clk) begin
+    if (check_start) begin
+      walk_length <= check_length;
+    end
+  end
+
+  a_walk_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_re |-> SEQ_LEN_W'(check_raddr[EVT_ADDR_W-1:EVENT_WORD_W]) < walk_length);
 
   a_checker_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(check_re && evt_re));

@@ -27,6 +27,7 @@ package hbf_ctl_pkg;
   localparam logic [15:0] REG_SEQ_STATUS = 16'h0064;
   localparam logic [15:0] REG_SWAP_STATUS = 16'h0070;
   localparam logic [15:0] REG_SWAP_TRIGGER = 16'h0074;
+  localparam logic [15:0] REG_CHECK_SPAN = 16'h0078;
   localparam logic [15:0] REG_TRIGGER_COUNT = 16'h0080;
   localparam logic [15:0] REG_SKIP_COUNT = 16'h0084;
   localparam logic [15:0] REG_DROP_COUNT = 16'h0088;
@@ -95,7 +96,8 @@ package hbf_ctl_pkg;
     REASON_FNUM = 4'd6,
     REASON_DECIM = 4'd7,
     REASON_TAPS = 4'd8,
-    REASON_TX_MODE = 4'd9
+    REASON_TX_MODE = 4'd9,
+    REASON_SPAN = 4'd10
   } check_reason_e;
 
   // checker limits

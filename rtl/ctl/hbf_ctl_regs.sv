@@ -46,6 +46,7 @@ module hbf_ctl_regs
     input logic [31:0] seq_status,
     input logic [31:0] swap_status,
     input logic [31:0] swap_trigger,
+    input logic [31:0] check_span,
     input logic [31:0] trigger_count,
     input logic [31:0] ctx_state,
     input logic [31:0] engine_state,
@@ -170,7 +171,8 @@ module hbf_ctl_regs
       REG_ID, REG_VERSION, REG_CONFIG, REG_CTRL, REG_STATUS, REG_IRQ_MASK, REG_PATTERN, REG_TIMING,
           REG_FB_BASE_LO, REG_FB_BASE_HI, REG_FB_SLOT_STRIDE, REG_FB_LINE_STRIDE, REG_FB_SLOTS,
           REG_DESC_BASE_LO, REG_DESC_BASE_HI, REG_DESC_READ_INDEX, REG_DESC_WRITE_INDEX,
-          REG_SEQ_LEN, REG_SEQ_STATUS, REG_SWAP_STATUS, REG_SWAP_TRIGGER, REG_TRIGGER_COUNT,
+          REG_SEQ_LEN, REG_SEQ_STATUS, REG_SWAP_STATUS, REG_SWAP_TRIGGER, REG_CHECK_SPAN,
+          REG_TRIGGER_COUNT,
           REG_SKIP_COUNT, REG_DROP_COUNT, REG_FRAME_COUNT, REG_CTX_STATE, REG_ENGINE_STATE,
           REG_CHAN_MASK, REG_CHAN_MASK + 16'd4, REG_CHAN_MASK + 16'd8, REG_CHAN_MASK + 16'd12,
           REG_PATTERN_CHAN, REG_PATTERN_CHAN + 16'd4, REG_PATTERN_CHAN + 16'd8,
@@ -446,6 +448,7 @@ module hbf_ctl_regs
       REG_SEQ_STATUS: rd_reg_value = seq_status;
       REG_SWAP_STATUS: rd_reg_value = swap_status;
       REG_SWAP_TRIGGER: rd_reg_value = swap_trigger;
+      REG_CHECK_SPAN: rd_reg_value = check_span;
       REG_TRIGGER_COUNT: rd_reg_value = trigger_count;
       REG_SKIP_COUNT: rd_reg_value = skip_count;
       REG_DROP_COUNT: rd_reg_value = drop_count;

@@ -5,7 +5,7 @@ module hbf_tb_ctl;
 
   timeunit 1ns; timeprecision 100ps;
 
-  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned WATCHDOG_CYCLES = 20_000_000;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
@@ -22,6 +22,7 @@ module hbf_tb_ctl;
   localparam logic [15:0] SEQ_STATUS = 16'h0064;
   localparam logic [15:0] SWAP_STATUS = 16'h0070;
   localparam logic [15:0] SWAP_TRIGGER = 16'h0074;
+  localparam logic [15:0] CHECK_SPAN = 16'h0078;
   localparam logic [15:0] TRIGGER_COUNT = 16'h0080;
   localparam logic [15:0] SKIP_COUNT = 16'h0084;
   localparam logic [15:0] DROP_COUNT = 16'h0088;
@@ -279,7 +280,7 @@ module hbf_tb_ctl;
         if (word inside {16'h0000, 16'h0004, 16'h0008, 16'h0010, 16'h0014, 16'h0018, 16'h0020, 16'h0024})
           return 1;
         if (word >= 16'h0030 && word <= 16'h0050) return 1;
-        if (word inside {16'h0060, 16'h0064, 16'h0070, 16'h0074}) return 1;
+        if (word inside {16'h0060, 16'h0064, 16'h0070, 16'h0074, 16'h0078}) return 1;
         if (word >= 16'h0080 && word <= 16'h0094) return 1;
         if (word >= 16'h00A0 && word <= 16'h00BC) return 1;
         return 0;
@@ -341,6 +342,7 @@ module hbf_tb_ctl;
   endtask
 
   `include "hbf_tb_ctl_seq.svh"
+  `include "hbf_tb_ctl_span.svh"
   `include "hbf_tb_ctl_tests.svh"
 
 endmodule

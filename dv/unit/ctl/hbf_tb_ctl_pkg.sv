@@ -4,6 +4,55 @@ package hbf_tb_ctl_pkg;
 
   typedef logic [31:0] words_t[16];
 
+  // reference of the delay-span rule
+  import "DPI-C" function void hbf_span_ref_probe(
+    input int probe,
+    input int kind,
+    input int count,
+    input int pitch,
+    input int radius
+  );
+  import "DPI-C" function void hbf_span_ref_element(
+    input int probe,
+    input int element,
+    input int x,
+    input int z
+  );
+  import "DPI-C" function void hbf_span_ref_regular_only(input int on);
+  import "DPI-C" function void hbf_span_ref_trace(input int on);
+  import "DPI-C" function int hbf_span_ref_event(
+    input int exact,
+    input int w0,
+    input int w1,
+    input int w2,
+    input int w3,
+    input int w4,
+    input int w5,
+    input int w6,
+    input int w7,
+    input int w8,
+    input int w9,
+    output int span,
+    output int checkpoints,
+    output int where_kind,
+    output real margin
+  );
+
+  typedef struct {
+    int refused;
+    int span;
+    int checkpoints;
+    int where_kind;
+  } span_result_t;
+
+  function automatic span_result_t span_ref(input logic [31:0] w[16], input int exact = 1);
+    span_result_t r;
+    real margin;
+    r.refused = hbf_span_ref_event(exact, w[0], w[1], w[2], w[3], w[4], w[5], w[6], w[7], w[8], w[9],
+                                   r.span, r.checkpoints, r.where_kind, margin);
+    return r;
+  endfunction
+
   // bit positions of the event entry, as listed in the register document
   function automatic words_t pack_event(input event_cfg_t ev, input int unsigned seed);
     words_t w;
@@ -63,6 +112,37 @@ package hbf_tb_ctl_pkg;
     ev.decim = 5'($urandom_range(1, 16));
     ev.iq_taps = 7'($urandom_range(1, 64));
     ev.frame_first = 1'b0;
+
+    // geometry inside the limits of the delay computation, with few lines
+    // and samples so that the span walk stays short
+    if (ev.lines > ENGINES) ev.lines = 6'($urandom_range(1, ENGINES));
+    if ($urandom_range(0, 3) != 0) ev.samples = DEPTH_W'($urandom_range(1, 2048));
+    ev.sound_mps = 12'($urandom_range(1400, 1600));
+    ev.line_pos0 = 16'($urandom_range(0, 60 * 256));
+    // hbf_geom_line takes a line position left of element 0 as one beyond
+    // the last element, so line positions stay at or right of element 0
+    ev.line_pos_step = 16'($urandom_range(0, 256));
+    ev.steer0 = 16'($urandom_range(0, 8000)) - 16'd4000;
+    ev.steer_step = 16'($urandom_range(0, 400)) - 16'd200;
+    ev.tx_origin_x = 24'($urandom_range(0, 80000)) - 24'd40000;
+    ev.tx_source_x = 24'($urandom_range(0, 160000)) - 24'd80000;
+    ev.tx_source_z = 24'($urandom_range(80000, 400000));
+    if (ev.tx_mode == TX_DIVERGING) ev.tx_source_z = -ev.tx_source_z;
+    ev.tx_angle = 16'($urandom_range(0, 8000)) - 16'd4000;
+    ev.delay_offset = 16'($urandom_range(0, 512)) - 16'd256;
+    return ev;
+  endfunction
+
+  // a random event that the span rule accepts as well
+  function automatic event_cfg_t good_event();
+    event_cfg_t ev;
+    span_result_t r;
+    for (int tries = 0; tries < 100; tries++) begin
+      ev = random_event();
+      r  = span_ref(pack_event(ev, 0));
+      if (r.refused == 0) return ev;
+    end
+    $fatal(1, "no random event passes the span rule");
     return ev;
   endfunction
 

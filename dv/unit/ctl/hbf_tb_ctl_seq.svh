@@ -26,6 +26,7 @@ int unsigned ref_newest;
 bit ref_started;
 int unsigned ref_triggers;
 int unsigned swap_write_cycle;
+int unsigned span_checks;
 int unsigned ref_skips;
 int unsigned ref_swaps_done;
 logic [31:0] ref_swap_trigger;
@@ -329,19 +330,26 @@ task automatic write_entry(input int unsigned entry, input event_cfg_t ev);
 endtask
 
 task automatic wait_swap_idle(output logic [31:0] swap);
-  int unsigned limit = 100;
+  int unsigned start = cycle;
   do begin
     read_reg(SWAP_STATUS, swap);
-    limit--;
-    if (limit == 0) $fatal(1, "checker did not finish");
+    if (cycle - start > 4_000_000) $fatal(1, "checker did not finish");
   end while (swap[0]);
 endtask
 
-// checker reference over the shadow copy
+// checker reference over the shadow copy: range rules first, then the span
+// rule over the entries before the first refused one
 task automatic expect_check(input int unsigned length, output bit accepted);
   int unsigned index;
   int unsigned reason;
+  int unsigned walked;
+  int unsigned range_fail;
+  int unsigned span_entries;
+  int unsigned bound;
+  int unsigned best;
+  int unsigned best_entry;
   logic [31:0] swap;
+  logic [31:0] span_reg;
   index  = 0;
   reason = 0;
   if (length == 0 || length > 64) begin
@@ -355,13 +363,38 @@ task automatic expect_check(input int unsigned length, output bit accepted);
       end
     end
   end
+  walked = (reason == 0) ? length : index;
+  range_fail = (reason == 0) ? length : ((reason == 1) ? 0 : index + 1);
+  span_entries = walked;
+  bound = 3 * length + 8;
+  best = 0;
+  best_entry = 0;
+  for (int j = 0; j < int'(walked); j++) begin
+    span_result_t r;
+    int unsigned lines;
+    r = span_ref(bank_words[tb_shadow][j]);
+    if (r.refused < 0) $fatal(1, "entry %0d is outside the range of the span reference", j);
+    lines = bank_cfg[tb_shadow][j].lines;
+    bound += 600 + 300 * lines + 5 * lines * r.checkpoints;
+    if (r.span > int'(best)) begin
+      best = r.span;
+      best_entry = j;
+    end
+    if (r.refused != 0) begin
+      index  = j;
+      reason = 10;
+      span_entries = j + 1;
+      break;
+    end
+  end
   wait_swap_idle(swap);
 
   // the result is sampled one cycle after the last poll's handshake, and the
   // request takes effect two cycles after its own; the slack covers one poll
   checks++;
-  if (ar_cycle + 1 - (swap_write_cycle + 2) > 3 * length + 8 + 12) begin
-    $fatal(1, "checker took %0d cycles for length %0d", ar_cycle - 1 - swap_write_cycle, length);
+  if (ar_cycle + 1 - (swap_write_cycle + 2) > bound + 12) begin
+    $fatal(1, "checker took %0d cycles for length %0d, bound %0d", ar_cycle - 1 - swap_write_cycle,
+           length, bound);
   end
   accepted = (reason == 0);
   expect_eq("swap result", 64'(swap[5:4]), accepted ? 64'd1 : 64'd2);
@@ -370,4 +403,19 @@ task automatic expect_check(input int unsigned length, output bit accepted);
     expect_eq("refused index", 64'(swap[13:8]), 64'(index));
     expect_eq("refused reason", 64'(swap[19:16]), 64'(reason));
   end
+  check_walk_reads((length > 64) ? 0 : length, range_fail, span_entries);
+  read_reg(CHECK_SPAN, span_reg);
+  if (span_reg[15:0] != 16'(best)) begin
+    foreach (span_seen[i]) $display("  design: %s", span_seen[i]);
+    for (int j = 0; j < int'(walked); j++) begin
+      span_result_t r;
+      hbf_span_ref_trace(2);
+      r = span_ref(bank_words[tb_shadow][j]);
+      hbf_span_ref_trace(0);
+      $display("  reference entry %0d: span %0d", j, r.span);
+    end
+  end
+  expect_eq("largest span", 64'(span_reg[15:0]), 64'(best));
+  expect_eq("entry of the largest span", 64'(span_reg[21:16]), 64'(best_entry));
+  span_checks++;
 endtask

@@ -183,7 +183,7 @@ task automatic test_unmapped();
       16'h0028,
       16'h0054,
       16'h0068,
-      16'h0078,
+      16'h007C,
       16'h0098,
       16'h00C0,
       16'h0FFC,
@@ -396,14 +396,15 @@ task automatic test_checker();
   logic [31:0] data;
   logic [1:0] resp;
 
-  for (int i = 0; i < 64; i++) write_entry(i, random_event());
+  load_probes();
+  for (int i = 0; i < 64; i++) write_entry(i, good_event());
   for (int k = 0; k < 30; k++) begin
     int unsigned length = (k < 4) ? 64 : $urandom_range(1, 64);
     int unsigned bad = (k < 4) ? length - 1 : $urandom_range(0, length - 1);
     int unsigned rule = (k < 8) ? 2 + k : $urandom_range(2, 9);
     event_cfg_t  ev;
     for (int i = 0; i < int'(length); i++) begin
-      if (check_event(bank_cfg[tb_shadow][i]) != 0) write_entry(i, random_event());
+      if (check_event(bank_cfg[tb_shadow][i]) != 0) write_entry(i, good_event());
     end
     ev = break_rule(bank_cfg[tb_shadow][bad], rule);
     if ($urandom_range(0, 2) == 0) ev = break_rule(ev, $urandom_range(2, 9));
@@ -436,7 +437,7 @@ task automatic test_checker();
       ev.fs_khz = 16'(40984 / 2);
       write_entry(0, ev);
       for (int i = 1; i < int'(length); i++) begin
-        if (check_event(bank_cfg[tb_shadow][i]) != 0) write_entry(i, random_event());
+        if (check_event(bank_cfg[tb_shadow][i]) != 0) write_entry(i, good_event());
       end
       write_entry(length - 1, break_rule(break_rule(bank_cfg[tb_shadow][length-1], second), first));
       request_swap(length);
@@ -470,7 +471,7 @@ endfunction
 task automatic load_table(input int unsigned length, input int unsigned frame_starts[$]);
   for (int i = 0; i < int'(length); i++) begin
     event_cfg_t ev;
-    ev = random_event();
+    ev = good_event();
     ev.frame_first = listed(frame_starts, i);
     ev.frame_last = listed(frame_starts, i + 1) || (i == int'(length) - 1);
     write_entry(i, ev);
@@ -830,6 +831,7 @@ task automatic test_reset_mid_traffic();
   test_access_after_reset();
   $display("%0d: reset values", cycle);
   test_reset_values();
+  load_probes();
 
   // the block works again from a fresh table
   load_table(3, starts);
@@ -845,6 +847,8 @@ initial begin
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   process::self().srandom(seed);
   checks = 0;
+  span_checks = 0;
+  walk_reads = 0;
   cycle = 0;
   allocations = 0;
   prep_wait = 0;
@@ -880,10 +884,14 @@ initial begin
   test_swap_boundary();
   $display("%0d: reset mid traffic", cycle);
   test_reset_mid_traffic();
+  $display("%0d: span rule", cycle);
+  test_span();
 
-  if (checks == 0 || allocations == 0) $fatal(1, "no checks ran");
-  $display("checks %0d, allocations %0d, triggers %0d, cycles %0d", checks, allocations,
-           ref_triggers, cycle);
+  if (checks == 0 || allocations == 0 || span_checks == 0 || walk_reads == 0) begin
+    $fatal(1, "no checks ran");
+  end
+  $display("checks %0d, span checks %0d, allocations %0d, triggers %0d, cycles %0d", checks,
+           span_checks, allocations, ref_triggers, cycle);
   $display("TEST PASSED");
   $finish;
 end

@@ -1,0 +1,94 @@
+module hbf_ctl_span_tables
+  import hbf_pkg::*;
+#(
+    localparam int unsigned ELEMENT_ADDR_W = $clog2(PROBES * MAX_ELEMENTS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic tbl_valid,
+    input table_e tbl_id,
+    input logic [TBL_INDEX_W-1:0] tbl_index,
+    input logic [31:0] tbl_data,
+
+    input logic [1:0] probe,
+    output probe_kind_e kind,
+    output logic [7:0] count,
+    output logic [23:0] pitch,
+    output logic [23:0] radius,
+
+    input logic element_re,
+    input logic [ELEMENT_ADDR_W-1:0] element_raddr,
+    output pos_t element_x,
+    output pos_t element_z
+);
+
+  localparam int unsigned ELEMENT_WORDS = PROBES * MAX_ELEMENTS;
+  localparam int unsigned FIELD_X = 0;
+  localparam int unsigned FIELD_Z = 1;
+
+  logic [1:0] probe_kind[PROBES];
+  logic [7:0] probe_count[PROBES];
+  logic [23:0] probe_pitch[PROBES];
+  logic [23:0] probe_radius[PROBES];
+  logic element_write;
+  logic [ELEMENT_ADDR_W-1:0] element_waddr;
+
+  // probe table, same reset values as hbf_geom
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < PROBES; p++) begin
+        probe_kind[p]   <= '0;
+        probe_count[p]  <= 8'd2;
+        probe_pitch[p]  <= 24'd1;
+        probe_radius[p] <= '0;
+      end
+    end else if (tbl_valid && tbl_id == TBL_PROBE) begin
+      case (tbl_index[1:0])
+        2'd0: probe_kind[tbl_index[3:2]] <= tbl_data[1:0];
+        2'd1: probe_count[tbl_index[3:2]] <= tbl_data[7:0];
+        2'd2: probe_pitch[tbl_index[3:2]] <= tbl_data[23:0];
+        default: probe_radius[tbl_index[3:2]] <= tbl_data[23:0];
+      endcase
+    end
+  end
+
+  assign kind = probe_kind_e'(probe_kind[probe]);
+  assign count = probe_count[probe];
+  assign pitch = probe_pitch[probe];
+  assign radius = probe_radius[probe];
+
+  // element positions; bit 11 of the index and the sign extension are unused
+  logic unused_table;
+
+  assign unused_table = ^{tbl_index[TBL_INDEX_W-1], tbl_data[31:POS_W]};
+  assign element_write = tbl_valid && tbl_id == TBL_ELEMENT;
+  assign element_waddr = tbl_index[ELEMENT_ADDR_W+1:2];
+
+  hbf_ram_1r1w #(
+      .WORDS(ELEMENT_WORDS),
+      .WIDTH(POS_W)
+  ) u_element_x (
+      .clk  (clk),
+      .re   (element_re),
+      .raddr(element_raddr),
+      .rdata(element_x),
+      .we   (element_write && tbl_index[1:0] == 2'(FIELD_X)),
+      .waddr(element_waddr),
+      .wdata(tbl_data[POS_W-1:0])
+  );
+
+  hbf_ram_1r1w #(
+      .WORDS(ELEMENT_WORDS),
+      .WIDTH(POS_W)
+  ) u_element_z (
+      .clk  (clk),
+      .re   (element_re),
+      .raddr(element_raddr),
+      .rdata(element_z),
+      .we   (element_write && tbl_index[1:0] == 2'(FIELD_Z)),
+      .waddr(element_waddr),
+      .wdata(tbl_data[POS_W-1:0])
+  );
+
+endmodule
