@@ -28,8 +28,10 @@ Surviving planted faults
 ------------------------
 
 Five of the 30 rows of ``dv/mutants/mutants.tsv`` survived their test in the
-first run of ``make mutants`` (25 killed). Each still needs a new test or a
-proof that it is equivalent. They are reported by ``make mutants`` and do not
+first run of ``make mutants`` (25 killed). Row m17 has since been killed by
+the control testbench, which now checks that each walk of the checker reads
+every word once. The four below still need a new test or a proof that they
+are equivalent. They are reported by ``make mutants`` and do not
 fail the run while they are listed here.
 
 .. list-table::
@@ -45,9 +47,6 @@ fail the run while they are listed here.
    * - ``mutant-m29``
      - ``hbf_sum_merge``: allocation and the served mark joined by OR; same
        gap in ``unit-sum``
-   * - ``mutant-m17``
-     - ``hbf_ctl_check``: the walk of the shadow table does not stop at its
-       last entry; ``unit-ctl`` does not observe the walk after the verdict
    * - ``mutant-m19``
      - ``hbf_geom``: the engine progress counters are not reset; unit tests
        start from zero state, so only a run from random initial state can
@@ -96,7 +95,8 @@ Known defects
        ``N_el - 2`` before it clamps it at 0, so a line position below 0 is
        taken from elements ``N_el - 2`` and ``N_el - 1`` instead of 0 and 1.
        ``hbf_geom`` and the span rule both use that origin. The random events
-       of ``unit-ctl`` keep every line position at or right of element 0
+       of the control unit testbench keep every line position at or right of
+       element 0
 
 Not built
 ---------
