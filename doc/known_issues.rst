@@ -29,8 +29,10 @@ Surviving planted faults
 ------------------------
 
 Five of the 30 rows of ``dv/mutants/mutants.tsv`` survived their test in the
-first run of ``make mutants`` (25 killed). Each still needs a new test or a
-proof that it is equivalent. They are reported by ``make mutants`` and do not
+first run of ``make mutants`` (25 killed). Row m17 has since been killed by
+the control testbench, which now checks that each walk of the checker reads
+every word once. The four below still need a new test or a proof that they
+are equivalent. They are reported by ``make mutants`` and do not
 fail the run while they are listed here.
 
 .. list-table::
@@ -46,9 +48,6 @@ fail the run while they are listed here.
    * - ``mutant-m29``
      - ``hbf_sum_merge``: allocation and the served mark joined by OR; same
        gap in ``unit-sum``
-   * - ``mutant-m17``
-     - ``hbf_ctl_check``: the walk of the shadow table does not stop at its
-       last entry; ``unit-ctl`` does not observe the walk after the verdict
    * - ``mutant-m19``
      - ``hbf_geom``: the engine progress counters are not reset; unit tests
        start from zero state, so only a run from random initial state can
@@ -88,6 +87,23 @@ is 53 dB or more everywhere. Speckle is hardest in the first 256 samples,
 where the aperture holds few elements and the rounding errors of neighbouring
 channels do not average out.
 
+Known defects
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Defect
+     - Effect
+   * - line positions left of element 0
+     - ``hbf_geom_line`` compares the line's element index with the unsigned
+       ``N_el - 2`` before it clamps it at 0, so a line position below 0 is
+       taken from elements ``N_el - 2`` and ``N_el - 1`` instead of 0 and 1.
+       ``hbf_geom`` and the span rule both use that origin. The random events
+       of the control unit testbench keep every line position at or right of
+       element 0
+
 Not built
 ---------
 
@@ -97,9 +113,6 @@ Not built
 
    * - Feature or check
      - State
-   * - delay-span check of the configuration checker (2,048 samples)
-     - not built; it needs the square-root units of ``hbf_geom``, and the
-       checker accepts such events
    * - choice of interpolator table per event
      - not built. One 17-row table of 8 taps cannot hold the interpolation
        error well below both accuracy targets. For a 60% pulse the default
@@ -107,6 +120,14 @@ Not built
        128 delay fractions), and a table designed for fs/4 alone reaches
        -44.4 dB at fs/4 but only -31.6 dB at fs/8. Events would select one
        of two loadable tables, as ``hbf_iq`` selects its coefficient set
+   * - directivity in the delay-span rule
+     - the checker counts every channel inside the aperture as weighted, so
+       it can refuse an event whose weighted channels fit the ring (a phased
+       line steered beyond the directivity cutoff)
+   * - aperture-limit checkpoints of a moving aperture
+     - ``n_low`` and ``n_high`` use the half-width before its limit, so the
+       depth at which the limited aperture of a steered linear line reaches
+       an array end is not a checkpoint
    * - event-switch target (64 idle lane cycles per event)
      - not measured
    * - ``make coverage``, ``make formal``
