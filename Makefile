@@ -13,7 +13,7 @@ VERILATOR ?= verilator
 VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	--x-assign unique --x-initial unique -O2 -CFLAGS -O1
 
-.PHONY: ci lint test elab top-build mutants clean
+.PHONY: ci lint test elab top-build random-long mutants clean
 
 ci:
 	bash scripts/ci.sh $(BUILD)
@@ -57,8 +57,15 @@ $(TOP_BIN):
 		{ tail -40 $(BUILD)/top/build.log; exit 1; }
 
 top-%: $(TOP_BIN)
-	cd $(BUILD)/top && ./hbf_tb_top +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) > $*.log 2>&1; status=$$?; tail -5 $*.log; \
+	cd $(BUILD)/top && ./hbf_tb_top +test=$* +seed=$(SEED) $(TOP_ARGS) +verilator+rand+reset+2 +verilator+seed+$(SEED) > $*.log 2>&1; status=$$?; tail -5 $*.log; \
 		grep -q "^TEST PASSED" $*.log && [ $$status -eq 0 ]
+
+# longer random runs, outside CI
+LONG_SEEDS ?= 11 12 13 14 15 16 17 18
+random-long: $(TOP_BIN)
+	for seed in $(LONG_SEEDS); do \
+		$(MAKE) --no-print-directory top-random SEED=$$seed TOP_ARGS=+long || exit 1; \
+	done
 
 test:
 	bash scripts/run_tests.sh $(BUILD)

@@ -23,6 +23,17 @@ Failing tests
        a sequence of short compounding events: the first seeds of an event
        arrive in a buffer while seeds of the previous event in that buffer
        are still marked present and unloaded; the cause is not yet found
+   * - ``top-span_limit``
+     - the RTL checker has no delay-span rule yet: it accepts an entry whose
+       span is 2,049 rows, and ``CHECK_SPAN`` is unmapped (``SLVERR``)
+   * - ``top-ring_span``
+     - at full size, an event whose span is exactly 2,048 rows (probe 3 of
+       the test, 128 elements at 0.6 mm pitch, 1,250 m/s, plane wave steered
+       by 11,459 x 2^-14 rad, two lines at the array ends, 3,072 samples at
+       40 MS/s) gets the overrun flag on line 0 in every one of its three
+       events, where the model expects none; the entry step of this probe is
+       21 rows by the line-setup formula, against a ring margin of 64 rows,
+       but the cause is not yet found
 
 Surviving planted faults
 ------------------------
@@ -92,21 +103,14 @@ Not built
    * - Feature or check
      - State
    * - delay-span check of the configuration checker (2,048 samples)
-     - not built; it needs the square-root units of ``hbf_geom``, and the
-       checker accepts such events
-   * - event-switch target (64 idle lane cycles per event)
-     - not measured
+     - not built in the RTL, which accepts such events; the model applies the
+       rule, so ``top-span_limit`` fails until it is built
    * - ``make coverage``, ``make formal``
      - not written
    * - ``make synth``, ``make pnr``
      - not written; the ring banks (264 x 14), the event tables, the I/Q
        history and the output block buffers have no macro mapping yet, so
        the full size cannot be synthesized within the flow's memory limit
-   * - directed top-level tests for review rows 14 and 16
-     - not written: an f-number 0.5 plane-wave event at full rate checking
-       that no window is unwritten when elements enter the aperture, and a
-       short frame-clock dropout at 40 MS/s in a mixed-rate sequence; the
-       loss timeout is covered by ``unit-ingress`` only
    * - AFE FIFO storage
      - each port's 16-entry FIFO is a flop array written on the frame clock
        and read on the core clock, not behind a RAM wrapper, because neither

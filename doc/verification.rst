@@ -102,6 +102,127 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
      - AXI read and write error responses
    * - ``iq_full``
      - 8 lines at 40 MS/s with I/Q, decimation 1 and 64 taps
+   * - ``mixed64``
+     - 64 events in one table, eight frames of eight, in which probe,
+       steering, sample rate, line count, depth, f-number, centre frequency,
+       decimation, RF or I/Q output and transmit mode change from one event
+       to the next, with a compound set of three angles in every other frame;
+       measures the event-switch idle cycles (below)
+   * - ``random_1``, ``random_2``, ``random_3``
+     - constrained-random sequences on fixed seeds (below)
+   * - ``resets``
+     - each AFE domain reset alone in mid-event, short (1 frame cycle) and
+       long (48), each followed by a clean event and a register read as it
+       ends; then a core reset with write and read bursts in flight, AXI
+       outputs checked through the reset, and a register write and read in
+       the first cycle after it
+   * - ``fnum05_plane``
+     - plane waves at f-number 0.5 and 40 MS/s, steered by -12, 0 and 12
+       degrees, with the next trigger 4 rows after the last row read, so that
+       elements enter the aperture at the highest rate; no line may carry the
+       unwritten flag
+   * - ``dropout_40``
+     - a 10-sample frame-clock dropout in 40 MS/s events that follow 10 and
+       20 MS/s events, longer than the event's loss timeout and shorter than
+       the previous event's
+   * - ``span_limit``
+     - the delay-span rule of the checker: a span of exactly 2,048 rows
+       accepted, the next transmit angle refused, and a table whose refused
+       entry sits between two good ones; ``CHECK_SPAN`` read against the model
+   * - ``ring_span``
+     - an event whose span equals the ring's delay span (2,048 rows at full
+       size), three times back to back, with no overrun
+
+Event-switch idle cycles
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirement that lanes idle no more than 64 cycles per event beyond the
+sample-period slack is measured at the tracker commands of every engine
+(``hbf_dly_if.cmd_valid``), against the readiness rule of the lane page and
+the committed row of ``hbf_ring_if``. The specification does not define
+the idle cycles of an event change, so the testbench uses this definition.
+
+For every engine with lines in an event, the first command of the event is
+the command of slot 0 at depth 0. The engine is due to start it at the latest
+of three cycles: the cycle after its last command of any earlier event, the
+cycle in which the event's marked row appears on ``hbf_evt_if``, and the first
+cycle in which ``committed_row`` reaches ``B + first_bound`` of the engine's
+line, with ``first_bound`` from the model's line setup. The cycles from that
+point to the first command are the engine's idle cycles for the event, and
+the event's figure is the largest over its engines. Waiting for rows that
+have not arrived is the sample-period slack and is not counted. Waiting for
+seeds, for result credits and for the frame boundary is counted. An event
+whose first command comes before its first bound is committed is counted as
+an error.
+
+``mixed64`` fails when any event change after the first trigger exceeds 64
+cycles, or when fewer than three quarters of the changes could be measured.
+
+Random tests
+~~~~~~~~~~~~
+
+``random_N`` runs seed ``N``. Each test draws two tables of 3 to 6 events with
+``randomize()`` on scalar fields only (probe, transmit mode, sample rate, lines
+per engine and lines, depth, f-number, I/Q or RF, decimation, taps, filter
+set, centre frequency, speed of sound, directivity cutoff, line placement,
+steering and focal depth), within the checker's limits, and groups some of
+them into compound sets of 2 or 3 angles. It draws the skew of every frame
+clock up to 3.6 ns, the AXI4-Lite gaps, the DRAM latency (20 to 250 cycles)
+and the ready and valid throttling of every DRAM channel, and redraws the
+DRAM settings after each table. About one event in twelve gets an error
+response on one block of one of its lines. Each table runs twice, the second
+is swapped in after the first has drained, and every image word, descriptor
+and line flag is compared with the model. ``make random-long`` runs eight
+seeds with six tables each and is not part of CI.
+
+Cover points
+~~~~~~~~~~~~
+
+The sequence tests print every event they draw, so the points below can be
+read from their logs. Each is hit by the named test on its fixed seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hit by
+   * - every probe kind after every other, every transmit mode after every
+       other
+     - ``mixed64``
+   * - sample rate changing by more than 4 MS/s between events, 10 and
+       40 MS/s both present
+     - ``mixed64``, ``random_N``
+   * - 1 line, and the most lines the rate allows (32 at 10 MS/s at full
+       size)
+     - ``mixed64``
+   * - RF and I/Q alternating, decimation changing between events
+     - ``mixed64``
+   * - compound set of 2 or 3 angles inside a frame
+     - ``mixed64``, ``random_N``
+   * - read error on a compounding read, write error on a block
+     - ``random_N``
+   * - table swap taking effect at the next frame start of a running
+       sequence
+     - ``random_N``
+   * - AFE reset of every port, short and long, in mid-event
+     - ``resets``
+   * - core reset with write and read bursts outstanding
+     - ``resets``
+   * - delay span equal to the ring's delay span, and one row above the
+       checker's limit
+     - ``ring_span``, ``span_limit``
+
+Register comparison
+~~~~~~~~~~~~~~~~~~~
+
+The model predicts every register bit except those whose value depends on
+the block's timing. ``SWAP_STATUS.checking`` lasts for the checker's walk and
+``pending`` until an allocation that waits for a free context, so both are
+left out of the comparison. Tests wait for ``checking`` to clear before they
+compare the result, index and reason, and they check where the swap took
+effect through ``SWAP_TRIGGER``. ``CHECK_SPAN`` is not compared after a
+refusal by the delay-span rule, because the walk stops at the first
+checkpoint above the limit and the order of the checkpoints is free.
 
 Unit testbenches
 ----------------

@@ -7,6 +7,19 @@ struct hbf_state hbf;
 
 static const uint32_t rate_limit_khz = 40984;
 
+/* the register header gains these with the delay-span rule */
+#ifndef HBF_REASON_SPAN
+#define HBF_REASON_SPAN 10u
+#endif
+#ifndef HBF_CHECK_SPAN
+#define HBF_CHECK_SPAN 0x0078u
+#endif
+#ifndef HBF_SPAN_LIMIT
+#define HBF_SPAN_LIMIT 2048u
+#endif
+
+#define SPAN_SATURATE 65535
+
 static void release_trigger(struct hbf_trigger *trigger)
 {
   hbf_event_trim(trigger);
@@ -77,6 +90,173 @@ void hbf_event_decode(const uint32_t *word, hbf_event_t *event)
   event->line_base = bits(word[12], 25, 16);
 }
 
+/* delay-span rule */
+
+static int64_t isqrt_wide(__int128 value)
+{
+  unsigned __int128 rest = value < 0 ? 0 : (unsigned __int128)value;
+  unsigned __int128 root = 0;
+  unsigned __int128 bit = (unsigned __int128)1 << 124;
+
+  while (bit > rest)
+    bit >>= 2;
+  while (bit) {
+    if (rest >= root + bit) {
+      rest -= root + bit;
+      root = (root >> 1) + bit;
+    } else {
+      root >>= 1;
+    }
+    bit >>= 2;
+  }
+  return (int64_t)root;
+}
+
+static int64_t hypot_fixed(int64_t x, int64_t z)
+{
+  return isqrt_wide((__int128)x * x + (__int128)z * z);
+}
+
+static int64_t ceil_divide(int64_t numerator, int64_t denominator)
+{
+  if (numerator >= 0)
+    return (numerator + denominator - 1) / denominator;
+  return -((-numerator) / denominator);
+}
+
+/* span(n) over the lines whose aperture holds an element, -1 if none does */
+static int64_t span_at(const struct hbf_fixed_event *fixed, int64_t n)
+{
+  int64_t elements = fixed->elements_capped;
+  int64_t base = hypot_fixed(fixed->sx - fixed->tx, fixed->sz);
+  int64_t offset = fixed->delay_offset * 1024;
+  int64_t high = 0;
+  int64_t low = 0;
+  int found = 0;
+  int l;
+
+  for (l = 0; l < fixed->lines && l < HBF_MAX_LINES; l++) {
+    const struct hbf_fixed_line *line = &fixed->line[l];
+    int64_t px = hbf_point_x(line, n);
+    int64_t pz = hbf_point_z(line, n);
+    int64_t centre = line->ap_center0 * 256 + n * line->ap_center_step;
+    int64_t half = n * line->ap_half_step;
+    int64_t first;
+    int64_t last;
+    int64_t r_first;
+    int64_t r_last;
+    int64_t near;
+    int64_t r_max;
+    int64_t r_min;
+    int64_t transmit;
+    int64_t source;
+    int64_t i_high;
+    int64_t i_low;
+
+    if (half > elements * ((int64_t)1 << 23))
+      half = elements * ((int64_t)1 << 23);
+    if (half < ((int64_t)1 << 23))
+      half = (int64_t)1 << 23;
+    first = -((half - centre) >> 24);
+    if (first < 0)
+      first = 0;
+    last = (centre + half) >> 24;
+    if (last > elements - 1)
+      last = elements - 1;
+    if (first > last)
+      continue;
+
+    r_first = hypot_fixed(px - fixed->ex[first], pz - fixed->ez[first]);
+    r_last = hypot_fixed(px - fixed->ex[last], pz - fixed->ez[last]);
+    if (fixed->kind == HBF_KIND_CONVEX)
+      near = hypot_fixed(px, pz - fixed->cz) + fixed->cz;
+    else
+      near = pz - fixed->ez[0];
+    if (near < 0)
+      near = 0;
+    r_max = r_first > r_last ? r_first : r_last;
+    r_min = r_first < r_last ? r_first : r_last;
+    if (near < r_min)
+      r_min = near;
+
+    source = hypot_fixed(px - fixed->sx, pz - fixed->sz);
+    if (fixed->tx_mode == HBF_TX_PLANE)
+      transmit = (int64_t)(((__int128)(px - fixed->tx) * fixed->ts + (__int128)pz * fixed->tc + ((int64_t)1 << 23)) >> 24);
+    else if (fixed->tx_mode == HBF_TX_DIVERGING)
+      transmit = source - base;
+    else if (n < line->focal_sample)
+      transmit = base - source;
+    else
+      transmit = base + source;
+
+    i_high = (transmit + r_max + offset) >> 14;
+    i_low = (transmit + r_min + offset) >> 14;
+    if (!found || i_high > high)
+      high = i_high;
+    if (!found || i_low < low)
+      low = i_low;
+    found = 1;
+  }
+  return found ? high - low + 8 : -1;
+}
+
+static void span_keep(int64_t span, int64_t *largest)
+{
+  if (span > *largest)
+    *largest = span;
+}
+
+/* largest span over the checkpoints of one entry, -1 if no checkpoint has a
+ * weighted line */
+static int64_t event_span(const hbf_event_t *event)
+{
+  struct hbf_fixed_event *fixed = calloc(1, sizeof(*fixed));
+  int64_t samples = event->samples;
+  int64_t largest = -1;
+  int64_t n;
+  int l;
+
+  if (!fixed)
+    abort();
+  hbf_fixed_setup(fixed, event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
+
+  for (n = 0; n < samples; n += 256)
+    span_keep(span_at(fixed, n), &largest);
+  if (samples > 0)
+    span_keep(span_at(fixed, samples - 1), &largest);
+
+  for (l = 0; l < fixed->lines && l < HBF_MAX_LINES; l++) {
+    const struct hbf_fixed_line *line = &fixed->line[l];
+    int64_t start = line->ap_center0 * 256;
+    int64_t top = (int64_t)(fixed->elements_capped - 1) * ((int64_t)1 << 24);
+
+    if (start > 0 && line->ap_half_step > line->ap_center_step) {
+      n = ceil_divide(start, line->ap_half_step - line->ap_center_step);
+      if (n < samples)
+        span_keep(span_at(fixed, n), &largest);
+    }
+    if (top > start && line->ap_half_step + line->ap_center_step > 0) {
+      n = ceil_divide(top - start, line->ap_half_step + line->ap_center_step);
+      if (n < samples)
+        span_keep(span_at(fixed, n), &largest);
+    }
+    if (fixed->tx_mode == HBF_TX_FOCUSED && line->focal_sample > 0 && line->focal_sample < samples) {
+      span_keep(span_at(fixed, line->focal_sample - 1), &largest);
+      span_keep(span_at(fixed, line->focal_sample), &largest);
+    }
+  }
+  free(fixed);
+  return largest;
+}
+
+int hbf_model_event_span(int entry)
+{
+  hbf_event_t event;
+
+  hbf_event_decode(hbf.event_bank[hbf.active_bank ^ 1][entry & (HBF_EVENTS - 1)], &event);
+  return (int)event_span(&event);
+}
+
 /* checker rules in order of precedence */
 static uint32_t check_event(const hbf_event_t *event)
 {
@@ -144,9 +324,14 @@ static void request_swap(void)
 
   hbf.swap_index = 0;
   hbf.swap_reason = HBF_REASON_NONE;
+  hbf.check_span = 0;
+  hbf.check_span_entry = 0;
+  hbf.check_span_known = 1;
   if (length == 0 || length > HBF_EVENTS) {
     hbf.swap_reason = HBF_REASON_SEQ_LEN;
   } else {
+    uint32_t walked = length;
+
     for (entry = 0; entry < length; entry++) {
       hbf_event_t event;
 
@@ -154,7 +339,29 @@ static void request_swap(void)
       hbf.swap_reason = check_event(&event);
       if (hbf.swap_reason != HBF_REASON_NONE) {
         hbf.swap_index = entry;
+        walked = entry;
         break;
+      }
+    }
+
+    /* second walk over the entries the first one passed; it stops at the
+     * first span above the limit, after an unspecified set of checkpoints,
+     * so CHECK_SPAN is then not predicted */
+    for (entry = 0; entry < walked; entry++) {
+      hbf_event_t event;
+      int64_t span;
+
+      hbf_event_decode(hbf.event_bank[hbf.active_bank ^ 1][entry], &event);
+      span = event_span(&event);
+      if (span > (int64_t)HBF_SPAN_LIMIT) {
+        hbf.swap_reason = HBF_REASON_SPAN;
+        hbf.swap_index = entry;
+        hbf.check_span_known = 0;
+        break;
+      }
+      if (span > (int64_t)hbf.check_span) {
+        hbf.check_span = (uint32_t)span;
+        hbf.check_span_entry = entry;
       }
     }
   }
@@ -213,6 +420,9 @@ void hbf_control_reset(void)
   hbf.swap_index = 0;
   hbf.swap_reason = 0;
   hbf.swap_trigger = -1;
+  hbf.check_span = 0;
+  hbf.check_span_entry = 0;
+  hbf.check_span_known = 1;
   hbf.trigger_count = 0;
   hbf.skip_count = 0;
 
@@ -309,7 +519,7 @@ static int register_mapped(unsigned addr)
   case HBF_DESC_BASE_LO: case HBF_DESC_BASE_HI: case HBF_DESC_READ_INDEX:
   case HBF_DESC_WRITE_INDEX: case HBF_SEQ_LEN: case HBF_SEQ_STATUS: case HBF_SWAP_STATUS:
   case HBF_SWAP_TRIGGER: case HBF_TRIGGER_COUNT: case HBF_SKIP_COUNT: case HBF_DROP_COUNT:
-  case HBF_FRAME_COUNT: case HBF_CTX_STATE: case HBF_ENGINE_STATE:
+  case HBF_FRAME_COUNT: case HBF_CTX_STATE: case HBF_ENGINE_STATE: case HBF_CHECK_SPAN:
     return 1;
   default:
     break;
@@ -534,10 +744,18 @@ void hbf_model_reg_read(unsigned addr, unsigned *data, unsigned *mask)
   case HBF_SWAP_STATUS:
     *data = (hbf.pending ? HBF_SWAP_ST_PENDING : 0) | (uint32_t)hbf.swap_result << HBF_SWAP_ST_RESULT_SHIFT |
             hbf.swap_index << HBF_SWAP_ST_INDEX_SHIFT | hbf.swap_reason << HBF_SWAP_ST_REASON_SHIFT;
+    /* checking lasts for the walk and pending until an allocation that waits
+     * for a free context, so both follow the block's timing */
+    *mask = ~(HBF_SWAP_ST_CHECKING | HBF_SWAP_ST_PENDING);
     break;
   case HBF_SWAP_TRIGGER:
     *data = hbf.swap_trigger < 0 ? 0 : (uint32_t)hbf.swap_trigger;
     if (hbf.swap_trigger < 0)
+      *mask = 0;
+    break;
+  case HBF_CHECK_SPAN:
+    *data = (hbf.check_span > SPAN_SATURATE ? SPAN_SATURATE : hbf.check_span) | hbf.check_span_entry << 16;
+    if (!hbf.check_span_known)
       *mask = 0;
     break;
   case HBF_TRIGGER_COUNT:

@@ -57,7 +57,8 @@ int hbf_model_reg_okay(unsigned addr, int is_write);
 
 /* expected read data once the block has drained every reported event.
  * *mask has the bits that must match, 0 where the value depends on timing
- * (context and engine state, pattern errors, the staged bit) */
+ * (context and engine state, pattern errors, the staged bit, the swap
+ * checking and pending bits) */
 void hbf_model_reg_read(unsigned addr, unsigned *data, unsigned *mask);
 
 /* outcome of the last swap request: 1 accepted, 0 refused, -1 none yet.
@@ -69,6 +70,11 @@ int hbf_model_swap_result(unsigned *event_index, unsigned *reason);
  * the checker at the CTRL.swap write, so the testbench must wait for
  * SWAP_STATUS.checking to clear before its next event-table access */
 int hbf_model_swap_trigger(void);
+
+/* largest delay span of shadow entry over the checkpoints of the
+ * delay-span rule, in rows, or -1 if no checkpoint has a weighted line.
+ * tables as written so far */
+int hbf_model_event_span(int entry);
 
 /* 1 if trigger_number (SWAP_TRIGGER as read) is the trigger the model
  * expects for the last accepted swap, 0 otherwise */

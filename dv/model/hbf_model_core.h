@@ -319,6 +319,9 @@ struct hbf_state {
   uint32_t swap_index;
   uint32_t swap_reason;
   int swap_trigger;
+  uint32_t check_span;
+  uint32_t check_span_entry;
+  int check_span_known;
   uint32_t trigger_count;
   uint32_t skip_count;
   int last_started;

@@ -42,7 +42,6 @@
     int unsigned flags;
     int lost_row;
     bit reported;
-    bit first;
   } trigger_t;
 
   string test_name;
@@ -50,7 +49,6 @@
   longint cycle;
   longint watchdog_cycles = 2_000_000;
   trigger_t triggers[$];
-  bit after_reset = 1'b1;
 
   // one core cycle counter for every timeout
   always @(posedge clk) begin
@@ -100,7 +98,6 @@
     repeat (cycles) @(posedge clk);
     hbf_model_core_reset();
     reset_contexts();
-    after_reset = 1'b1;
     rst_n <= 1'b1;
   endtask
 
@@ -155,10 +152,8 @@
     longint mark;
     int number = triggers.size();
     u_adc.fire_trigger(hold_samples, mark);
-    triggers.push_back('{mark: mark, missing: missing, flags: flags, lost_row: -1, reported: 0,
-                         first: after_reset});
-    after_reset = 1'b0;
-    if (!(flags & TRIG_SKIPPED)) claim_context(number);
+    triggers.push_back('{mark: mark, missing: missing, flags: flags, lost_row: -1, reported: 0});
+    if (!(flags & TRIG_NO_CONTEXT)) claim_context(number);
     if (number > 0) report(number - 1);
   endtask
 

@@ -114,6 +114,7 @@ package hbf_tb_pkg;
   localparam int SCENE_POINTS = 0;
   localparam int SCENE_SPECKLE = 1;
   localparam int unsigned TRIG_SKIPPED = 32'h1;
+  localparam int unsigned TRIG_NO_CONTEXT = 32'h4;
 
   // The model binds an event to a trigger when it is first asked about it,
   // so samples before the first trigger are driven from a planned mark edge
@@ -151,7 +152,8 @@ package hbf_tb_pkg;
     next_context = 0;
   endfunction
 
-  // a trigger that is not skipped takes the next context in cyclic order
+  // Every trigger bound to a context takes the next one in cyclic order,
+  // a skipped trigger included when a context waits for it.
   function automatic void claim_context(int trigger_number);
     context_trigger[next_context] = trigger_number;
     next_context = (next_context + 1) % CONTEXTS;

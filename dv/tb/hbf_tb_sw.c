@@ -2,6 +2,7 @@
 #include <stddef.h>
 #include <stdint.h>
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "../../sw/hbf_regs.h"
@@ -208,8 +209,9 @@ static void write_probe(int probe)
 
 /* The default table of the design sits beside the test inputs. The path
  * is taken from this file's own name, because the simulation runs in the
- * build folder. */
-static int load_interp(long values[128])
+ * build folder. A file whose value count differs from the table stops the
+ * run, so that a stale table is never loaded in part. */
+static int load_interp(long values[HBF_TBL_INTERP_WORDS])
 {
   char path[1024];
   const char *suffix = "dv/tb/hbf_tb_sw.c";
@@ -217,6 +219,7 @@ static int load_interp(long values[128])
   size_t prefix;
   char line[128];
   FILE *file;
+  long value;
   int count = 0;
 
   if (length < strlen(suffix) || strcmp(__FILE__ + length - strlen(suffix), suffix) != 0) {
@@ -232,30 +235,39 @@ static int load_interp(long values[128])
   if (!file) {
     return 0;
   }
-  while (count < 128 && fgets(line, sizeof(line), file)) {
-    if (line[0] != '#' && sscanf(line, "%ld", &values[count]) == 1) {
+  while (fgets(line, sizeof(line), file)) {
+    if (line[0] != '#' && sscanf(line, "%ld", &value) == 1) {
+      if (count < (int)HBF_TBL_INTERP_WORDS) {
+        values[count] = value;
+      }
       count++;
     }
   }
   fclose(file);
-  return count == 128;
+  if (count != (int)HBF_TBL_INTERP_WORDS) {
+    fprintf(stderr, "%s: %d values, the interpolator table has %u\n", path, count,
+            (unsigned)HBF_TBL_INTERP_WORDS);
+    exit(1);
+  }
+  return 1;
 }
 
-/* the design's default table, or an 8-tap windowed sinc when it is absent */
+/* the design's default table, or an 8-tap windowed sinc when it is absent;
+ * a row past phase 15 is the delay of one sample */
 static void write_interp(void)
 {
   int phase;
   int tap;
-  long values[128];
+  long values[HBF_TBL_INTERP_WORDS];
 
   if (load_interp(values)) {
-    for (tap = 0; tap < 128; tap++) {
+    for (tap = 0; tap < (int)HBF_TBL_INTERP_WORDS; tap++) {
       put(HBF_TBL_INTERP(tap / 8, tap % 8), (uint32_t)values[tap] & 0xFFFFu);
     }
     return;
   }
 
-  for (phase = 0; phase < 16; phase++) {
+  for (phase = 0; phase < (int)HBF_TBL_INTERP_WORDS / 8; phase++) {
     double fraction = phase / 16.0;
     double taps[8];
     double sum = 0.0;

@@ -10,6 +10,7 @@
   localparam int unsigned SWAP_PENDING = 32'h2;
   localparam int unsigned HBF_ID_VALUE = 32'h4842_4600;
   localparam int STEER_PER_DEGREE = 286;
+  localparam int SPAN_WALK_CYCLES = 400 + 300 * 32 + 4 * 32 * (64 + 1 + 4 * 32);
 
   // rows of margin between an event's last row and the next trigger
   int gap_margin = 48;
@@ -68,20 +69,20 @@
   endtask
 
   // The status bits move with the design's timing, so the poll reads them
-  // raw and the outcome is compared with the model once it is posted.
+  // raw and the outcome is compared with the model once it is posted. The
+  // bound is the first walk plus the delay-span walk of an entry of 32 lines
+  // and 16,384 samples for every entry.
   task automatic wait_swap(int length = 64);
     int unsigned status;
     int unsigned index;
     int unsigned reason;
     int result;
-    int polls = 0;
+    longint limit = cycle + 3 * length + 8 + longint'(length) * SPAN_WALK_CYCLES;
     repeat (3 * length + 8) @(posedge clk);
     do begin
       reg_read_raw(addr_of("SWAP_STATUS"), status);
-      polls++;
-      if (polls > 200) $fatal(1, "swap: no result, status 0x%08h", status);
+      if (cycle > limit) $fatal(1, "swap: no result, status 0x%08h", status);
     end while ((status & SWAP_CHECKING) != 0 || ((status >> 4) & 3) == 0);
-    check((status & SWAP_CHECKING) == 0 || polls == 1, "swap: checker still busy past its bound");
     result = hbf_model_swap_result(index, reason);
     check(((status >> 4) & 3) == ((result == 1) ? 1 : 2), $sformatf(
           "swap: status 0x%08h, model result %0d", status, result));
@@ -147,12 +148,13 @@
     check_counters();
   endtask
 
-  // The first event after a reset reads rows before its base that were never
-  // written, so its lines may carry the overrun flag and nothing else.
+  // The model keeps line results for four later triggers only, so a check
+  // made later would see no flags at all.
   function automatic void expect_lines(int number, int valid);
+    check(hbf_model_event_lines(number) == 0 || hbf_model_line_length(number, 0) > 0, $sformatf(
+          "trigger %0d: line results no longer kept by the model", number));
     for (int line = 0; line < hbf_model_event_lines(number); line++) begin
       int unsigned flags = hbf_model_line_flags(number, line);
-      if (triggers[number].first && flags == 32'h4) flags = 0;
       if (valid)
         check(flags == 0, $sformatf("trigger %0d line %0d: model flags 0x%0h", number, line, flags));
       else check(flags != 0, $sformatf("trigger %0d line %0d: model expects no flag", number, line));
@@ -315,9 +317,12 @@
       write_current(angle);
     end
     start(3);
-    for (int t = 0; t < 6; t++) fire(0, hbf_model_event_rows(t > 0 ? t - 1 : 0) + 8);
+    for (int t = 0; t < 6; t++) begin
+      fire(0, hbf_model_event_rows(t > 0 ? t - 1 : 0) + 8);
+      if (t > 0) expect_lines(t - 1, 1);
+    end
     settle();
-    for (int t = 0; t < 6; t++) expect_lines(t, 1);
+    expect_lines(5, 1);
     $display("throughput: wready low on %0d of %0d write cycles", u_dram.wready_low_cycles,
              u_dram.w_cycles);
   endtask
@@ -679,7 +684,10 @@
     settle();
   endtask
 
+  `include "hbf_tb_tests_seq.svh"
+
   initial begin
+    bit found;
     startup();
     u_adc.set_rate(40000);
     case (test_name)
@@ -709,7 +717,10 @@
       "table_swap": test_table_swap();
       "axi_errors": test_axi_errors();
       "iq_full": test_iq_full();
-      default: $fatal(1, "unknown test %s", test_name);
+      default: begin
+        run_seq_test(test_name, found);
+        if (!found) $fatal(1, "unknown test %s", test_name);
+      end
     endcase
     finish_test();
   end
