@@ -226,3 +226,94 @@ reviewer who had no part in it.
      - ``hbf_geom`` supplies the entry step with the first seeds, and the
        engine adds it to the bound.
      - planned: a top-level f-number 0.5 plane-wave test at full rate
+
+Ring words of two samples
+-------------------------
+
+The ring banks were changed to words of two samples, so that each bank is one
+ASAP7 macro, with whole-word writes completed from a 16-row block buffer in
+the ingress. The change was given with the requirements to one reviewer who
+had no part in it. The reviewer worked the early loss of the high half at
+exact rows, unaligned batches, windows across a 16-row block and across the
+ring wrap, a request in the take cycle, rows never written since reset, the
+word-address add and the budgets, and found no fault at the full size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - At the reduced size a ring holds 1,008 readable rows, but the span
+       limit of the checker is 2,048 samples. An event with a 1,500-sample
+       span is accepted and its deep windows read as overwritten.
+     - low
+     - The specification states that the span limit does not scale, and
+       that an event at the reduced size must keep its span within the
+       reduced ring.
+     - ``unit-store`` (ring depth at both sizes)
+
+Two interpolator tables
+-----------------------
+
+A second interpolator table, selected per event by ``interp_set``, was added
+because one 8-tap table cannot keep the interpolation error below both
+accuracy targets. The change was given with the requirements to one reviewer
+who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Table 1 was designed from 5 fs/32 up, but events just above fs/8
+       select it. A 60% pulse at 17 fs/128 gets -39.7 dB mean and -36.8 dB
+       at the worst fraction.
+     - high
+     - Table 1 is designed on a continuous band from 17 fs/128 to fs/4,
+       and the design script prints both tables at every fs/128 centre and
+       fails on a miss.
+     - ``scripts/design_interp.py``, ``top-accuracy``
+   * - T2
+     - The register header had no set argument for the table address and no
+       ``interp_set`` field, so software could not reach table 1.
+     - high
+     - ``HBF_TBL_INTERP(set, row, tap)``, the set constants and the event
+       field with its pack and unpack.
+     - ``unit-ctl``, every top-level test through the testbench software
+   * - T3
+     - The text read as if the block chose the table by centre frequency,
+       which no event field carries.
+     - medium
+     - The block uses the table named by ``interp_set`` and nothing else.
+       The changeover at fs/8 is a software convention.
+     - ``unit-engine``
+   * - T4
+     - The rule for table writes while events run could never be met and did
+       not say what happens to running events.
+     - medium
+     - A write to set k affects only frames whose context selects k.
+       Writing a set that no allocated context selects is safe.
+     - ``unit-interp``, ``unit-engine`` (set loaded while the other runs)
+   * - T5
+     - The address map named a 392-word range of which 272 words are
+       mapped.
+     - low
+     - Two sets of 136 words with a stride of 256, and both unmapped ranges
+       named.
+     - ``unit-ctl``
+   * - T6
+     - Both tables as one array would be a 4,352-bit inferred memory, over
+       the flow's limit.
+     - low
+     - Each set is its own array of 2,176 flip-flops.
+     - ``make synth``
