@@ -403,7 +403,7 @@ module hbf_geom_line (
       S_LINE: begin
         logic signed [POS_ACC_W-1:0] index;
         index = position >>> 8;
-        if (index > POS_ACC_W'(count) - 2) index = POS_ACC_W'(count) - 2;
+        if (index > $signed(POS_ACC_W'(count)) - 2) index = $signed(POS_ACC_W'(count)) - 2;
         if (index < 0) index = '0;
         element  <= 7'(index);
         fraction <= position - (index <<< 8);

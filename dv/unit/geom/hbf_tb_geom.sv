@@ -421,6 +421,9 @@ module hbf_tb_geom;
     run_event(2, TX_FOCUSED, 10, 700, 20000, 10 * 256 + 40, 11 * 256, -2000, 500, 0, 0, 500000, 0,
               0, 48, 0);
 
+    // lines left of element 0 extrapolate from the first two elements
+    run_event(3, TX_PLANE, 4, 300, 20000, -2 * 256 - 40, 200, 0, 0, 0, 0, 0, 0, 0, 32, 0);
+
     $display("seed rows %0d, setups %0d, transmit seeds %0d, lane results %0d checked bit-exact",
              rows_checked, setups_checked, dones_checked, results_checked);
     if (rows_checked == 0 || setups_checked == 0 || results_checked == 0)
