@@ -340,14 +340,17 @@ follow this page, not from the RTL.
      - Stimulus
      - Checks
    * - ``make unit-sum``
-     - 36 events over the four contexts with 0 to 32 lines, skipped events,
+     - 44 events over the four contexts with 0 to 32 lines, skipped events,
        early and ``tag_only`` line ends, random flags and shifts, products
        from small to full scale, backpressure from none to 90 percent,
-       context releases delayed by up to 300 cycles behind empty events, and a
+       context releases delayed by up to 300 cycles behind empty events, a
        reset in mid-traffic followed by an event triggered in the first cycle
-       after it
-     - every word and RF value bit-exact, saturation reached, at least 0.98
-       words per cycle for a 32-line event at full size
+       after it, a context held for 1,500 cycles after it is streamed while
+       the other three are served, and a skipped event allocated before it is
+       marked skipped
+     - every word and RF value bit-exact, no event started before its trigger
+       or skip, saturation reached, at least 0.98 words per cycle for a
+       32-line event at full size
    * - ``make unit-iq``
      - over 40 events mixing pass-through and I/Q with decimation 0 to 16,
        0 to 70 taps, every coefficient set and shift, input and output

@@ -6,6 +6,11 @@ module hbf_tb_sum;
   localparam int unsigned RESET_EVENTS = 6;
   localparam int unsigned AFTER_EVENTS = 6;
   localparam int unsigned TOTAL_EVENTS = EVENTS + RESET_EVENTS + AFTER_EVENTS;
+  localparam int unsigned SERVED_EVENTS = CONTEXTS;
+  localparam int unsigned LATE_EVENTS = 4;
+  localparam int unsigned ALL_EVENTS = TOTAL_EVENTS + SERVED_EVENTS + LATE_EVENTS;
+  localparam int unsigned HOLD_CYCLES = 1500;
+  localparam int unsigned DIRECTED_BOUND = 20_000;
   localparam int unsigned MAX_SAMPLES = 20;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned RATE_EVENT = 2;
@@ -23,6 +28,7 @@ module hbf_tb_sum;
     bit tag_end[MAX_LINES];
     int mode;
     int ctx;
+    int hold;
   } event_t;
 
   typedef struct {
@@ -51,10 +57,10 @@ module hbf_tb_sum;
       .strm (strm_bus.source)
   );
 
-  event_t events[TOTAL_EVENTS];
-  line_flags_t frame_flags[TOTAL_EVENTS][MAX_LINES][MAX_SAMPLES+1];
-  rf_t expect_rf[TOTAL_EVENTS][MAX_LINES][MAX_SAMPLES];
-  bit expect_rf_set[TOTAL_EVENTS][MAX_LINES][MAX_SAMPLES];
+  event_t events[ALL_EVENTS];
+  line_flags_t frame_flags[ALL_EVENTS][MAX_LINES][MAX_SAMPLES+1];
+  rf_t expect_rf[ALL_EVENTS][MAX_LINES][MAX_SAMPLES];
+  bit expect_rf_set[ALL_EVENTS][MAX_LINES][MAX_SAMPLES];
   expect_t expect_queue[$];
   int ctx_event[CONTEXTS];
   logic [CONTEXTS-1:0] ctx_allocated;
@@ -71,6 +77,7 @@ module hbf_tb_sum;
   int run_first;
   int run_last;
   int epoch;
+  int next_ctx;
   longint rate_first;
   longint rate_last;
   int rate_words;
@@ -126,11 +133,13 @@ module hbf_tb_sum;
     endcase
   endfunction
 
-  // events and the stream they must give
+  // events and the stream they must give; the merge takes contexts in cyclic
+  // order, so each event goes to the context after the previous one
   task automatic build_events(input int first_event, input int last_event);
     for (int i = first_event; i < last_event; i++) begin
-      int max_depth;
-      events[i].ctx = (i - first_event) % CONTEXTS;
+      events[i].ctx = next_ctx;
+      next_ctx = (next_ctx + 1) % CONTEXTS;
+      events[i].hold = -1;
       events[i].lines = ($urandom_range(0, 7) == 0) ? 0 : $urandom_range(1, MAX_LINES);
       events[i].skipped = ($urandom_range(0, 9) == 0);
       events[i].shift = $urandom_range(0, 24);
@@ -170,30 +179,75 @@ module hbf_tb_sum;
         end
       end
 
-      expect_queue.push_back('{STRM_EVENT_START, i, events[i].ctx, 0, 0, '0});
-      if (!events[i].skipped) begin
-        max_depth = 0;
+      expect_event(i);
+    end
+  endtask
+
+  function automatic void random_flags(input int i);
+    for (int l = 0; l < MAX_LINES; l++) begin
+      for (int n = 0; n <= MAX_SAMPLES; n++) begin
+        frame_flags[i][l][n] = ($urandom_range(0, 15) == 0) ?
+            line_flags_t'($urandom_range(1, 31)) : '0;
+      end
+    end
+  endfunction
+
+  function automatic void expect_event(input int i);
+    int max_depth;
+    expect_queue.push_back('{STRM_EVENT_START, i, events[i].ctx, 0, 0, '0});
+    if (!events[i].skipped) begin
+      max_depth = 0;
+      for (int l = 0; l < events[i].lines; l++) begin
+        if (events[i].len[l] + 1 > max_depth) max_depth = events[i].len[l] + 1;
+      end
+      for (int n = 0; n < max_depth; n++) begin
         for (int l = 0; l < events[i].lines; l++) begin
-          if (events[i].len[l] + 1 > max_depth) max_depth = events[i].len[l] + 1;
-        end
-        for (int n = 0; n < max_depth; n++) begin
-          for (int l = 0; l < events[i].lines; l++) begin
-            line_flags_t line_or;
-            line_or = '0;
-            line_or.invalid = events[i].invalid;
-            for (int k = 0; k <= n; k++) line_or |= frame_flags[i][l][k];
-            if (n < events[i].len[l]) begin
-              expect_queue.push_back('{STRM_SAMPLE, i, events[i].ctx, l, n, frame_flags[i][l][n]});
-              if (!events[i].tag_end[l] && (n == events[i].len[l] - 1)) begin
-                expect_queue.push_back('{STRM_LINE_END, i, events[i].ctx, l, n + 1, line_or});
-              end
-            end else if (events[i].tag_end[l] && (n == events[i].len[l])) begin
-              expect_queue.push_back('{STRM_LINE_END, i, events[i].ctx, l, n, line_or});
+          line_flags_t line_or;
+          line_or = '0;
+          line_or.invalid = events[i].invalid;
+          for (int k = 0; k <= n; k++) line_or |= frame_flags[i][l][k];
+          if (n < events[i].len[l]) begin
+            expect_queue.push_back('{STRM_SAMPLE, i, events[i].ctx, l, n, frame_flags[i][l][n]});
+            if (!events[i].tag_end[l] && (n == events[i].len[l] - 1)) begin
+              expect_queue.push_back('{STRM_LINE_END, i, events[i].ctx, l, n + 1, line_or});
             end
+          end else if (events[i].tag_end[l] && (n == events[i].len[l])) begin
+            expect_queue.push_back('{STRM_LINE_END, i, events[i].ctx, l, n, line_or});
           end
         end
       end
-      expect_queue.push_back('{STRM_EVENT_END, i, events[i].ctx, 0, 0, '0});
+    end
+    expect_queue.push_back('{STRM_EVENT_END, i, events[i].ctx, 0, 0, '0});
+  endfunction
+
+  // a directed event with every line of the same length
+  function automatic void directed_event(input int i, input int lines, input int length,
+                                         input bit skipped, input int hold);
+    events[i].ctx = next_ctx;
+    next_ctx = (next_ctx + 1) % CONTEXTS;
+    events[i].lines = lines;
+    events[i].skipped = skipped;
+    events[i].shift = $urandom_range(0, 24);
+    events[i].invalid = 1'b0;
+    events[i].mode = 0;
+    events[i].hold = hold;
+    for (int l = 0; l < MAX_LINES; l++) begin
+      events[i].len[l] = length;
+      events[i].tag_end[l] = 1'b0;
+    end
+    random_flags(i);
+    expect_event(i);
+  endfunction
+
+  task automatic wait_events(input int count, input string phase);
+    longint limit;
+    limit = cycle + DIRECTED_BOUND;
+    while (events_done < count) begin
+      @(posedge clk);
+      if (cycle > limit) begin
+        $fatal(1, "%s: %0d of %0d events streamed after %0d cycles", phase, events_done, count,
+               DIRECTED_BOUND);
+      end
     end
   endtask
 
@@ -435,13 +489,22 @@ module hbf_tb_sum;
         rate_last = cycle;
         rate_words++;
       end
+      if (word.kind == STRM_EVENT_START && !(ctx_allocated[word.ctx]
+          && (ctx_run[word.ctx].triggered || ctx_run[word.ctx].skipped))) begin
+        $fatal(1, "event %0d: started in context %0d before its trigger", expected.event_index,
+               word.ctx);
+      end
       if (word.data != '0 && word.kind != STRM_SAMPLE) begin
         $fatal(1, "marker with nonzero data");
       end
       if (word.kind == STRM_EVENT_END) begin
         release_request[word.ctx] = 1'b1;
-        release_cycle[word.ctx] = cycle +
-            (($urandom_range(0, 1) == 1) ? $urandom_range(0, MAX_RELEASE_DELAY) : 0);
+        if (events[expected.event_index].hold >= 0) begin
+          release_cycle[word.ctx] = cycle + events[expected.event_index].hold;
+        end else begin
+          release_cycle[word.ctx] = cycle +
+              (($urandom_range(0, 1) == 1) ? $urandom_range(0, MAX_RELEASE_DELAY) : 0);
+        end
         events_done++;
       end
       words_checked++;
@@ -471,6 +534,7 @@ module hbf_tb_sum;
     rate_words = 0;
     epoch = 0;
     run_id = 0;
+    next_ctx = 0;
     rst_n = 1'b0;
     reset_contexts();
     build_events(0, EVENTS);
@@ -503,6 +567,7 @@ module hbf_tb_sum;
     repeat (3) @(posedge clk);
     if (strm_bus.valid || prod_bus.credit != '0) $fatal(1, "outputs active in reset");
     expect_queue.delete();
+    next_ctx = 0;
     rst_n <= 1'b1;
 
     // a fresh run whose first event is triggered in the first cycle after reset
@@ -515,6 +580,42 @@ module hbf_tb_sum;
     if (first_sample - first_last != LATENCY) begin
       $fatal(1, "latency %0d cycles, expected %0d", first_sample - first_last, LATENCY);
     end
+
+    // The first context stays allocated and triggered long after it is
+    // streamed, while the other three are served. The merge then comes back
+    // to it and must wait for its release, not stream it again.
+    begin
+      int first;
+      int held_ctx;
+      first = TOTAL_EVENTS;
+      held_ctx = next_ctx;
+      directed_event(first, 3, 4, 1'b0, HOLD_CYCLES);
+      for (int i = 1; i < SERVED_EVENTS; i++) begin
+        directed_event(first + i, i, 2, 1'b0, 0);
+      end
+      events_done = 0;
+      start_run(first, first + SERVED_EVENTS, 1'b0);
+      wait_events(SERVED_EVENTS, "served context");
+      if (!ctx_allocated[held_ctx] || !ctx_run[held_ctx].triggered) begin
+        $fatal(1, "served context: context %0d released before the merge came back", held_ctx);
+      end
+      while (ctx_allocated[held_ctx]) @(posedge clk);
+    end
+
+    // A skipped event is allocated before it is marked skipped. The merge
+    // waits at its context meanwhile and must not start it as a full event.
+    begin
+      int first;
+      first = TOTAL_EVENTS + SERVED_EVENTS;
+      directed_event(first, 5, 3, 1'b1, 0);
+      directed_event(first + 1, 4, 3, 1'b0, 0);
+      directed_event(first + 2, 0, 0, 1'b0, 0);
+      directed_event(first + 3, 2, 5, 1'b0, 0);
+      events_done = 0;
+      start_run(first, first + LATE_EVENTS, 1'b0);
+      wait_events(LATE_EVENTS, "late skip");
+    end
+    repeat (20) @(posedge clk);
 
     if (expect_queue.size() != 0 || samples_checked == 0 || saturated == 0) begin
       $fatal(1, "incomplete: %0d words left, %0d samples, %0d saturated", expect_queue.size(),
