@@ -4,16 +4,30 @@ SHELL := /bin/bash
 BUILD ?= build
 JOBS ?= $(shell nproc)
 SEED ?= 1
+SIZE ?= full
 
 RTL_F := rtl/hbf_rtl.f
 CHK_F := rtl/hbf_chk.f
 REDUCED_DEFS := +define+HBF_GROUPS=2 +define+HBF_ENGINES=2 +define+HBF_BANK_WORDS=72
+REDUCED_SLANG_DEFS := $(subst +define+,-D,$(REDUCED_DEFS))
 
 VERILATOR ?= verilator
+CXX_OPT ?= -O1
 VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-	--x-assign unique --x-initial unique -O2 -CFLAGS -O1
+	--x-assign unique --x-initial unique -O2 -CFLAGS $(CXX_OPT)
 
-.PHONY: ci lint test elab top-build mutants clean
+# ccache, where it is installed, keeps the objects of the Verilator runtime
+# and of unchanged generated files between builds and planted-fault copies
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
+# every simulation starts from random register and memory contents
+RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+.PHONY: ci lint test regress elab top-build mutants clean
 
 ci:
 	bash scripts/ci.sh $(BUILD)
@@ -24,44 +38,60 @@ lint:
 	$(VERILATOR) --lint-only -Wall -Irtl/pkg -f $(RTL_F) --top-module hbf_top rtl/lint/hbf_waivers.vlt
 	$(VERILATOR) --lint-only -Wall -Irtl/pkg $(REDUCED_DEFS) -f $(RTL_F) --top-module hbf_top rtl/lint/hbf_waivers.vlt
 	slang -Irtl/pkg -f $(RTL_F) --top hbf_top -q
-	slang -Irtl/pkg -DHBF_GROUPS=2 -DHBF_ENGINES=2 -DHBF_BANK_WORDS=72 -f $(RTL_F) --top hbf_top -q
+	slang -Irtl/pkg $(REDUCED_SLANG_DEFS) -f $(RTL_F) --top hbf_top -q
 
 # elab: yosys reads the whole design and checks its structure
 elab:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp bash scripts/elab.sh $(BUILD)/elab
 
-# one unit testbench: dv/unit/NAME/tb.f with top module hbf_tb_NAME
-unit-%:
-	@mkdir -p $(BUILD)/unit/$*
+# one unit testbench: dv/unit/NAME/tb.f with top module hbf_tb_NAME; the
+# binary is rebuilt only when a source changed
+UNIT_SOURCES := Makefile $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f)
+
+.SECONDEXPANSION:
+.PRECIOUS: $(BUILD)/unit/%/hbf_tb_unit $(BUILD)/top-%/hbf_tb_top
+
+$(BUILD)/unit/%/hbf_tb_unit: $(UNIT_SOURCES) $$(wildcard dv/unit/$$*/*)
+	@mkdir -p $(@D)
 	$(VERILATOR) --binary $(VFLAGS) -Irtl/pkg -f dv/unit/$*/tb.f --top-module hbf_tb_$* \
-		-Mdir $(BUILD)/unit/$* -o hbf_tb_$* > $(BUILD)/unit/$*/build.log 2>&1 || \
-		{ tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
-	cd $(BUILD)/unit/$* && ./hbf_tb_$* +seed=$(SEED) > run.log 2>&1; status=$$?; tail -5 run.log; \
-		grep -q "^TEST PASSED" run.log && [ $$status -eq 0 ]
+		-Mdir $(@D) -o hbf_tb_unit > $(@D)/build.log 2>&1 || \
+		{ rm -f $@; tail -40 $(@D)/build.log; exit 1; }
 
-# top-level testbench with the reference model; top-build always rebuilds,
-# a top-NAME test builds only when the binary is missing
-TOP_BIN := $(BUILD)/top/hbf_tb_top
+unit-%: $(BUILD)/unit/%/hbf_tb_unit
+	cd $(BUILD)/unit/$* && ./hbf_tb_unit +seed=$(SEED) $(RANDOM_INIT) > run-$(SEED).log 2>&1; status=$$?; \
+		tail -5 run-$(SEED).log; grep -q "^TEST PASSED" run-$(SEED).log && [ $$status -eq 0 ]
 
-top-build:
-	rm -f $(TOP_BIN)
-	$(MAKE) --no-print-directory $(TOP_BIN)
+# top-level testbench with the reference model, one build per size (SIZE is
+# full or reduced), rebuilt only when a source changed
+TOP_SOURCES := Makefile $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/tb/* dv/model/*.c dv/model/*.h sw/*.h)
+TOP_DEFS_full :=
+TOP_DEFS_reduced := $(REDUCED_DEFS)
+TOP_DIR = $(BUILD)/top-$(SIZE)
 
-$(TOP_BIN):
-	@mkdir -p $(BUILD)/top
-	$(MAKE) -C dv/model BUILD=$(abspath $(BUILD))/model
-	$(VERILATOR) --binary $(VFLAGS) -Irtl/pkg -Idv/tb -f dv/tb/tb.f --top-module hbf_tb_top \
-		$(abspath $(BUILD))/model/libhbf_model.a -LDFLAGS -lm \
-		-Mdir $(BUILD)/top -o hbf_tb_top > $(BUILD)/top/build.log 2>&1 || \
-		{ tail -40 $(BUILD)/top/build.log; exit 1; }
+$(BUILD)/top-%/hbf_tb_top: $(TOP_SOURCES)
+	@mkdir -p $(@D)
+	$(MAKE) -C dv/model BUILD=$(abspath $(@D))/model
+	$(VERILATOR) --binary $(VFLAGS) -Irtl/pkg -Idv/tb $(TOP_DEFS_$*) -f dv/tb/tb.f --top-module hbf_tb_top \
+		$(abspath $(@D))/model/libhbf_model.a -LDFLAGS -lm \
+		-Mdir $(@D) -o hbf_tb_top > $(@D)/build.log 2>&1 || \
+		{ rm -f $@; tail -40 $(@D)/build.log; exit 1; }
 
-top-%: $(TOP_BIN)
-	cd $(BUILD)/top && ./hbf_tb_top +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) > $*.log 2>&1; status=$$?; tail -5 $*.log; \
-		grep -q "^TEST PASSED" $*.log && [ $$status -eq 0 ]
+top-build: $(TOP_DIR)/hbf_tb_top
 
+top-%: $(TOP_DIR)/hbf_tb_top
+	cd $(TOP_DIR) && ./hbf_tb_top +test=$* +seed=$(SEED) $(RANDOM_INIT) > $*-$(SEED).log 2>&1; status=$$?; \
+		tail -5 $*-$(SEED).log; grep -q "^TEST PASSED" $*-$(SEED).log && [ $$status -eq 0 ]
+
+# unit tests and the top-level tests at the sizes of dv/tests/top_tests.txt
 test:
 	bash scripts/run_tests.sh $(BUILD)
+
+# outside CI: more seeds, and every top-level test at full size
+REGRESS_SEEDS ?= 1 2 3 4
+
+regress:
+	SEEDS="$(REGRESS_SEEDS)" TOP_SIZE=full bash scripts/run_tests.sh $(BUILD)/regress
 
 mutants:
 	python3 scripts/mutants.py run $(BUILD)/mutants

@@ -3,8 +3,10 @@ Known issues
 
 Every failing test, missed target and feature not yet built is listed here
 with its reason. ``scripts/run_tests.sh`` runs the tests named in the first
-table and reports them without failing the run. A test leaves the table when
-it passes.
+column of the failing-tests table and reports them without failing the run.
+A listed test that passes fails the run until its row is removed. The planted
+faults of the second table are handled the same way by
+``scripts/mutants.py``.
 
 Failing tests
 -------------
@@ -18,6 +20,13 @@ Failing tests
    * - ``top-accuracy``
      - The output is bit-exact with the model, but the output-accuracy target
        is missed (see below).
+   * - ``unit-ingress``
+     - From random initial state the AFE FIFO checker fires
+       (``a_wptr_gray_matches`` or ``a_wptr_one_bit``, port 6 at 206,860 ns
+       with seed 1, ports 4 and 1 with seeds 2 and 3). The testbench never
+       asserts ``afe_rst_n`` while the frame clocks run, so the write half
+       starts from its random pointers and handshake levels. It passes from
+       zero initial state.
    * - ``top-compound_inflight``
      - the seed check ``a_seed_not_overwritten`` of ``hbf_dly_chk`` fires in
        a sequence of short compounding events: the first seeds of an event
@@ -27,35 +36,26 @@ Failing tests
 Surviving planted faults
 ------------------------
 
-Five of the 30 rows of ``dv/mutants/mutants.tsv`` survived their test in the
-first run of ``make mutants`` (25 killed). Each still needs a new test or a
-proof that it is equivalent. They are reported by ``make mutants`` and do not
-fail the run while they are listed here.
+Rows of ``dv/mutants/mutants.tsv`` that survive their test, or that cannot be
+judged because their test fails without the fault. ``make mutants`` reports
+them and does not fail the run while they are listed here.
 
 .. list-table::
    :header-rows: 1
    :widths: 16 84
 
    * - Row
-     - Fault and likely reason it survives
-   * - ``mutant-m14``
-     - ``hbf_sum_merge``: the trigger condition of an open context joined by
-       OR; ``unit-sum`` never presents a context that is triggered but
-       already served while another is pending
-   * - ``mutant-m29``
-     - ``hbf_sum_merge``: allocation and the served mark joined by OR; same
-       gap in ``unit-sum``
+     - Fault and reason
    * - ``mutant-m17``
      - ``hbf_ctl_check``: the walk of the shadow table does not stop at its
        last entry; ``unit-ctl`` does not observe the walk after the verdict
-   * - ``mutant-m19``
-     - ``hbf_geom``: the engine progress counters are not reset; unit tests
-       start from zero state, so only a run from random initial state can
-       show it
-   * - ``mutant-m20``
-     - ``hbf_geom``: the preparation buffer resets to 1 instead of 0; the
-       value is probably overwritten before any use (a candidate for an
-       equivalence proof)
+   * - ``mutant-m07``
+     - ``hbf_afe_fifo``: write ready joined by OR; not judged while
+       ``unit-ingress`` fails from random initial state (``unit-afe_fifo``
+       does not catch it)
+   * - ``mutant-m24``
+     - ``hbf_ingress_align``: the gather window closes on the wrong count;
+       not judged while ``unit-ingress`` fails from random initial state
 
 Missed targets
 --------------

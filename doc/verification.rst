@@ -143,13 +143,65 @@ Unit testbenches
        tables, checker, swap, contexts, skipped triggers
      - a register model of the testbench
 
+Regression
+----------
+
+Every simulation starts from random initial state. The testbenches are built
+with ``--x-initial unique`` and ``--x-assign unique`` and run with
+``+verilator+rand+reset+2 +verilator+seed+N``, where ``N`` is the same seed
+as the test's own ``+seed``. A design that relies on an initial value then
+fails as it would on silicon, and the failure repeats with its seed.
+
+Each unit testbench and each size of the top-level testbench is built once
+and shared by every test and seed that uses it. Make rebuilds a binary only
+when an RTL, testbench, model or Makefile source is newer, and ccache, where
+it is installed, keeps the objects of unchanged files and of the Verilator
+runtime.
+
+``dv/tests/top_tests.txt`` has one test per line, its name and optionally its
+size, ``full`` (the default) or ``reduced`` (``REDUCED_DEFS`` of the
+Makefile). Every test is at full size today, because the top level does not
+run at the reduced size (see ``doc/known_issues.rst``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+   * - ``make test``
+     - every unit testbench, the model check and every listed top-level test
+       at its size, seed 1
+   * - ``make regress``
+     - the same at seeds 1 to 4 (``REGRESS_SEEDS``), every top-level test at
+       full size; not part of CI
+   * - ``make ci``
+     - lint and elab beside ``make test``, then ``make mutants``; the last line
+       gives the passed and failed counts
+   * - ``make unit-NAME SEED=N``, ``make top-NAME SIZE=full SEED=N``
+     - one test
+
+A test in the failing-tests table of ``doc/known_issues.rst`` is run and
+reported but does not fail the run, and it fails the run once it passes at
+every seed, so that it leaves the table. A test that cannot run (a failed
+build, a missing list, a time-out) fails.
+
 Planted faults
 --------------
 
 ``dv/mutants/mutants.tsv`` lists deliberate one-line faults, drawn with
 ``shuf`` across the units, half in control logic. ``make mutants`` applies
-each to a copy of the tree and runs the test named in its row. A build error
-does not count as a kill. The table is only ever extended.
+each to a copy of the tree, rebuilds only the unit testbench named in its
+row and runs it at seed 1. A build error does not count as a kill. The table
+is only ever extended. A surviving fault fails the run unless it is listed in
+``doc/known_issues.rst`` or waived in its row with a reason, and at most two
+rows may be waived. A fault whose test is itself a known failing test cannot
+be judged, and it fails the run unless it is listed as well.
+
+A fault that no test can show may be proved equivalent instead.
+``dv/mutants/hbf_geom.eqy`` compares the original and a faulty ``hbf_geom``
+with eqy at the reduced size, through ``dv/mutants/hbf_geom_equiv.sv``,
+which gives the unit flat ports. It is run from a folder holding the two
+trees as ``gold/`` and ``gate/``.
 
 Not run
 -------

@@ -1,49 +1,63 @@
 #!/usr/bin/env bash
-# lint, elab, tests and mutants, each counted; ends with the pass/fail line
+# lint, elab, tests and planted faults, each counted; ends with the pass/fail line
 set -uo pipefail
-build=${1:-build}
+build=$(realpath -m "${1:-build}")
 mkdir -p "$build/logs"
-passed=0
-failed=0
+export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+start=$SECONDS
 
+# lint and elab are single-threaded, so they run beside the test builds
 stage() {
   local name=$1
   shift
-  echo "== $name"
   if "$@" >"$build/logs/$name.log" 2>&1; then
-    echo "PASS $name"
-    passed=$((passed + 1))
+    echo "PASS" >"$build/logs/$name.verdict"
   else
-    tail -30 "$build/logs/$name.log"
-    echo "FAIL $name"
-    failed=$((failed + 1))
+    echo "FAIL" >"$build/logs/$name.verdict"
   fi
 }
-
-stage lint make --no-print-directory lint BUILD="$build"
-stage elab make --no-print-directory elab BUILD="$build"
+rm -f "$build"/logs/*.verdict
+stage lint make --no-print-directory lint BUILD="$build" &
+lint_job=$!
+stage elab make --no-print-directory elab BUILD="$build" &
+elab_job=$!
 
 echo "== test"
 bash scripts/run_tests.sh "$build" | tee "$build/logs/test.log"
-read -r test_passed test_failed < <(sed -nE 's/^tests: ([0-9]+) passed, ([0-9]+) failed$/\1 \2/p' "$build/logs/test.log")
-if [ -z "${test_passed:-}" ]; then
-  echo "FAIL test (no result line)"
-  failed=$((failed + 1))
-else
-  passed=$((passed + test_passed))
-  failed=$((failed + test_failed))
-fi
-
 echo "== mutants"
 python3 scripts/mutants.py run "$build/mutants" | tee "$build/logs/mutants.log"
-read -r mutant_killed mutant_failed < <(sed -nE 's/^mutants: ([0-9]+) killed, ([0-9]+) failed$/\1 \2/p' "$build/logs/mutants.log")
-if [ -z "${mutant_killed:-}" ]; then
-  echo "FAIL mutants (no result line)"
-  failed=$((failed + 1))
-else
-  passed=$((passed + mutant_killed))
-  failed=$((failed + mutant_failed))
-fi
+wait "$lint_job" "$elab_job"
 
+passed=0
+failed=0
+for name in lint elab; do
+  if [ "$(cat "$build/logs/$name.verdict" 2>/dev/null)" = PASS ]; then
+    echo "PASS $name"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $name (log: $build/logs/$name.log)"
+    tail -30 "$build/logs/$name.log" | sed 's/^/    /'
+    failed=$((failed + 1))
+  fi
+done
+
+# each runner ends with its own count line
+count() {
+  local pattern=$1 log=$2 name=$3
+  local line
+  line=$(sed -nE "s/$pattern/\1 \2/p" "$log" | tail -1)
+  if [ -z "$line" ]; then
+    echo "FAIL $name (no result line)"
+    failed=$((failed + 1))
+    return
+  fi
+  read -r good bad <<<"$line"
+  passed=$((passed + good))
+  failed=$((failed + bad))
+}
+count '^tests: ([0-9]+) passed, ([0-9]+) failed$' "$build/logs/test.log" test
+count '^mutants: ([0-9]+) killed, ([0-9]+) failed$' "$build/logs/mutants.log" mutants
+
+echo "ci took $((SECONDS - start)) s"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -2,7 +2,8 @@
 """Planted one-line RTL faults (deliberate test bugs), drawn once and run on copies.
 
 draw N UNIT=TEST... : add N rows, half in control logic, drawn with shuf from the units' RTL
-run DIR      : apply every active row to a copy of the tree and run its test
+run DIR [ID...]     : apply every active row, or the rows named, to a copy of the tree,
+                      rebuild the unit it touches and run the unit test of the row
 """
 
 import hashlib
@@ -14,6 +15,9 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/mutants/mutants.tsv"
+KNOWN_ISSUES = "doc/known_issues.rst"
+MAX_WAIVED = 2
+TEST_TIMEOUT = 1200
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "active", "waiver"]
 SEED_NAME = b"hornblende-bf mutant draw"
 
@@ -139,63 +143,135 @@ def run_row(row, workdir, files):
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(name, target)
     path = os.path.join(copy, row["file"])
-    with open(path) as handle:
-        lines = handle.readlines()
+    lines = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            lines = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
+        shutil.rmtree(copy, ignore_errors=True)
         return row["id"], "gone"
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    result = subprocess.run(["make", "--no-print-directory", row["test"], "BUILD=build", "JOBS=2"],
-                            cwd=copy, capture_output=True, text=True)
+
+    # rebuild the touched unit alone, then run its test
+    target, *arguments = row["test"].split()
+    unit = target.removeprefix("unit-")
+    binary = os.path.join("build", "unit", unit, "hbf_tb_unit")
+    command = ["make", "--no-print-directory", "BUILD=build", "JOBS=2"]
+    built = subprocess.run(command + [binary], cwd=copy, capture_output=True, text=True)
+    output = built.stdout + built.stderr
+    outcome = "build-error"
+    if built.returncode == 0:
+        try:
+            result = subprocess.run(command + [target] + arguments, cwd=copy, capture_output=True,
+                                    text=True, timeout=TEST_TIMEOUT)
+            output += result.stdout + result.stderr
+            outcome = "killed" if result.returncode != 0 else "survived"
+        except subprocess.TimeoutExpired:
+            output += f"test timed out after {TEST_TIMEOUT} s\n"
+            outcome = "killed"
     with open(os.path.join(workdir, row["id"] + ".log"), "w") as handle:
-        handle.write(result.stdout + result.stderr)
-    unit = row["test"].removeprefix("unit-")
-    built = os.path.exists(os.path.join(copy, "build", "unit", unit, "hbf_tb_" + unit))
+        handle.write(output)
     shutil.rmtree(copy, ignore_errors=True)
-    if not built:
-        return row["id"], "build-error"
-    return row["id"], "killed" if result.returncode != 0 else "survived"
+    return row["id"], outcome
 
 
-def known_survivors():
-    if not os.path.exists("doc/known_issues.rst"):
-        return set()
-    with open("doc/known_issues.rst") as handle:
-        return set(re.findall(r"``mutant-(m\d+)``", handle.read()))
+def listed(title, prefix):
+    """First-column names of the list table under one heading of the known issues."""
+    names = set()
+    if not os.path.exists(KNOWN_ISSUES):
+        return names
+    previous = ""
+    inside = False
+    with open(KNOWN_ISSUES) as handle:
+        for text in handle:
+            text = text.rstrip("\n")
+            if text and re.fullmatch(r"[-=~^]+", text):
+                inside = previous.strip() == title
+            elif inside:
+                match = re.match(r"\s*\* - ``(" + prefix + r"[A-Za-z0-9_-]+)``", text)
+                if match:
+                    names.add(match.group(1))
+            previous = text
+    return names
 
 
-def run(workdir):
+def run(workdir, only):
     os.makedirs(workdir, exist_ok=True)
-    rows = [row for row in read_table() if row["active"] == "yes"]
-    listed = known_survivors()
+    if not os.path.exists(TABLE):
+        print(f"{TABLE} is missing")
+        print("mutants: 0 killed, 1 failed")
+        return False
+    table = read_table()
+    rows = [row for row in table if row["active"] == "yes" and (not only or row["id"] in only)]
+    if not rows:
+        print(f"{TABLE} has no active row to run")
+        print("mutants: 0 killed, 1 failed")
+        return False
+    surviving = {name.removeprefix("mutant-") for name in listed("Surviving planted faults", "mutant-")}
+    failing_tests = listed("Failing tests", "")
+    waived = [row["id"] for row in table if row["waiver"] != "-"]
+
+    # A row whose test fails without the fault cannot show a kill, and only
+    # unit tests rebuild the unit alone. A test with its own arguments (a
+    # seed) is not part of the test run, so it is run here without the fault.
+    runnable = [row for row in rows if row["test"].startswith("unit-")
+                and row["test"].split()[0] not in failing_tests]
+    baseline = {}
+    for test in sorted({row["test"] for row in runnable if " " in row["test"]}):
+        target, *arguments = test.split()
+        result = subprocess.run(["make", "--no-print-directory", f"BUILD={workdir}/baseline", "JOBS=2", target]
+                                + arguments, capture_output=True, text=True)
+        baseline[test] = result.returncode == 0
+        print(f"{test} without a fault: {'passed' if baseline[test] else 'failed'}")
+    failing_baseline = {test for test, good in baseline.items() if not good}
+    runnable = [row for row in runnable if row["test"] not in failing_baseline]
     listing = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], capture_output=True,
                              text=True, check=True).stdout.split("\n")
     files = [name for name in listing if name and os.path.isfile(name)]
     with ThreadPoolExecutor(max_workers=int(os.environ.get("PARALLEL", "4"))) as pool:
-        outcomes = dict(pool.map(lambda row: run_row(row, workdir, files), rows))
+        outcomes = dict(pool.map(lambda row: run_row(row, workdir, files), runnable))
+
     killed = failed = 0
     for row in rows:
-        outcome = outcomes[row["id"]]
-        waived = row["waiver"] != "-"
-        if outcome == "killed":
+        outcome = outcomes.get(row["id"])
+        if row["test"] in failing_baseline:
+            outcome = "not judged: its test fails without the fault"
+            failed += 1
+        elif row["test"].split()[0] in failing_tests and row["id"] in surviving:
+            outcome = "not judged while its test fails, listed in doc/known_issues.rst"
+        elif row["test"].split()[0] in failing_tests:
+            outcome = "not judged: its test is in the failing-tests table"
+            failed += 1
+        elif outcome is None:
+            outcome = "not run: the table names no unit test"
+            failed += 1
+        elif outcome == "killed" and row["id"] in surviving:
+            outcome = "killed, but listed as surviving in doc/known_issues.rst"
+            failed += 1
+        elif outcome == "killed":
             killed += 1
-        elif outcome == "survived" and waived:
+        elif outcome == "survived" and row["waiver"] != "-":
             outcome = "survived, waived: " + row["waiver"]
-        elif outcome == "survived" and row["id"] in listed:
+        elif outcome == "survived" and row["id"] in surviving:
             outcome = "survived, listed in doc/known_issues.rst"
         else:
             failed += 1
         print(f"{row['id']} {row['unit']:8} {row['test']:16} {outcome}")
+    if len(waived) > MAX_WAIVED:
+        print(f"{len(waived)} rows are waived ({' '.join(waived)}), at most {MAX_WAIVED} may be")
+        failed += 1
     print(f"mutants: {killed} killed, {failed} failed")
     return failed == 0
 
 
 def main():
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
-        sys.exit(0 if run(sys.argv[2] if len(sys.argv) > 2 else "build/mutants") else 1)
+        workdir = sys.argv[2] if len(sys.argv) > 2 else "build/mutants"
+        sys.exit(0 if run(workdir, set(sys.argv[3:])) else 1)
     if len(sys.argv) >= 3 and sys.argv[1] == "draw":
         tests = dict(item.split("=") for item in sys.argv[3:])
         draw(int(sys.argv[2]), tests)

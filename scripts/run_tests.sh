@@ -1,65 +1,170 @@
 #!/usr/bin/env bash
-# Runs every unit testbench and every listed top-level test. Tests named in
-# doc/known_issues.rst are run and reported, but do not fail the run.
+# Builds once per unit and per top-level size, then runs every unit testbench
+# and every test of dv/tests/top_tests.txt at each seed of SEEDS. Tests in the
+# failing-tests table of doc/known_issues.rst do not fail the run while they
+# fail, and fail it once they pass. TOP_SIZE overrides the size of every
+# top-level test, and FULLSIZE_LOCK names a lock file that serializes
+# full-size builds on a shared machine.
 set -uo pipefail
 build=${1:-build}
 parallel=${PARALLEL:-4}
+seeds=${SEEDS:-1}
+top_size=${TOP_SIZE:-}
+test_timeout=${TEST_TIMEOUT:-1200}
+build=$(realpath -m "$build")
 mkdir -p "$build/logs"
 results="$build/test_results.txt"
 : >"$results"
 
-known=$(grep -oE '``(unit|top)-[A-Za-z0-9_]+``' doc/known_issues.rst 2>/dev/null | tr -d '`' | sort -u)
+# first column of the failing-tests table
+known=$(awk '
+  /^[-=~^]+$/ { inside = (previous == "Failing tests") }
+  inside && match($0, /^ *\* - ``[a-z]+-[A-Za-z0-9_]+``/) {
+    name = substr($0, RSTART, RLENGTH)
+    sub(/^ *\* - ``/, "", name)
+    sub(/``$/, "", name)
+    print name
+  }
+  { previous = $0 }
+' doc/known_issues.rst 2>/dev/null | sort -u)
 
-run_one() {
-  local target=$1 build=$2
-  if make --no-print-directory "$target" BUILD="$build" JOBS=2 >"$build/logs/$target.log" 2>&1; then
-    echo "PASS $target" >>"$build/test_results.txt"
+# results: verdict|name|seed|note, seed "-" for builds
+record() {
+  echo "$1|$2|$3|${4:-}" >>"$results"
+}
+
+# one make goal with its log; the verdict goes to the results file
+run_goal() {
+  local name=$1 seed=$2 log=$3
+  shift 3
+  local lock=()
+  if [ "$name" = build-top-full ] && [ -n "${FULLSIZE_LOCK:-}" ]; then
+    lock=(flock "$FULLSIZE_LOCK")
+  fi
+  if "${lock[@]}" timeout "$test_timeout" make --no-print-directory "$@" >"$log" 2>&1; then
+    echo "PASS|$name|$seed|" >>"$RESULTS"
   else
-    echo "FAIL $target" >>"$build/test_results.txt"
+    echo "FAIL|$name|$seed|log $log" >>"$RESULTS"
   fi
 }
-export -f run_one
+export -f run_goal
+export RESULTS=$results test_timeout FULLSIZE_LOCK=${FULLSIZE_LOCK:-}
 
-if make --no-print-directory -C dv/model check BUILD="$(realpath -m "$build")/model-check" >"$build/logs/model-check.log" 2>&1 &&
-  grep -q "^TEST PASSED" "$build/logs/model-check.log"; then
-  echo "PASS model-check" >>"$results"
-else
-  echo "FAIL model-check" >>"$results"
-fi
+built() {
+  grep -qx "PASS|$1|-|" "$results"
+}
 
-targets=()
-for dir in dv/unit/*/; do
-  [ -f "$dir/tb.f" ] && targets+=("unit-$(basename "$dir")")
-done
-printf '%s\n' "${targets[@]}" | xargs -r -P "$parallel" -I{} bash -c 'run_one "$@"' _ {} "$build"
-
+# top-level test list: name and size, full unless given
+declare -A test_size=()
+top_names=()
 if [ -s dv/tests/top_tests.txt ]; then
-  if make --no-print-directory top-build BUILD="$build" >"$build/logs/top-build.log" 2>&1; then
-    grep -vE '^\s*(#|$)' dv/tests/top_tests.txt | awk '{print "top-"$1}' |
-      xargs -r -P "$parallel" -I{} bash -c 'run_one "$@"' _ {} "$build"
-  else
-    echo "FAIL top-build" >>"$results"
-  fi
+  while read -r name size _; do
+    size=${size:-full}
+    [ -n "$top_size" ] && size=$top_size
+    if [ "$size" != full ] && [ "$size" != reduced ]; then
+      record FAIL "top-$name" - "size '$size' is neither full nor reduced"
+      continue
+    fi
+    test_size[$name]=$size
+    top_names+=("$name")
+  done < <(grep -vE '^\s*(#|$)' dv/tests/top_tests.txt)
+fi
+if [ "${#top_names[@]}" -eq 0 ]; then
+  record FAIL top-list - "dv/tests/top_tests.txt is missing or lists no test"
 fi
 
+units=()
+for dir in dv/unit/*/; do
+  [ -f "$dir/tb.f" ] && units+=("$(basename "$dir")")
+done
+
+sizes=()
+for size in full reduced; do
+  for name in "${top_names[@]}"; do
+    if [ "${test_size[$name]}" = "$size" ]; then
+      sizes+=("$size")
+      break
+    fi
+  done
+done
+
+# builds, longest first: the top-level binaries, the units, the model check
+{
+  for size in "${sizes[@]}"; do
+    echo "build-top-$size|$build/logs/build-top-$size.log|top-build SIZE=$size"
+  done
+  for unit in "${units[@]}"; do
+    echo "build-unit-$unit|$build/logs/build-unit-$unit.log|$build/unit/$unit/hbf_tb_unit"
+  done
+  echo "model-check|$build/logs/model-check.log|-C dv/model check BUILD=$build/model-check"
+} | xargs -r -P "$parallel" -I{} bash -c '
+  IFS="|" read -r name log goal <<<"$1"
+  run_goal "$name" - "$log" $goal BUILD="$2" JOBS=2
+' _ {} "$build"
+if ! grep -q "^TEST PASSED" "$build/logs/model-check.log" 2>/dev/null; then
+  sed -i 's/^PASS|model-check|-|$/FAIL|model-check|-|no TEST PASSED line/' "$results"
+fi
+
+# tests of every built binary at every seed
+{
+  for seed in $seeds; do
+    for unit in "${units[@]}"; do
+      built "build-unit-$unit" && echo "unit-$unit|$seed|unit-$unit"
+    done
+    for name in "${top_names[@]}"; do
+      built "build-top-${test_size[$name]}" && echo "top-$name|$seed|top-$name SIZE=${test_size[$name]}"
+    done
+  done
+} | xargs -r -P "$parallel" -I{} bash -c '
+  IFS="|" read -r name seed goal <<<"$1"
+  run_goal "$name" "$seed" "$2/logs/$name-$seed.log" $goal SEED="$seed" BUILD="$2"
+' _ {} "$build"
+
+# a test whose build failed has not run, which is a failure
+for seed in $seeds; do
+  for unit in "${units[@]}"; do
+    built "build-unit-$unit" || record FAIL "unit-$unit" "$seed" "not run, build failed"
+  done
+  for name in "${top_names[@]}"; do
+    built "build-top-${test_size[$name]}" || record FAIL "top-$name" "$seed" "not run, build failed"
+  done
+done
+
+# verdicts; a build counts only when it fails
 passed=0
 failed=0
-while read -r verdict target; do
-  if [ "$verdict" = PASS ]; then
-    if grep -qx "$target" <<<"$known"; then
-      echo "PASS $target (listed as a known issue, now passing)"
+declare -A listed_passes=()
+declare -A listed_fails=()
+while IFS="|" read -r verdict name seed note; do
+  where=$name
+  [ "$seed" != - ] && where="$name seed $seed"
+  if [ "$seed" != - ] && [[ "$note" != "not run"* ]] && grep -qx "$name" <<<"$known"; then
+    if [ "$verdict" = PASS ]; then
+      listed_passes[$name]=1
     else
-      echo "PASS $target"
+      listed_fails[$name]=1
+      echo "KNOWN $where (failing, listed in doc/known_issues.rst)"
     fi
-    passed=$((passed + 1))
-  elif grep -qx "$target" <<<"$known"; then
-    echo "KNOWN $target (failing, listed in doc/known_issues.rst)"
+  elif [ "$verdict" = PASS ]; then
+    if [ "$seed" != - ] || [ "$name" = model-check ]; then
+      echo "PASS $where"
+      passed=$((passed + 1))
+    fi
   else
-    echo "FAIL $target (log: $build/logs/$target.log)"
-    tail -15 "$build/logs/$target.log" | sed 's/^/    /'
+    echo "FAIL $where${note:+ ($note)}"
+    log=${note#log }
+    [ "$log" != "$note" ] && [ -f "$log" ] && tail -15 "$log" | sed 's/^/    /'
     failed=$((failed + 1))
   fi
-done < <(sort -k2 "$results")
+done < <(sort -t "|" -k2,2 -k3,3n "$results")
+
+# a listed test that passed at every seed leaves the list
+for name in "${!listed_passes[@]}"; do
+  if [ -z "${listed_fails[$name]:-}" ]; then
+    echo "FAIL $name (passes, but the failing-tests table of doc/known_issues.rst lists it)"
+    failed=$((failed + 1))
+  fi
+done
 
 echo "tests: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
