@@ -58,6 +58,9 @@ count() {
 count '^tests: ([0-9]+) passed, ([0-9]+) failed$' "$build/logs/test.log" test
 count '^mutants: ([0-9]+) killed, ([0-9]+) failed$' "$build/logs/mutants.log" mutants
 
+echo "longest jobs:"
+sort -k4,4nr "$build/logs/times.txt" 2>/dev/null | head -8 | sed 's/^/    /'
+grep waited "$build/logs/times.txt" 2>/dev/null | sed 's/^/    /'
 echo "ci took $((SECONDS - start)) s"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -37,18 +37,23 @@ record() {
 run_goal() {
   local name=$1 seed=$2 log=$3
   shift 3
-  local lock=()
+  local began=$SECONDS lock
   if [ "$name" = build-top-full ] && [ -n "${FULLSIZE_LOCK:-}" ]; then
-    lock=(flock "$FULLSIZE_LOCK")
+    exec {lock}>"$FULLSIZE_LOCK"
+    flock "$lock"
+    echo "$name waited $((SECONDS - began)) s for $FULLSIZE_LOCK" >>"$TIMES"
+    began=$SECONDS
   fi
-  if "${lock[@]}" timeout "$test_timeout" make --no-print-directory "$@" >"$log" 2>&1; then
+  if timeout "$test_timeout" make --no-print-directory "$@" >"$log" 2>&1; then
     echo "PASS|$name|$seed|" >>"$RESULTS"
   else
     echo "FAIL|$name|$seed|log $log" >>"$RESULTS"
   fi
+  echo "$name $seed took $((SECONDS - began)) s" >>"$TIMES"
 }
 export -f run_goal
-export RESULTS=$results test_timeout FULLSIZE_LOCK=${FULLSIZE_LOCK:-}
+export RESULTS=$results TIMES=$build/logs/times.txt test_timeout FULLSIZE_LOCK=${FULLSIZE_LOCK:-}
+: >"$TIMES"
 
 built() {
   grep -qx "PASS|$1|-|" "$results"
