@@ -192,7 +192,9 @@ Planted faults
 ``shuf`` across the units, half in control logic. ``make mutants`` applies
 each to a copy of the tree, rebuilds only the unit testbench named in its
 row and runs it at seed 1. A build error does not count as a kill. The table
-is only ever extended. A surviving fault fails the run unless it is listed in
+is only ever extended. A line moved by edits above it is found again by its
+text. A row whose line is gone fails the run until it is set inactive. A
+surviving fault fails the run unless it is listed in
 ``doc/known_issues.rst`` or waived in its row with a reason, and at most two
 rows may be waived. A fault whose test is itself a known failing test cannot
 be judged, and it fails the run unless it is listed as well.

@@ -147,10 +147,14 @@ def run_row(row, workdir, files):
     if os.path.exists(path):
         with open(path) as handle:
             lines = handle.readlines()
+    # a line moved by edits above it is found again by its text, nearest first
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        shutil.rmtree(copy, ignore_errors=True)
-        return row["id"], "gone"
+        found = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if not found:
+            shutil.rmtree(copy, ignore_errors=True)
+            return row["id"], "gone"
+        index = min(found, key=lambda number: abs(number - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
@@ -258,6 +262,9 @@ def run(workdir, only):
             outcome = "survived, waived: " + row["waiver"]
         elif outcome == "survived" and row["id"] in surviving:
             outcome = "survived, listed in doc/known_issues.rst"
+        elif outcome == "gone":
+            outcome = "gone: its line is no longer in the file; set the row inactive"
+            failed += 1
         else:
             failed += 1
         print(f"{row['id']} {row['unit']:8} {row['test']:16} {outcome}")
