@@ -4,13 +4,15 @@
 # failing-tests table of doc/known_issues.rst do not fail the run while they
 # fail, and fail it once they pass. TOP_SIZE overrides the size of every
 # top-level test, and FULLSIZE_LOCK names a lock file that serializes
-# full-size builds on a shared machine.
+# full-size builds on a shared machine. A build is stopped after BUILD_TIMEOUT
+# seconds and a test after TEST_TIMEOUT, and either counts as failed.
 set -uo pipefail
 build=${1:-build}
 parallel=${PARALLEL:-4}
 seeds=${SEEDS:-1}
 top_size=${TOP_SIZE:-}
 test_timeout=${TEST_TIMEOUT:-1200}
+build_timeout=${BUILD_TIMEOUT:-3600}
 build=$(realpath -m "$build")
 mkdir -p "$build/logs"
 results="$build/test_results.txt"
@@ -44,15 +46,19 @@ run_goal() {
     echo "$name waited $((SECONDS - began)) s for $FULLSIZE_LOCK" >>"$TIMES"
     began=$SECONDS
   fi
-  if timeout "$test_timeout" make --no-print-directory "$@" >"$log" 2>&1; then
+  local limit=$test_timeout
+  [ "$seed" = - ] && limit=$build_timeout
+  if timeout "$limit" make --no-print-directory "$@" >"$log" 2>&1; then
     echo "PASS|$name|$seed|" >>"$RESULTS"
+  elif [ $? -eq 124 ]; then
+    echo "FAIL|$name|$seed|timed out after $limit s, log $log" >>"$RESULTS"
   else
     echo "FAIL|$name|$seed|log $log" >>"$RESULTS"
   fi
   echo "$name $seed took $((SECONDS - began)) s" >>"$TIMES"
 }
 export -f run_goal
-export RESULTS=$results TIMES=$build/logs/times.txt test_timeout FULLSIZE_LOCK=${FULLSIZE_LOCK:-}
+export RESULTS=$results TIMES=$build/logs/times.txt test_timeout build_timeout FULLSIZE_LOCK=${FULLSIZE_LOCK:-}
 : >"$TIMES"
 
 built() {
@@ -157,7 +163,7 @@ while IFS="|" read -r verdict name seed note; do
     fi
   else
     echo "FAIL $where${note:+ ($note)}"
-    log=${note#log }
+    log=${note##*log }
     [ "$log" != "$note" ] && [ -f "$log" ] && tail -15 "$log" | sed 's/^/    /'
     failed=$((failed + 1))
   fi
