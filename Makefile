@@ -27,7 +27,7 @@ endif
 # every simulation starts from random register and memory contents
 RANDOM_INIT = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: ci lint test regress elab top-build mutants clean
+.PHONY: ci lint test regress elab top-build random-long mutants clean
 
 ci:
 	bash scripts/ci.sh $(BUILD)
@@ -80,8 +80,15 @@ $(BUILD)/top-%/hbf_tb_top: $(TOP_SOURCES)
 top-build: $(TOP_DIR)/hbf_tb_top
 
 top-%: $(TOP_DIR)/hbf_tb_top
-	cd $(TOP_DIR) && ./hbf_tb_top +test=$* +seed=$(SEED) $(RANDOM_INIT) > $*-$(SEED).log 2>&1; status=$$?; \
+	cd $(TOP_DIR) && ./hbf_tb_top +test=$* +seed=$(SEED) $(TOP_ARGS) $(RANDOM_INIT) > $*-$(SEED).log 2>&1; status=$$?; \
 		tail -5 $*-$(SEED).log; grep -q "^TEST PASSED" $*-$(SEED).log && [ $$status -eq 0 ]
+
+# longer random runs, outside CI
+LONG_SEEDS ?= 11 12 13 14 15 16 17 18
+random-long: $(TOP_DIR)/hbf_tb_top
+	for seed in $(LONG_SEEDS); do \
+		$(MAKE) --no-print-directory top-random SEED=$$seed TOP_ARGS=+long || exit 1; \
+	done
 
 # unit tests and the top-level tests at the sizes of dv/tests/top_tests.txt
 test:
@@ -95,6 +102,19 @@ regress:
 
 mutants:
 	python3 scripts/mutants.py run $(BUILD)/mutants
+
+# synthesis with the stock OpenROAD flow in FLOW_HOME, outside CI
+SYN_WORK = $(abspath $(BUILD))/syn
+ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK)
+
+.PHONY: synth
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	$(ORFS) synth
+	$(ORFS) run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=1_3_synth_timing
+	python3 scripts/synth_report.py $(SYN_WORK)/reports/asap7/hbf_top/base
 
 clean:
 	rm -rf $(BUILD)

@@ -157,14 +157,14 @@ group.
      - window request for every lane with ``w != 0``
    * - ``RING_REQ_LAT + RING_RSP_LAT`` (24)
      - window data and status
-   * - 31
+   * - 30
      - interpolator output
-   * - 32
+   * - 31
      - weighted product
    * - ``PROD_LAT`` (33)
      - product on ``hbf_prod_if``
 
-``PROD_LAT`` is ``RING_REQ_LAT + RING_RSP_LAT + max(GROUPS + 1, 9)``, so at
+``PROD_LAT`` is ``RING_REQ_LAT + RING_RSP_LAT + max(GROUPS + 1, 8)``, so at
 full size the first product of a frame leaves 33 cycles after the frame's
 first command. The frame's statuses are all known by then, which lets the
 engine turn the frame into a tag-only frame before its first product leaves.
@@ -377,10 +377,12 @@ one, half up, with saturation to 16 bits. With ``s = 0`` the result is that of
 row ``p`` alone, ``sat16((sum of h[p][t] * x[t] + 2^12) >> 13)``. A filter of
 unit gain (one coefficient of 16384) gives twice the sample scale.
 
-The interpolator takes 7 cycles from window data to output, two more than
-the filter alone, for the row select, the coefficient difference and the
-blend. At full size this costs no latency, because the products wait for the
-statuses of the last group of the frame in any case (``PROD_LAT`` stays 33).
+The interpolator takes 6 cycles from window data to output, one more than
+the filter alone, for the blend. At full size this costs no latency, because
+the products wait for the statuses of the last group of the frame in any case
+(``PROD_LAT`` stays 33). Each lane carries two more coefficient sets and one
+more window than the filter alone between pipeline stages, about 7,000
+flip-flops per engine.
 
 Rows 0 to 15 reset to zero. Row 16 resets to the one-sample delay, 16384 in
 tap 4 and zero in the other taps. Rows 0 to 15 must be loaded before the
@@ -400,7 +402,10 @@ frequencies from fs/32 to fs/4. The test pulse is a Gaussian-modulated cosine
 with a fractional bandwidth of 60% at -6 dB, which is typical of the
 conventional probes the scanner drives. The weight of each centre frequency
 is adjusted by the script until the margins of the interpolation error to the
-output-accuracy targets (50 dB up to fs/8, 40 dB above) are equal.
+interpolator's share of the output-accuracy targets are equal. The share is
+what the largest error of the 1/128-sample delay step in the model's accuracy
+cases (52.2 dB below the output at fs/8 and 46.4 dB at fs/4) leaves of each
+target, which is 54.0 dB up to fs/8 and 41.1 dB above.
 
 The error figure is the energy of the difference between the test pulse
 filtered by the blended, quantized filter and the same pulse ideally delayed,
@@ -415,43 +420,42 @@ script prints it for each centre frequency.
      - Worst fraction
      - Target
    * - fs/32
-     - -51.6 dB
-     - -48.5 dB
+     - -54.1 dB
+     - -51.1 dB
      - -50 dB
    * - fs/16
-     - -58.4 dB
-     - -55.2 dB
+     - -60.1 dB
+     - -56.8 dB
      - -50 dB
    * - 3 fs/32
-     - -51.5 dB
-     - -48.2 dB
+     - -54.1 dB
+     - -50.6 dB
      - -50 dB
    * - fs/8
-     - -52.3 dB
-     - -48.9 dB
+     - -54.7 dB
+     - -51.6 dB
      - -50 dB
    * - 5 fs/32
-     - -50.6 dB
-     - -47.6 dB
+     - -49.5 dB
+     - -46.5 dB
      - -40 dB
    * - 3 fs/16
-     - -47.6 dB
-     - -44.6 dB
+     - -46.7 dB
+     - -43.6 dB
      - -40 dB
    * - 7 fs/32
-     - -46.9 dB
-     - -43.9 dB
+     - -46.3 dB
+     - -43.3 dB
      - -40 dB
    * - fs/4
-     - -41.5 dB
-     - -38.6 dB
+     - -41.2 dB
+     - -38.3 dB
      - -40 dB
 
-One table of 8 taps leaves about 1.5 dB of margin at fs/32, fs/8 and fs/4
-before the delay rounding and the rest of the datapath add their error. A
-table weighted for the fs/4 pulse alone reaches -44.4 dB there, but only
--31.6 dB at fs/8. With a pulse of 70% bandwidth the fs/4 figure of such a
-table drops to -38.8 dB.
+One table of 8 taps cannot serve the whole band with much margin. A table
+weighted for the fs/4 pulse alone reaches -44.4 dB there, but only -31.6 dB
+at fs/8, and with a pulse of 70% bandwidth its fs/4 figure drops to
+-38.8 dB.
 
 Weighting and product
 ---------------------
@@ -527,7 +531,8 @@ Every test is self-checking and runs with a fixed seed (``+seed=N``).
        credit loop at one frame per boundary
 
 The engine testbench replaces ``hbf_dly`` with a behavioural stand-in whose
-delays follow a simple rule known to the reference, and it drives the ring
-responses and the context state itself. A window that is read before it is
-written fails the test through its ``unwritten`` flag. The testbench selects
+delays, with every phase and sub-phase, follow a simple rule known to the
+reference, and it drives the ring responses and the context state itself. A
+window that is read before it is written fails the test through its
+``unwritten`` flag. The testbench selects
 the engine index with ``+define+HBF_TB_ENGINE=e`` (1 by default).
