@@ -363,7 +363,8 @@ A fault that no test can show may be proved equivalent instead.
 ``dv/mutants/hbf_geom.eqy`` compares the original and a faulty ``hbf_geom``
 with eqy at the reduced size, through ``dv/mutants/hbf_geom_equiv.sv``,
 which gives the unit flat ports. It is run from a folder holding the two
-trees as ``gold/`` and ``gate/``.
+trees as ``gold/`` and ``gate/``. For row m20 it did not finish partitioning
+in 40 minutes, so that row is waived with its reason instead.
 
 Not run
 -------
