@@ -47,17 +47,52 @@ angles.
 ## Building and testing
 
 The tests need Verilator 5, Yosys with the slang frontend, slang, GCC and
-Python 3 with NumPy and SciPy.
+Python 3 with NumPy and SciPy. ccache is used where it is installed. CI runs
+`bash .ci/run` on a clean clone, which installs what it uses and ends with a
+line `N passed, N failed`.
 
 ```
-make ci          # lint, elab, test and mutants; the test command of CI
-make lint        # Verilator -Wall and slang on the full and reduced builds
-make elab        # Yosys structural checks on the full and reduced builds
-make test        # every unit testbench and every top-level test
-make unit-NAME   # one unit testbench in dv/unit/NAME
-make top-NAME    # one top-level test
-make mutants     # planted faults against their tests
+make ci            # lint and elab beside the tests, then the planted faults
+make lint          # Verilator -Wall and slang on the full and reduced builds
+make elab          # Yosys structural checks on the full and reduced builds
+make test          # every unit testbench, the model check and every top-level test
+make regress       # the same at seeds 1 to 4, every top-level test at full size
+make unit-NAME     # one unit testbench in dv/unit/NAME (SEED=N)
+make top-NAME      # one top-level test (SIZE=full or reduced, SEED=N)
+make mutants       # planted faults against the unit tests of their rows
 ```
+
+Every simulation starts from random initial state, seeded by `SEED`. Each
+testbench is built once per size and rebuilt only when a source changed.
+Top-level tests and their sizes are listed in `dv/tests/top_tests.txt`.
+
+`bash .ci/run`, which installs the tools and runs the steps of `make ci`,
+was run once, limited to two cores, in a clean clone of this
+branch on the shared development machine, at a load average of about 25 on
+its 8 cores, so every figure below is slower than on an idle two-core machine:
+
+```
+env -i HOME= PATH=$PATH FULLSIZE_LOCK=/tmp/hbf-fullsize.lock taskset -c 0,1 bash .ci/run
+```
+
+The run did not give a complete figure, and it ended with 42 passed and 27
+failed. Its full-size build waited for the lock that the machine's users
+share, and it was then stopped by the 20-minute limit that the test runner
+applied to builds at the time (builds now have an hour), so none of the 26
+top-level tests ran. The 30-minute budget on two cores is therefore not yet
+shown.
+
+| Stage | Wall time |
+| --- | --- |
+| tool installation (apt-get, pip) | 60 s |
+| lint, elab (beside the builds) | 192 s, 556 s |
+| 14 unit testbench builds and the model check, one after another on the other job slot | 1,606 s |
+| wait for the full-size build lock | 1,300 s |
+| full-size top-level build | stopped after 1,201 s |
+| unit tests | 94 s for `unit-dly`, at most 17 s for each other |
+| whole test stage | 2,596 s |
+| planted faults (26 of 30 killed, m17 listed, m20 waived, m07 and m24 not judged while their test fails) | 2,247 s |
+| whole run | 4,903 s wall, 3,525 s of CPU |
 
 ## Measured results
 
