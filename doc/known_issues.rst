@@ -141,7 +141,7 @@ Not built
      - not run: at ``HBF_GROUPS=2`` a frame is two cycles, so ``hbf_dly``
        revisits a tracker state within 2 to 7 cycles, and the checker
        ``a_revisit`` of ``hbf_dly_chk`` fires in ``smoke`` and ``element``
-       (engine 0, 20.7 us, seed 1); every top-level test runs at full size
+       (engine 0, 20.8 us, seed 1); every top-level test runs at full size
    * - ``make coverage``, ``make formal``
      - not written
    * - ``make synth``, ``make pnr``
