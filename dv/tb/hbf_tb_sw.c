@@ -209,31 +209,30 @@ static void write_probe(int probe)
 
 /* The default table of the design sits beside the test inputs. The path
  * is taken from this file's own name, because the simulation runs in the
- * build folder. A file whose value count differs from the table stops the
- * run, so that a stale table is never loaded in part. */
-static int load_interp(long values[HBF_TBL_INTERP_WORDS])
+ * build folder. A missing file, or one whose value count differs from the
+ * table, stops the run, so that no test runs on a stand-in or stale table. */
+static void load_interp(long values[HBF_TBL_INTERP_WORDS])
 {
   char path[1024];
   const char *suffix = "dv/tb/hbf_tb_sw.c";
   size_t length = strlen(__FILE__);
   size_t prefix;
   char line[128];
-  FILE *file;
+  FILE *file = NULL;
   long value;
   int count = 0;
 
-  if (length < strlen(suffix) || strcmp(__FILE__ + length - strlen(suffix), suffix) != 0) {
-    return 0;
+  if (length >= strlen(suffix) && strcmp(__FILE__ + length - strlen(suffix), suffix) == 0) {
+    prefix = length - strlen(suffix);
+    if (prefix + 64 <= sizeof(path)) {
+      memcpy(path, __FILE__, prefix);
+      strcpy(path + prefix, "dv/tests/cases/interp_coefs.txt");
+      file = fopen(path, "r");
+    }
   }
-  prefix = length - strlen(suffix);
-  if (prefix + 64 > sizeof(path)) {
-    return 0;
-  }
-  memcpy(path, __FILE__, prefix);
-  strcpy(path + prefix, "dv/tests/cases/interp_coefs.txt");
-  file = fopen(path, "r");
   if (!file) {
-    return 0;
+    fprintf(stderr, "interpolator table dv/tests/cases/interp_coefs.txt not found from %s\n", __FILE__);
+    exit(1);
   }
   while (fgets(line, sizeof(line), file)) {
     if (line[0] != '#' && sscanf(line, "%ld", &value) == 1) {
@@ -249,56 +248,26 @@ static int load_interp(long values[HBF_TBL_INTERP_WORDS])
             (unsigned)HBF_TBL_INTERP_WORDS);
     exit(1);
   }
-  return 1;
 }
 
-/* the design's default table, or an 8-tap windowed sinc when it is absent;
- * a row past phase 15 is the delay of one sample */
 static void write_interp(void)
 {
-  int phase;
-  int tap;
+  int word;
   long values[HBF_TBL_INTERP_WORDS];
 
-  if (load_interp(values)) {
-    for (tap = 0; tap < (int)HBF_TBL_INTERP_WORDS; tap++) {
-      put(HBF_TBL_INTERP(tap / 8, tap % 8), (uint32_t)values[tap] & 0xFFFFu);
-    }
-    return;
-  }
-
-  for (phase = 0; phase < (int)HBF_TBL_INTERP_WORDS / 8; phase++) {
-    double fraction = phase / 16.0;
-    double taps[8];
-    double sum = 0.0;
-    long total = 0;
-    long rounded[8];
-
-    for (tap = 0; tap < 8; tap++) {
-      double t = (tap - 3) - fraction;
-      double sinc = (t == 0.0) ? 1.0 : sin(PI * t) / (PI * t);
-      double window = 0.5 + 0.5 * cos(PI * t / 4.5);
-      taps[tap] = sinc * window;
-      sum += taps[tap];
-    }
-    for (tap = 0; tap < 8; tap++) {
-      rounded[tap] = lround(16384.0 * taps[tap] / sum);
-      total += rounded[tap];
-    }
-    rounded[3 + (phase >= 8)] += 16384 - total;
-    for (tap = 0; tap < 8; tap++) {
-      put(HBF_TBL_INTERP(phase, tap), (uint32_t)rounded[tap] & 0xFFFFu);
-    }
+  load_interp(values);
+  for (word = 0; word < (int)HBF_TBL_INTERP_WORDS; word++) {
+    put(HBF_TBL_INTERP(word / 8, word % 8), (uint32_t)values[word] & 0xFFFFu);
   }
 }
 
-/* Hann window over the 256 entries, from the aperture centre outward */
+/* Hann window centred on entry 128, where the aperture centre maps */
 static void write_window(void)
 {
   int i;
 
   for (i = 0; i < 256; i++) {
-    double value = 0.5 + 0.5 * cos(PI * i / 256.0);
+    double value = 0.5 + 0.5 * cos(PI * (i - 128) / 128.0);
     put(HBF_TBL_WINDOW(i), (uint32_t)lround(32768.0 * value));
   }
 }
