@@ -7,17 +7,6 @@ struct hbf_state hbf;
 
 static const uint32_t rate_limit_khz = 40984;
 
-/* the register header gains these with the delay-span rule */
-#ifndef HBF_REASON_SPAN
-#define HBF_REASON_SPAN 10u
-#endif
-#ifndef HBF_CHECK_SPAN
-#define HBF_CHECK_SPAN 0x0078u
-#endif
-#ifndef HBF_SPAN_LIMIT
-#define HBF_SPAN_LIMIT 2048u
-#endif
-
 #define SPAN_SATURATE 65535
 
 static void release_trigger(struct hbf_trigger *trigger)
