@@ -25,16 +25,34 @@ Failing tests
        arrive in a buffer while seeds of the previous event in that buffer
        are still marked present and unloaded; the cause is not yet found
    * - ``top-span_limit``
-     - the RTL checker has no delay-span rule yet: it accepts an entry whose
-       span is 2,049 rows, and ``CHECK_SPAN`` is unmapped (``SLVERR``)
+     - failed on a tree whose RTL checker had no delay-span rule (the entry
+       of 2,049 rows was accepted and ``CHECK_SPAN`` answered ``SLVERR``);
+       not run since the rule was merged
    * - ``top-ring_span``
-     - at full size, an event whose span is exactly 2,048 rows (probe 3 of
-       the test, 128 elements at 0.6 mm pitch, 1,250 m/s, plane wave steered
-       by 11,459 x 2^-14 rad, two lines at the array ends, 3,072 samples at
-       40 MS/s) gets the overrun flag on line 0 in every one of its three
-       events, where the model expects none; the entry step of this probe is
-       21 rows by the line-setup formula, against a ring margin of 64 rows,
-       but the cause is not yet found
+     - an event whose span is exactly 2,048 rows (probe 3 of the test, 128
+       elements at 0.6 mm pitch, 1,250 m/s, plane wave steered by 11,459 x
+       2^-14 rad, two lines at the array ends, 3,072 samples at 40 MS/s)
+       gets the overrun flag on line 0 in each of its three events, where
+       the model expects none; seen at full size and with two engines; the
+       entry step of this probe is 21 rows by the line-setup formula,
+       against a ring margin of 64 rows, but the cause is not yet found
+   * - ``top-mixed64``
+     - the image is bit-exact, but the event-switch target is missed (see
+       below), 2 events started before the ring held their first bound, and
+       the delay monitor reports mismatches on channels 64 to 127 of events
+       on the phased probe, which has 64 elements, so those lanes have no
+       element and a weight of zero
+   * - ``top-random_2``, ``top-resets``
+     - the seed check ``a_seed_not_overwritten`` of ``hbf_dly_chk`` fired, as
+       in ``top-compound_inflight``, on a tree without the later seed fix of
+       ``hbf_dly`` (``top-resets`` then used events of 320 samples); not run
+       since that fix was merged
+   * - ``top-random_1``, ``top-random_3``
+     - ``top-random_1`` stopped on the DRAM model's check of write data
+       ahead of its address once ``awready`` was throttled; the model
+       checked the order of the handshakes instead of the presentation,
+       which is what the DRAM interface page rules, and now accepts data
+       beats before their address; neither test has been run since
 
 Surviving planted faults
 ------------------------
@@ -87,6 +105,13 @@ Missed targets
        worst band 38.3 dB (convex probe, focused, 10 MS/s, speckle, depth 0
        to 255)
      - ``make -C dv/model accuracy``
+
+   * - Lanes idle no more than 64 cycles per event beyond the sample-period
+       slack, over a 64-event mixed sequence
+     - 7 of 62 event changes above 64 cycles, worst 1,040 cycles (a compound
+       angle at 10 MS/s), mean 92.8, with 8 channel groups and 2 engines,
+       seed 1; the definition is in the verification plan
+     - ``make top-mixed64``
 
 ``make -C dv/model accuracy`` runs the cases of ``make top-accuracy`` in the
 model alone. The split of the error shows two causes of about the same size.

@@ -63,9 +63,11 @@ Top-level testbench
      - random valid and ready timing; register sequences written in C with
        ``sw/hbf_regs.h`` and mirrored to the model
    * - DRAM model
-     - AXI4 slave with programmable latency (500 ns), write-ready and
-       read-valid throttling, read and write error injection and protocol
-       assertions; the whole memory image is compared with the model's
+     - AXI4 slave with programmable latency (500 ns), ready and valid
+       throttling on every channel, read and write error injection and
+       protocol assertions; write data can be accepted ahead of its address
+       but must never be presented ahead of it; the whole memory image is
+       compared with the model's
    * - delay monitor
      - bound into every ``hbf_dly``; compares every lane delay with the
        model's bit-true delay in 1/128 sample, and every delay of a lane with

@@ -99,6 +99,10 @@ module hbf_tb_dram
   int wready_low_cycles;
   int w_cycles;
 
+  // write bursts whose address was accepted, and whose last beat was
+  int aw_accepted;
+  int w_bursts;
+
   burst_t aw_q[$];
   beat_t w_q[$];
   bresp_t b_q[$];
@@ -190,6 +194,8 @@ module hbf_tb_dram
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
+      aw_accepted = 0;
+      w_bursts = 0;
       aw_q.delete();
       w_q.delete();
       b_q.delete();
@@ -206,21 +212,25 @@ module hbf_tb_dram
       rresp <= '0;
       rdata <= '0;
     end else begin
-      // write address and data
+      // Write data may be accepted before its address when awready is low,
+      // but it must never be presented while its address is not.
+      if (wvalid && aw_accepted + int'(awvalid) <= w_bursts) begin
+        protocol_errors++;
+        hbf_tb_pkg::fail("dram: write data presented ahead of its address");
+      end
       if (awvalid && awready) begin
         aw_q.push_back('{addr: longint'(awaddr), len: int'(awlen), id: awid, due: 0, beat: 0});
+        aw_accepted++;
       end
-      if (wvalid && wready) w_q.push_back('{data: wdata, strb: wstrb, last: wlast});
+      if (wvalid && wready) begin
+        w_q.push_back('{data: wdata, strb: wstrb, last: wlast});
+        if (wlast) w_bursts++;
+      end
       if (wvalid) begin
         w_cycles++;
         if (!wready) wready_low_cycles++;
       end
       commit_writes();
-      if (aw_q.size() == 0 && w_q.size() > 0) begin
-        protocol_errors++;
-        hbf_tb_pkg::fail("dram: write data ahead of its address");
-        w_q.delete();
-      end
       if (writes_out() > max_writes_out) max_writes_out = writes_out();
 
       // write response, in order

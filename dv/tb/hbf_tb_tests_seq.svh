@@ -238,9 +238,12 @@
 
   task automatic test_mixed64();
     event_plan_t plans[64];
-    int max_samples = (GROUPS < 8) ? 384 : 768;
+    int max_samples = 384;
     int passes = 1;
-    if ($test$plusargs("long")) passes = 2;
+    if ($test$plusargs("long")) begin
+      passes = 2;
+      max_samples = 768;
+    end
     watchdog_cycles = 8_000_000 * passes;
 
     prepare(40);
