@@ -47,12 +47,17 @@ Failing tests
        in ``top-compound_inflight``, on a tree without the later seed fix of
        ``hbf_dly`` (``top-resets`` then used events of 320 samples); not run
        since that fix was merged
-   * - ``top-random_1``, ``top-random_3``
-     - ``top-random_1`` stopped on the DRAM model's check of write data
-       ahead of its address once ``awready`` was throttled; the model
-       checked the order of the handshakes instead of the presentation,
-       which is what the DRAM interface page rules, and now accepts data
-       beats before their address; neither test has been run since
+   * - ``top-random_1``
+     - stopped on the DRAM model's check of write data ahead of its address
+       once ``awready`` was throttled; the model checked the order of the
+       handshakes instead of the presentation, which is what the DRAM
+       interface page rules, and now accepts data beats before their
+       address; not run since
+   * - ``top-random_3``
+     - the image is bit-exact (15 triggers, one write and two read error
+       responses, one table swap), but the delay monitor reports 21,376
+       mismatches, exactly the lanes of channels 64 to 127 in the two events
+       on the phased probe, as in ``top-mixed64``
 
 Surviving planted faults
 ------------------------
