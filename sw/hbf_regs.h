@@ -164,7 +164,9 @@
 
 /* table windows: word index = (offset - base) / 4 */
 #define HBF_TBL_INTERP_BASE        0x1000u
-#define HBF_TBL_INTERP_WORDS       136u
+#define HBF_TBL_INTERP_SETS        2u
+#define HBF_TBL_INTERP_SET_WORDS   136u
+#define HBF_TBL_INTERP_SET_STRIDE  256u
 #define HBF_TBL_WINDOW_BASE        0x2000u
 #define HBF_TBL_WINDOW_WORDS       256u
 #define HBF_TBL_OFFSET_BASE        0x3000u
@@ -176,7 +178,7 @@
 #define HBF_TBL_ELEMENT_BASE       0x6000u
 #define HBF_TBL_ELEMENT_WORDS      2048u
 
-#define HBF_TBL_INTERP(row, tap)          (HBF_TBL_INTERP_BASE + 4u * (8u * (uint32_t)(row) + (uint32_t)(tap)))
+#define HBF_TBL_INTERP(set, row, tap)     (HBF_TBL_INTERP_BASE + 4u * (HBF_TBL_INTERP_SET_STRIDE * (uint32_t)(set) + 8u * (uint32_t)(row) + (uint32_t)(tap)))
 #define HBF_TBL_WINDOW(i)                 (HBF_TBL_WINDOW_BASE + 4u * (uint32_t)(i))
 #define HBF_TBL_OFFSET(ch)                (HBF_TBL_OFFSET_BASE + 4u * (uint32_t)(ch))
 #define HBF_TBL_PROBE(probe, field)       (HBF_TBL_PROBE_BASE + 4u * (4u * (uint32_t)(probe) + (uint32_t)(field)))
@@ -235,6 +237,8 @@
 #define HBF_EV2_TAPS_MASK          0x007F0000u
 #define HBF_EV2_IQ_SET_SHIFT       24
 #define HBF_EV2_IQ_SET_MASK        0x03000000u
+#define HBF_EV2_INTERP_SET_SHIFT   26
+#define HBF_EV2_INTERP_SET_MASK    0x04000000u
 
 /* event entry word 3 */
 #define HBF_EV3_SOUND_SHIFT        0
@@ -304,6 +308,7 @@ typedef struct {
   uint32_t decim;
   uint32_t iq_taps;
   uint32_t iq_set;
+  uint32_t interp_set;
   uint32_t nco_step;
   uint32_t iq_shift;
   uint32_t angle;
@@ -352,7 +357,8 @@ static inline void hbf_event_pack(const hbf_event_t *ev, uint32_t words[HBF_EVT_
   words[2] = hbf_field(ev->fnum, HBF_EV2_FNUM_SHIFT, HBF_EV2_FNUM_MASK) |
              hbf_field(ev->decim, HBF_EV2_DECIM_SHIFT, HBF_EV2_DECIM_MASK) |
              hbf_field(ev->iq_taps, HBF_EV2_TAPS_SHIFT, HBF_EV2_TAPS_MASK) |
-             hbf_field(ev->iq_set, HBF_EV2_IQ_SET_SHIFT, HBF_EV2_IQ_SET_MASK);
+             hbf_field(ev->iq_set, HBF_EV2_IQ_SET_SHIFT, HBF_EV2_IQ_SET_MASK) |
+             hbf_field(ev->interp_set, HBF_EV2_INTERP_SET_SHIFT, HBF_EV2_INTERP_SET_MASK);
   words[3] = hbf_field(ev->sound_mps, HBF_EV3_SOUND_SHIFT, HBF_EV3_SOUND_MASK) |
              hbf_field(ev->dir_cos, HBF_EV3_DIR_COS_SHIFT, HBF_EV3_DIR_COS_MASK);
   words[4] = hbf_field((uint32_t)ev->line_pos0, HBF_EV_LO16_SHIFT, HBF_EV_LO16_MASK) |
@@ -388,6 +394,7 @@ static inline void hbf_event_unpack(const uint32_t words[HBF_EVT_WORDS], hbf_eve
   ev->decim = hbf_get(words[2], HBF_EV2_DECIM_SHIFT, HBF_EV2_DECIM_MASK);
   ev->iq_taps = hbf_get(words[2], HBF_EV2_TAPS_SHIFT, HBF_EV2_TAPS_MASK);
   ev->iq_set = hbf_get(words[2], HBF_EV2_IQ_SET_SHIFT, HBF_EV2_IQ_SET_MASK);
+  ev->interp_set = hbf_get(words[2], HBF_EV2_INTERP_SET_SHIFT, HBF_EV2_INTERP_SET_MASK);
   ev->sound_mps = hbf_get(words[3], HBF_EV3_SOUND_SHIFT, HBF_EV3_SOUND_MASK);
   ev->dir_cos = hbf_get(words[3], HBF_EV3_DIR_COS_SHIFT, HBF_EV3_DIR_COS_MASK);
   ev->line_pos0 = hbf_sext(words[4] & HBF_EV_LO16_MASK, 16);

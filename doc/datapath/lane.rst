@@ -363,12 +363,15 @@ sub-phase ``s``.
    S    = sum over t = 0 .. 7 of c[t] * x[t]       36-bit signed, exact
    y    = sat16((S + 2^15) >> 16)
 
-The coefficient table ``h`` has 17 rows of 8 taps. Row ``r`` is meant to
-delay the window by ``r / 16`` sample, so that row 16, the delay of exactly
-one sample, gives phase 15 its upper neighbour inside the same window.
-``h[r][t]`` is ``TBL_INTERP`` word ``r * 8 + t``, bits 15:0, signed Q1.14.
-Tap 0 multiplies sample ``I - 3``, and all lanes of an engine share the
-table.
+The interpolator holds two coefficient tables (sets 0 and 1), and every
+frame is filtered with the table named by ``ctx_cfg[c].interp_set`` of the
+frame's own context ``c``. Nothing else selects the table, so the output of a
+frame follows from that field and the table contents alone. A table ``h`` has
+17 rows of 8 taps. Row ``r`` is meant to delay the window by ``r / 16``
+sample, so that row 16, the delay of exactly one sample, gives phase 15 its
+upper neighbour inside the same window. ``h[r][t]`` of set ``k`` is
+``TBL_INTERP`` word ``k * 256 + r * 8 + t``, bits 15:0, signed Q1.14. Tap 0
+multiplies sample ``I - 3``, and all lanes of an engine share the tables.
 
 The coefficients of the two rows are blended before the filter, so the
 applied delay moves in steps of 1/128 sample while the table keeps 16
@@ -382,80 +385,124 @@ the filter alone, for the blend. At full size this costs no latency, because
 the products wait for the statuses of the last group of the frame in any case
 (``PROD_LAT`` stays 33). Each lane carries two more coefficient sets and one
 more window than the filter alone between pipeline stages, about 7,000
-flip-flops per engine.
+flip-flops per engine. Each set is held in its own array of reset flip-flops
+(17 x 8 x 16 bits, 2,176 bits per engine), and the set bit travels with the
+line-sample down the engine pipeline from the command to the interpolator.
 
-Rows 0 to 15 reset to zero. Row 16 resets to the one-sample delay, 16384 in
-tap 4 and zero in the other taps. Rows 0 to 15 must be loaded before the
-first event, and row 16 only when a table needs another one-sample row.
+In both sets rows 0 to 15 reset to zero, and row 16 resets to the one-sample
+delay, 16384 in tap 4 and zero in the other taps. Rows 0 to 15 of a set must
+be loaded before a context that selects the set is allocated, and row 16 only
+when a table needs another one-sample row. The rule for writes while events
+run is given with the table windows in the register description.
 
-Default table
-~~~~~~~~~~~~~
+Default tables
+~~~~~~~~~~~~~~
 
-The default table is written by ``scripts/design_interp.py`` to
-``dv/tests/cases/interp_coefs.txt``, one value per line in table order (136
-values). Rows 0 and 16 are the impulses for the delays of 3 and 4 samples,
-and every other row ``r`` is a weighted least-squares fit of the delay
-``3 + r / 16`` with its coefficients rounded to Q1.14.
+The default tables are written by ``scripts/design_interp.py`` to
+``dv/tests/cases/interp_coefs.txt``, one value per line (272 values), set 0
+and then set 1, each in the order ``r * 8 + t``. In both sets rows 0 and 16
+are the impulses for the delays of 3 and 4 samples, and every other row ``r``
+is a weighted least-squares fit of the delay ``3 + r / 16`` with its
+coefficients rounded to Q1.14.
 
-The weighting is the power spectrum of the test pulse, summed over centre
-frequencies from fs/32 to fs/4. The test pulse is a Gaussian-modulated cosine
-with a fractional bandwidth of 60% at -6 dB, which is typical of the
-conventional probes the scanner drives. The weight of each centre frequency
-is adjusted by the script until the margins of the interpolation error to the
-interpolator's share of the output-accuracy targets are equal. The share is
-what the largest error of the 1/128-sample delay step in the model's accuracy
-cases (52.2 dB below the output at fs/8 and 46.4 dB at fs/4) leaves of each
-target, which is 54.0 dB up to fs/8 and 41.1 dB above.
+Software is expected to select set 0 for an event whose centre frequency is
+at most fs/8 and set 1 above fs/8. This is a convention only, because an
+event carries no centre frequency that the block could use. Set 0 is designed
+for centres from fs/32 to fs/8 and set 1 for centres from 17 fs/128 to fs/4,
+so the two bands meet at the changeover.
+
+The weighting is the power spectrum of the test pulse, summed over the
+centre frequencies of the set's band in steps of fs/128. The test pulse is a
+Gaussian-modulated cosine with a fractional bandwidth of 60% at -6 dB, which
+is typical of the conventional probes the scanner drives. The weight of each
+centre frequency is adjusted by the script until the smallest margin of the
+interpolation error to the interpolator's share of the output-accuracy
+targets is maximised. The share is what the largest error of the
+1/128-sample delay step in the model's accuracy cases (52.2 dB below the
+output at fs/8 and 46.4 dB at fs/4) leaves of each target, which is 54.0 dB
+up to fs/8 and 41.1 dB above.
 
 The error figure is the energy of the difference between the test pulse
 filtered by the blended, quantized filter and the same pulse ideally delayed,
-relative to the pulse energy, averaged over the 128 delay fractions. The
-script prints it for each centre frequency.
+relative to the pulse energy, averaged over the 128 delay fractions (mean) or
+taken at the worst fraction. The script prints it for both sets at every
+centre from fs/32 to fs/4 in steps of fs/128, and fails when the set of a
+centre's band misses the target there. The design points are below.
 
 .. list-table::
    :header-rows: 1
 
    * - Centre
-     - Mean error
-     - Worst fraction
+     - Set 0 mean
+     - Set 0 worst
+     - Set 1 mean
+     - Set 1 worst
      - Target
    * - fs/32
-     - -54.1 dB
-     - -51.1 dB
+     - -74.7 dB
+     - -70.9 dB
+     - -26.4 dB
+     - -23.4 dB
      - -50 dB
    * - fs/16
-     - -60.1 dB
-     - -56.8 dB
+     - -79.3 dB
+     - -74.9 dB
+     - -29.7 dB
+     - -26.8 dB
      - -50 dB
    * - 3 fs/32
-     - -54.1 dB
-     - -50.6 dB
+     - -78.0 dB
+     - -73.6 dB
+     - -35.6 dB
+     - -32.7 dB
      - -50 dB
    * - fs/8
-     - -54.7 dB
-     - -51.6 dB
+     - -73.0 dB
+     - -69.0 dB
+     - -42.5 dB
+     - -39.5 dB
      - -50 dB
+   * - 17 fs/128
+     - -71.8 dB
+     - -68.0 dB
+     - -43.7 dB
+     - -40.6 dB
+     - -40 dB
    * - 5 fs/32
-     - -49.5 dB
-     - -46.5 dB
+     - -66.1 dB
+     - -62.7 dB
+     - -46.0 dB
+     - -42.6 dB
      - -40 dB
    * - 3 fs/16
-     - -46.7 dB
-     - -43.6 dB
+     - -52.6 dB
+     - -49.4 dB
+     - -48.2 dB
+     - -45.0 dB
      - -40 dB
    * - 7 fs/32
-     - -46.3 dB
-     - -43.3 dB
+     - -40.8 dB
+     - -37.8 dB
+     - -49.2 dB
+     - -46.2 dB
      - -40 dB
    * - fs/4
-     - -41.2 dB
-     - -38.3 dB
+     - -31.6 dB
+     - -28.6 dB
+     - -43.7 dB
+     - -40.8 dB
      - -40 dB
 
-One table of 8 taps cannot serve the whole band with much margin. A table
-weighted for the fs/4 pulse alone reaches -44.4 dB there, but only -31.6 dB
-at fs/8, and with a pulse of 70% bandwidth its fs/4 figure drops to
--38.8 dB.
+Only the set whose band contains the centre counts against the target. Set 1
+has at least 2.6 dB of margin to the interpolator's share everywhere in its
+band, with the least at 17 fs/128 and fs/4. Set 0 has the smaller error up to
+25 fs/128, and both sets meet the target between fs/8 and 3 fs/16, so
+software can keep set 0 in that range.
+
+A single table weighted over the whole band from fs/32 to fs/4 reaches only
+-54.7 dB at fs/8 and -41.2 dB at fs/4, and a table weighted for the fs/4
+pulse alone reaches -44.4 dB there but only -31.6 dB at fs/8. With a pulse of
+70% bandwidth the fs/4 figure of such a table drops to -38.8 dB.
 
 Weighting and product
 ---------------------
@@ -512,10 +559,12 @@ Every test is self-checking and runs with a fixed seed (``+seed=N``).
      - Checks
    * - ``make unit-interp``
      - every lane output and ``out_valid`` against a reference filter, for
-       the reset table, random tables, a table that saturates the output, a
-       table near unit gain and a smooth table, with extreme samples, every
-       lane at every one of the 128 fractions, table words past the table and
-       other tables' words ignored, and a reset in mid-run
+       the reset tables, random tables, tables that saturate the output,
+       tables near unit gain and smooth tables, with extreme samples, every
+       lane at every one of the 128 fractions of either set, a set loaded
+       while the other set is in use and then selected (both ways), words in
+       the gaps and past the two sets and other tables' words ignored, and a
+       reset in mid-run
    * - ``make unit-apod``
      - every weight against the reference aperture, reciprocal and window
        index, over random centres, steps, depths, element counts (0 to 255)
@@ -534,5 +583,7 @@ The engine testbench replaces ``hbf_dly`` with a behavioural stand-in whose
 delays, with every phase and sub-phase, follow a simple rule known to the
 reference, and it drives the ring responses and the context state itself. A
 window that is read before it is written fails the test through its
-``unwritten`` flag. The testbench selects
+``unwritten`` flag. Before the reset events 1 and 4 select set 1. After the
+reset only event 4 does, set 1 is loaded while the set-0 events run, and
+event 4 follows set-0 event 3 directly. The testbench selects
 the engine index with ``+define+HBF_TB_ENGINE=e`` (1 by default).

@@ -397,7 +397,9 @@ broadcast on ``tbl_valid``, ``tbl_id``, ``tbl_index`` and ``tbl_data`` for one
 cycle, the cycle in which ``BVALID`` rises, with ``tbl_index`` = ``i`` and
 ``tbl_data`` the whole written word. There is no backpressure. The units keep
 their own copies, so the table windows are write-only and read as zero. A word
-beyond a table's size is unmapped.
+beyond a table's size is unmapped. ``TBL_INTERP`` holds two sets of 136 words
+with a set stride of 256 words, so its words 136 to 255 and 392 to 1023 are
+unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -409,8 +411,9 @@ beyond a table's size is unmapped.
      - Index and format
    * - ``TBL_INTERP``
      - 0x1000
-     - 136
-     - ``row * 8 + tap`` (row 0 to 16), bits 15:0 signed Q1.14
+     - 2 x 136
+     - ``set * 256 + row * 8 + tap`` (set 0 or 1, row 0 to 16), bits 15:0
+       signed Q1.14
    * - ``TBL_WINDOW``
      - 0x2000
      - 256
@@ -436,7 +439,17 @@ beyond a table's size is unmapped.
 
 A table write takes effect in a unit for the samples that unit processes after
 the broadcast. No order against the pipeline is promised, so tables should be
-written while no context is allocated. Register writes, the channel mask
+written while no context is allocated.
+
+``TBL_INTERP`` is the exception, because every frame uses the set that its
+context selects (``interp_set``). A write to set ``k`` affects only frames
+whose context selects ``k``. Writing a set that no allocated context selects
+is safe and applies to every frame started later, so a set can be loaded
+while events that select the other set run, and a later event-table swap can
+then move to it. Writing a set that an allocated context selects gives
+undefined output for that context.
+
+Register writes, the channel mask
 included, reach the units at the clock edge at which ``BVALID`` rises and are
 seen by them at once.
 
@@ -512,6 +525,10 @@ shadow bank is in use by the checker or the sequencer.
      - 25:24
      - ``iq_set``
      - I/Q coefficient set
+   * -
+     - 26
+     - ``interp_set``
+     - interpolator table set, 0 or 1
    * - 3
      - 11:0
      - ``sound_mps``
