@@ -37,21 +37,67 @@ module hbf_dly_track (
   search_t stage[STAGES];
   search_t stage_next[STAGES];
 
-  // one binary-search step: try the candidate 2^j higher. The term
-  // 2 c + 2^j - 1 arrives precomputed, so a step costs one subtract. The term
-  // of the next step differs from it by a constant either way.
-  function automatic search_t step(input search_t s, input int unsigned j);
-    logic signed [CAND_W-1:0] trial;
-    logic signed [REM_W-1:0] trial_remainder;
+  // Two binary-search steps, trying the candidate 2^j and then 2^(j-1)
+  // higher. The term 2 c + 2^j - 1 arrives precomputed, and the second step's
+  // remainder is formed for both outcomes of the first beside it, so a pair
+  // costs one three-input subtract and a select, not two dependent subtracts.
+  // The next term of each of the four outcomes is a constant away from the
+  // term, so it is formed beside them too.
+  function automatic search_t step_pair(input search_t s, input int unsigned j);
+    int half;
+    int up;
+    int down;
+    logic signed [REM_W-1:0] term_high;
+    logic signed [REM_W-1:0] term_low;
+    logic signed [REM_W-1:0] remainder_first;
+    logic signed [REM_W-1:0] remainder_taken;
+    logic signed [REM_W-1:0] remainder_passed;
+    logic signed [CAND_W-1:0] trial_first;
+    logic signed [CAND_W-1:0] trial_taken;
+    logic signed [CAND_W-1:0] trial_passed;
+    logic [CAND_W+1:0] term_after[4];
+    logic first;
+    logic second;
     search_t result;
+
+    // steps of the second candidate and of the term after it
+    half = 1 << (j - 1);
+    up = 2 * half - half / 2;
+    down = half / 2;
+
+    // every outcome from the same operands
+    term_high = REM_W'($signed(s.term)) <<< j;
+    term_low = REM_W'($signed(s.term)) <<< (j - 1);
+    trial_first = s.candidate + CAND_W'(2 * half);
+    trial_taken = s.candidate + CAND_W'(3 * half);
+    trial_passed = s.candidate + CAND_W'(half);
+    remainder_first = s.remainder - term_high;
+    remainder_taken = s.remainder - term_high - term_low - REM_W'(3 * half * half);
+    remainder_passed = s.remainder - term_low + REM_W'(half * half);
+    term_after[0] = s.term - (CAND_W + 2)'(half + down);
+    term_after[1] = s.term + (CAND_W + 2)'(up - half);
+    term_after[2] = s.term + (CAND_W + 2)'(3 * half - down);
+    term_after[3] = s.term + (CAND_W + 2)'(3 * half + up);
+
+    // first step, then the second on the chosen branch
+    first = !s.hold && (trial_first <= 0 || remainder_first >= 0);
+    if (first) begin
+      second = !s.hold && (trial_taken <= 0 || remainder_taken >= 0);
+    end else begin
+      second = !s.hold && (trial_passed <= 0 || remainder_passed >= 0);
+    end
+
     result = s;
-    trial = s.candidate + CAND_W'(1 << j);
-    trial_remainder = s.remainder - (REM_W'($signed(s.term)) <<< j);
-    result.term = s.term - (CAND_W + 2)'((1 << j) >> 1);
-    if (!s.hold && (trial <= 0 || trial_remainder >= 0)) begin
-      result.candidate = trial;
-      result.remainder = trial_remainder;
-      result.term = s.term + (CAND_W + 2)'(2 << j) - (CAND_W + 2)'((1 << j) >> 1);
+    result.term = term_after[{first, second}];
+    if (first && second) begin
+      result.candidate = trial_taken;
+      result.remainder = remainder_taken;
+    end else if (first) begin
+      result.candidate = trial_first;
+      result.remainder = remainder_first;
+    end else if (second) begin
+      result.candidate = trial_passed;
+      result.remainder = remainder_passed;
     end
     return result;
   endfunction
@@ -82,7 +128,7 @@ module hbf_dly_track (
 
   // search steps, two per stage, the highest first
   for (genvar s = 1; s < STAGES; s++) begin : g_stage
-    assign stage_next[s] = step(step(stage[s-1], SEARCH_STEPS + 1 - 2 * s), SEARCH_STEPS - 2 * s);
+    assign stage_next[s] = step_pair(stage[s-1], SEARCH_STEPS + 1 - 2 * s);
   end
 
   always_ff @(posedge clk) begin
@@ -93,7 +139,7 @@ module hbf_dly_track (
   search_t last;
   logic [CAND_W+2:0] last_unused;
 
-  assign last = step(step(stage[STAGES-1], 1), 0);
+  assign last = step_pair(stage[STAGES-1], 1);
   assign last_unused = {last.hold, last.term};
 
   always_ff @(posedge clk) begin
