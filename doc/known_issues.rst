@@ -98,6 +98,12 @@ is 53 dB or more everywhere. Speckle is hardest in the first 256 samples,
 where the aperture holds few elements and the rounding errors of neighbouring
 channels do not average out.
 
+These figures were measured with one interpolator table for every event.
+The two default sets selected by ``interp_set`` have been checked only by
+``scripts/design_interp.py`` (mean pulse error -73.0 dB at fs/8 with set 0
+and -43.7 dB at fs/4 with set 1), and neither accuracy run has been repeated
+with them.
+
 Known defects
 -------------
 
@@ -124,13 +130,6 @@ Not built
 
    * - Feature or check
      - State
-   * - choice of interpolator table per event
-     - not built. One 17-row table of 8 taps cannot hold the interpolation
-       error well below both accuracy targets. For a 60% pulse the default
-       table reaches -54.7 dB at fs/8 and -41.2 dB at fs/4 (mean over the
-       128 delay fractions), and a table designed for fs/4 alone reaches
-       -44.4 dB at fs/4 but only -31.6 dB at fs/8. Events would select one
-       of two loadable tables, as ``hbf_iq`` selects its coefficient set
    * - directivity in the delay-span rule
      - the checker counts every channel inside the aperture as weighted, so
        it can refuse an event whose weighted channels fit the ring (a phased

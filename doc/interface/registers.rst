@@ -403,7 +403,7 @@ cycle, the cycle in which ``BVALID`` rises, with ``tbl_index`` = ``i`` and
 their own copies, so the table windows are write-only and read as zero. A word
 beyond a table's size is unmapped. ``TBL_INTERP`` holds two sets of 136 words
 with a set stride of 256 words, so its words 136 to 255 and 392 to 1023 are
-unmapped.
+unmapped and get ``SLVERR`` like any other unmapped address.
 
 .. list-table::
    :header-rows: 1

@@ -49,7 +49,7 @@ package hbf_ctl_pkg;
   localparam logic [3:0] PAGE_ELEMENT_HI = 4'h7;
   localparam logic [3:0] PAGE_EVENT = 4'h8;
 
-  localparam int unsigned INTERP_WORDS = INTERP_ROWS * TAPS;
+  localparam int unsigned INTERP_SET_WORDS = INTERP_ROWS * TAPS;
   localparam int unsigned WINDOW_WORDS = WINDOW_ENTRIES;
   localparam int unsigned OFFSET_WORDS = CHANNELS;
   localparam int unsigned PROBE_WORDS = PROBES * 4;
@@ -133,6 +133,7 @@ package hbf_ctl_pkg;
         next.decim = data[12:8];
         next.iq_taps = data[22:16];
         next.iq_set = data[25:24];
+        next.interp_set = data[26];
       end
       4'd3: begin
         next.sound_mps = data[11:0];

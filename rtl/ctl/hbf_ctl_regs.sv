@@ -118,7 +118,7 @@ module hbf_ctl_regs
     logic [10:0] word;
     word = addr[12:2];
     case (addr[15:12])
-      PAGE_INTERP: return 32'(word[9:0]) < INTERP_WORDS;
+      PAGE_INTERP: return 32'(word[7:0]) < INTERP_SET_WORDS && 32'(word[9:8]) < INTERP_SETS;
       PAGE_WINDOW: return 32'(word[9:0]) < WINDOW_WORDS;
       PAGE_OFFSET: return 32'(word[9:0]) < OFFSET_WORDS;
       PAGE_PROBE: return 32'(word[9:0]) < PROBE_WORDS;

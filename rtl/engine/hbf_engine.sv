@@ -377,6 +377,8 @@ module hbf_engine
   );
 
   // interpolation and weighting
+  logic [INTERP_SET_W-1:0] command_set;
+  logic [INTERP_SET_W-1:0] response_set;
   logic interp_valid;
   interp_t [LANES-1:0] interp_sample;
   logic [LANES-1:0] product_ok;
@@ -384,11 +386,25 @@ module hbf_engine
   prod_t [LANES-1:0] product;
   prod_t [LANES-1:0] emit_product;
 
+  // the table set travels with the line-sample from its own context
+  assign command_set = ctl.ctx_cfg[tag[0].ctx].interp_set;
+
+  hbf_engine_delay #(
+      .WIDTH(INTERP_SET_W),
+      .DEPTH(RSP_AT)
+  ) u_set_align (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (command_set),
+      .out  (response_set)
+  );
+
   hbf_interp u_interp (
       .clk       (clk),
       .rst_n     (rst_n),
       .ctl       (ctl),
       .in_valid  (tag[RSP_AT].valid),
+      .in_set    (response_set),
       .in_frac   (response_frac),
       .in_data   (ring.rsp_data[0]),
       .out_valid (interp_valid),

@@ -6,6 +6,7 @@ module hbf_interp
     hbf_ctl_if.engine ctl,
 
     input logic in_valid,
+    input logic [INTERP_SET_W-1:0] in_set,
     input logic [LANES-1:0][FRAC_W-1:0] in_frac,
     input sample_t [LANES-1:0][TAPS-1:0] in_data,
 
@@ -20,7 +21,8 @@ module hbf_interp
   localparam int unsigned HALF_W = PRODUCT_W + 2;
   localparam int unsigned SUM_W = PRODUCT_W + 3;
   localparam int unsigned SHIFT = 13 + SUBPHASE_W;
-  localparam int unsigned TBL_ENTRIES = INTERP_ROWS * TAPS;
+  localparam int unsigned SET_ENTRIES = INTERP_ROWS * TAPS;
+  localparam int unsigned SET_SHIFT = $clog2(INTERP_SET_STRIDE);
   localparam int unsigned UNIT_TAP = WINDOW_PRE + 1;
   localparam int unsigned STAGES = 6;
 
@@ -37,19 +39,54 @@ module hbf_interp
   localparam sum_t OUT_MAX = sum_t'(2 ** (INTERP_W - 1) - 1);
   localparam sum_t OUT_MIN = -sum_t'(2 ** (INTERP_W - 1));
 
-  coef_t coef[INTERP_ROWS][TAPS];
+  typedef logic [ROW_SEL_W-1:0] row_t;
 
-  // coefficient table, the last row resets to the one-sample delay
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int r = 0; r < INTERP_ROWS; r++) begin
+  logic write_enable;
+  logic [TBL_INDEX_W-SET_SHIFT-1:0] write_set;
+  logic [SET_SHIFT-1:0] write_word;
+  row_t row[LANES];
+  coef_t set_low[INTERP_SETS][LANES][TAPS];
+  coef_t set_high[INTERP_SETS][LANES][TAPS];
+
+  // table write decode
+  assign write_set = ctl.tbl_index[TBL_INDEX_W-1:SET_SHIFT];
+  assign write_word = ctl.tbl_index[SET_SHIFT-1:0];
+  assign write_enable = ctl.tbl_valid && ctl.tbl_id == TBL_INTERP
+      && write_word < SET_SHIFT'(SET_ENTRIES)
+      && write_set < (TBL_INDEX_W - SET_SHIFT)'(INTERP_SETS);
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      row[l] = row_t'(in_frac[l][FRAC_W-1-:PHASE_W]);
+    end
+  end
+
+  // Each set is its own flip-flop array of 2,176 bits so that no single
+  // array passes the 4,096-bit limit for one inferred memory.
+  for (genvar k = 0; k < INTERP_SETS; k++) begin : g_set
+    coef_t coef[INTERP_ROWS][TAPS];
+
+    // the last row resets to the one-sample delay
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int r = 0; r < INTERP_ROWS; r++) begin
+          for (int t = 0; t < TAPS; t++) begin
+            coef[r][t] <= (r == PHASES && t == UNIT_TAP) ? UNIT_COEF : '0;
+          end
+        end
+      end else if (write_enable && write_set == (TBL_INDEX_W - SET_SHIFT)'(k)) begin
+        coef[write_word[3+:ROW_SEL_W]][write_word[2:0]] <= ctl.tbl_data[COEF_W-1:0];
+      end
+    end
+
+    // rows p and p + 1 of every lane
+    always_comb begin
+      for (int l = 0; l < LANES; l++) begin
         for (int t = 0; t < TAPS; t++) begin
-          coef[r][t] <= (r == PHASES && t == UNIT_TAP) ? UNIT_COEF : '0;
+          set_low[k][l][t] = coef[row[l]][t];
+          set_high[k][l][t] = coef[row[l]+row_t'(1)][t];
         end
       end
-    end else if (ctl.tbl_valid && ctl.tbl_id == TBL_INTERP
-        && ctl.tbl_index < TBL_INDEX_W'(TBL_ENTRIES)) begin
-      coef[ctl.tbl_index[3+:ROW_SEL_W]][ctl.tbl_index[2:0]] <= ctl.tbl_data[COEF_W-1:0];
     end
   end
 
@@ -74,13 +111,10 @@ module hbf_interp
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      logic [ROW_SEL_W-1:0] row;
-
-      // row p and its difference to row p + 1
-      row = ROW_SEL_W'(in_frac[l][FRAC_W-1-:PHASE_W]);
+      // row p of the selected set and its difference to row p + 1
       for (int t = 0; t < TAPS; t++) begin
-        base_q[l][t] <= coef[row][t];
-        diff_q[l][t] <= diff_t'(coef[row+ROW_SEL_W'(1)][t]) - diff_t'(coef[row][t]);
+        base_q[l][t] <= set_low[in_set][l][t];
+        diff_q[l][t] <= diff_t'(set_high[in_set][l][t]) - diff_t'(set_low[in_set][l][t]);
         data_q[l][t] <= in_data[l][t];
       end
       sub_q[l] <= in_frac[l][SUBPHASE_W-1:0];

@@ -20,6 +20,9 @@ package hbf_pkg;
   localparam int unsigned TAPS = 8;
   localparam int unsigned PHASES = 16;
   localparam int unsigned INTERP_ROWS = PHASES + 1;
+  localparam int unsigned INTERP_SETS = 2;
+  localparam int unsigned INTERP_SET_W = $clog2(INTERP_SETS);
+  localparam int unsigned INTERP_SET_STRIDE = 256;
   localparam int unsigned WINDOW_PRE = 3;
 
   // core schedule: a frame visits every group once, a super-frame is
@@ -153,6 +156,7 @@ package hbf_pkg;
     logic [4:0] decim;
     logic [6:0] iq_taps;
     logic [1:0] iq_set;
+    logic [INTERP_SET_W-1:0] interp_set;
     logic [31:0] nco_step;
     logic [SHIFT_W-1:0] iq_shift;
     logic [4:0] angle;

@@ -285,7 +285,7 @@ module hbf_tb_ctl;
         if (word >= 16'h00A0 && word <= 16'h00BC) return 1;
         return 0;
       end
-      4'h1: return index < 136;
+      4'h1: return index % 256 < 136 && index < 512;
       4'h2: return index < 256;
       4'h3: return index < CHANNELS;
       4'h4: return index < 16;

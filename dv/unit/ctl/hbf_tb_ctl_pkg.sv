@@ -73,7 +73,7 @@ package hbf_tb_ctl_pkg;
       ev.lines
     };
     w[1] = {ev.fs_khz, 1'b0, ev.samples};
-    w[2] = {6'd0, ev.iq_set, 1'b0, ev.iq_taps, 3'd0, ev.decim, ev.fnum};
+    w[2] = {5'd0, ev.interp_set, ev.iq_set, 1'b0, ev.iq_taps, 3'd0, ev.decim, ev.fnum};
     w[3] = {ev.dir_cos, 4'd0, ev.sound_mps};
     w[4] = {ev.line_pos_step, ev.line_pos0};
     w[5] = {ev.steer_step, ev.steer0};

@@ -36,7 +36,8 @@ package hbf_lane_ref_pkg;
     return window[int'(index)];
   endfunction
 
-  function automatic int interp(const ref int coef[17][8], input int frac, input int data[8]);
+  function automatic int interp(const ref int coef[2][17][8], input int set, input int frac,
+                                input int data[8]);
     longint low;
     longint high;
     longint scaled;
@@ -47,8 +48,8 @@ package hbf_lane_ref_pkg;
     low   = 0;
     high  = 0;
     for (int t = 0; t < 8; t++) begin
-      low += longint'(coef[phase][t]) * longint'(data[t]);
-      high += longint'(coef[phase+1][t]) * longint'(data[t]);
+      low += longint'(coef[set][phase][t]) * longint'(data[t]);
+      high += longint'(coef[set][phase+1][t]) * longint'(data[t]);
     end
     scaled = (longint'(8 - sub) * low + longint'(sub) * high + 32768) >>> 16;
     if (scaled > 32767) return 32767;

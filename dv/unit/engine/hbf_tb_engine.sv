@@ -58,6 +58,7 @@ module hbf_tb_engine;
     int ctx;
     int lines;
     int samples;
+    int interp_set;
     bit skipped;
     int base;
     int end_row;
@@ -69,10 +70,12 @@ module hbf_tb_engine;
 
   event_t events[EVENTS];
   int window[256];
-  int coef[17][8];
+  int coef[2][17][8];
   int row;
   int cycles;
   bit abort;
+  bit late_set1;
+  bit set1_loaded;
 
   function automatic int ring_sample(input int row_index, input int channel);
     int unsigned hash;
@@ -192,6 +195,7 @@ module hbf_tb_engine;
     events[4].lines = 9;
     events[4].samples = 100;
     for (int k = 0; k < EVENTS; k++) begin
+      events[k].interp_set = (k == 4 || (k == 1 && !late_set1)) ? 1 : 0;
       events[k].slots = events[k].skipped ? 0 : slots_of(events[k].lines);
       for (int s = 0; s < SLOTS; s++) begin
         events[k].end_depth[s] = NEVER;
@@ -255,14 +259,20 @@ module hbf_tb_engine;
       window[i] = (i < 6 || i > 249) ? 0 : $urandom_range(1, 65535);
       write_table(TBL_WINDOW, i, 32'(window[i]));
     end
+    load_set(0);
+    if (!late_set1) load_set(1);
+    set1_loaded = !late_set1;
+    write_table(TBL_PROBE, 1, 32'd128);
+  endtask
+
+  task automatic load_set(input int k);
     for (int p = 0; p < 17; p++) begin
       for (int t = 0; t < 8; t++) begin
-        coef[p][t] = $urandom_range(0, 4095) - 2048 + ((t == 3) ? 16384 - 1024 * p : 0) +
+        coef[k][p][t] = $urandom_range(0, 4095) - 2048 + ((t == 3) ? 16384 - 1024 * p : 0) +
             ((t == 4) ? 1024 * p : 0);
-        write_table(TBL_INTERP, p * 8 + t, 32'(coef[p][t] & 16'hffff));
+        write_table(TBL_INTERP, k * INTERP_SET_STRIDE + p * 8 + t, 32'(coef[k][p][t] & 16'hffff));
       end
     end
-    write_table(TBL_PROBE, 1, 32'd128);
   endtask
 
   // rows arrive at a fixed rate
@@ -344,6 +354,7 @@ module hbf_tb_engine;
     cfg = '0;
     cfg.lines = 6'(events[k].lines);
     cfg.samples = DEPTH_W'(events[k].samples);
+    cfg.interp_set = INTERP_SET_W'(events[k].interp_set);
     ctl_bus.ctx_cfg[events[k].ctx] = cfg;
     ctl_bus.ctx_run[events[k].ctx] = '0;
     ctl_bus.ctx_run[events[k].ctx].skipped = events[k].skipped;
@@ -447,6 +458,7 @@ module hbf_tb_engine;
     int weight;
     int delay;
     int index;
+    int frac;
     int data[8];
     channel = group * LANES + lane;
     weight  = lane_weight(events[k].setup[slot], channel, depth);
@@ -455,7 +467,8 @@ module hbf_tb_engine;
     index = delay >>> 4;
     if (overwritten(events[k].base + index - 3, channel)) return 0;
     for (int t = 0; t < 8; t++) data[t] = ring_sample(events[k].base + index - 3 + t, channel);
-    return interp(coef, (delay & 15) * 8 + lane_subphase(channel, depth), data) * weight;
+    frac = (delay & 15) * 8 + lane_subphase(channel, depth);
+    return interp(coef, events[k].interp_set, frac, data) * weight;
   endfunction
 
   // a weighted window of the frame that the responder reports as overwritten
@@ -595,6 +608,7 @@ module hbf_tb_engine;
           freed++;
           if (k + CONTEXTS < EVENTS) begin
             @(negedge clk);
+            if (events[k+CONTEXTS].interp_set == 1) wait (set1_loaded);
             allocate(k + CONTEXTS);
           end
         end
@@ -652,6 +666,7 @@ module hbf_tb_engine;
     void'($urandom(seed));
     rst_n = 1'b0;
     row = 0;
+    late_set1 = 1'b0;
     cycles = 0;
     frames = 0;
     tag_frames = 0;
@@ -679,11 +694,23 @@ module hbf_tb_engine;
     init_state();
     rst_n = 1'b1;
 
-    // the whole sequence after the reset
+    // the whole sequence after the reset, with set 1 loaded while the set-0
+    // events run and first selected by event 4
+    late_set1 = 1'b1;
     start_events(row + 40);
     fork
       deliver_setups();
       free_contexts();
+      begin
+        int frames_at_start;
+        frames_at_start = frames;
+        while (frames == frames_at_start) @(negedge clk);
+        load_set(1);
+        set1_loaded = 1'b1;
+        if (current_event != 0 || lines_done[0] == events[0].slots) begin
+          $fatal(1, "set 1 was not loaded while event 0 ran");
+        end
+      end
     join
 
     repeat (100) @(posedge clk);
