@@ -13,6 +13,7 @@ extern "C" {
 #endif
 
 #define MAX_WRITES 32768
+#define INTERP_VALUES (HBF_TBL_INTERP_SETS * HBF_TBL_INTERP_SET_WORDS)
 #define PI 3.14159265358979323846
 #define UNITS_PER_MM 8000.0
 
@@ -108,6 +109,7 @@ int hbf_tb_sw_event_set(const char *field, int value)
       {"decim", offsetof(hbf_event_t, decim)},
       {"iq_taps", offsetof(hbf_event_t, iq_taps)},
       {"iq_set", offsetof(hbf_event_t, iq_set)},
+      {"interp_set", offsetof(hbf_event_t, interp_set)},
       {"nco_step", offsetof(hbf_event_t, nco_step)},
       {"iq_shift", offsetof(hbf_event_t, iq_shift)},
       {"angle", offsetof(hbf_event_t, angle)},
@@ -211,7 +213,7 @@ static void write_probe(int probe)
  * is taken from this file's own name, because the simulation runs in the
  * build folder. A missing file, or one whose value count differs from the
  * table, stops the run, so that no test runs on a stand-in or stale table. */
-static void load_interp(long values[HBF_TBL_INTERP_WORDS])
+static void load_interp(long values[INTERP_VALUES])
 {
   char path[1024];
   const char *suffix = "dv/tb/hbf_tb_sw.c";
@@ -236,28 +238,33 @@ static void load_interp(long values[HBF_TBL_INTERP_WORDS])
   }
   while (fgets(line, sizeof(line), file)) {
     if (line[0] != '#' && sscanf(line, "%ld", &value) == 1) {
-      if (count < (int)HBF_TBL_INTERP_WORDS) {
+      if (count < (int)INTERP_VALUES) {
         values[count] = value;
       }
       count++;
     }
   }
   fclose(file);
-  if (count != (int)HBF_TBL_INTERP_WORDS) {
+  if (count != (int)INTERP_VALUES) {
     fprintf(stderr, "%s: %d values, the interpolator table has %u\n", path, count,
-            (unsigned)HBF_TBL_INTERP_WORDS);
+            (unsigned)INTERP_VALUES);
     exit(1);
   }
 }
 
+/* the file holds set 0 and then set 1, each row by row */
 static void write_interp(void)
 {
-  int word;
-  long values[HBF_TBL_INTERP_WORDS];
+  unsigned set;
+  unsigned word;
+  long values[INTERP_VALUES];
 
   load_interp(values);
-  for (word = 0; word < (int)HBF_TBL_INTERP_WORDS; word++) {
-    put(HBF_TBL_INTERP(word / 8, word % 8), (uint32_t)values[word] & 0xFFFFu);
+  for (set = 0; set < HBF_TBL_INTERP_SETS; set++) {
+    for (word = 0; word < HBF_TBL_INTERP_SET_WORDS; word++) {
+      put(HBF_TBL_INTERP(set, word / 8, word % 8),
+          (uint32_t)values[HBF_TBL_INTERP_SET_WORDS * set + word] & 0xFFFFu);
+    }
   }
 }
 
