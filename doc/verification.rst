@@ -208,8 +208,9 @@ steering and focal depth), within the checker's limits, and groups some of
 them into compound sets of 2 or 3 angles. It draws the skew of every frame
 clock up to 3.6 ns, the AXI4-Lite gaps, the DRAM latency (20 to 250 cycles)
 and the ready and valid throttling of every DRAM channel, and redraws the
-DRAM settings after each table. About one event in twelve gets an error
-response on one block of one of its lines. Each table runs twice, the second
+DRAM settings after each table. The first compounding angle gets a read
+error response on one block of one of its lines, and about one other event
+in eight gets a read or write error response. Each table runs twice, the second
 is swapped in after the first has drained, and every image word, descriptor
 and line flag is compared with the model. ``make random-long`` runs eight
 seeds with six tables each and is not part of CI.
