@@ -34,16 +34,39 @@ Failing tests
        arrive in a buffer while seeds of the previous event in that buffer
        are still marked present and unloaded; the cause is not yet found
    * - ``top-span_limit``
-     - the RTL checker has no delay-span rule yet: it accepts an entry whose
-       span is 2,049 rows, and ``CHECK_SPAN`` is unmapped (``SLVERR``)
+     - failed on a tree whose RTL checker had no delay-span rule (the entry
+       of 2,049 rows was accepted and ``CHECK_SPAN`` answered ``SLVERR``);
+       not run since the rule was merged
    * - ``top-ring_span``
-     - at full size, an event whose span is exactly 2,048 rows (probe 3 of
-       the test, 128 elements at 0.6 mm pitch, 1,250 m/s, plane wave steered
-       by 11,459 x 2^-14 rad, two lines at the array ends, 3,072 samples at
-       40 MS/s) gets the overrun flag on line 0 in every one of its three
-       events, where the model expects none; the entry step of this probe is
-       21 rows by the line-setup formula, against a ring margin of 64 rows,
-       but the cause is not yet found
+     - an event whose span is exactly 2,048 rows (probe 3 of the test, 128
+       elements at 0.6 mm pitch, 1,250 m/s, plane wave steered by 11,459 x
+       2^-14 rad, two lines at the array ends, 3,072 samples at 40 MS/s)
+       gets the overrun flag on line 0 in each of its three events, where
+       the model expects none; seen at full size and with two engines; the
+       entry step of this probe is 21 rows by the line-setup formula,
+       against a ring margin of 64 rows, but the cause is not yet found
+   * - ``top-mixed64``
+     - the image is bit-exact, but the event-switch target is missed (see
+       below), 2 events started before the ring held their first bound, and
+       the delay monitor reports mismatches on channels 64 to 127 of events
+       on the phased probe, which has 64 elements, so those lanes have no
+       element and a weight of zero
+   * - ``top-random_2``, ``top-resets``
+     - the seed check ``a_seed_not_overwritten`` of ``hbf_dly_chk`` fired, as
+       in ``top-compound_inflight``, on a tree without the later seed fix of
+       ``hbf_dly`` (``top-resets`` then used events of 320 samples); not run
+       since that fix was merged
+   * - ``top-random_1``
+     - stopped on the DRAM model's check of write data ahead of its address
+       once ``awready`` was throttled; the model checked the order of the
+       handshakes instead of the presentation, which is what the DRAM
+       interface page rules, and now accepts data beats before their
+       address; not run since
+   * - ``top-random_3``
+     - the image is bit-exact (15 triggers, one write and two read error
+       responses, one table swap), but the delay monitor reports 21,376
+       mismatches, exactly the lanes of channels 64 to 127 in the two events
+       on the phased probe, as in ``top-mixed64``
 
 Surviving planted faults
 ------------------------
@@ -86,6 +109,13 @@ Missed targets
        to 255)
      - ``make -C dv/model accuracy``
 
+   * - Lanes idle no more than 64 cycles per event beyond the sample-period
+       slack, over a 64-event mixed sequence
+     - 7 of 62 event changes above 64 cycles, worst 1,040 cycles (a compound
+       angle at 10 MS/s), mean 92.8, with 8 channel groups and 2 engines,
+       seed 1; the definition is in the verification plan
+     - ``make top-mixed64``
+
 ``make -C dv/model accuracy`` runs the cases of ``make top-accuracy`` in the
 model alone. The split of the error shows two causes of about the same size.
 The default interpolator table leaves 54 to 56 dB at fs/8 and 39 to 44 dB at
@@ -95,6 +125,12 @@ fs/8 and 1.7 dB short at fs/4. The fixed-point part (ADC rounding included)
 is 53 dB or more everywhere. Speckle is hardest in the first 256 samples,
 where the aperture holds few elements and the rounding errors of neighbouring
 channels do not average out.
+
+These figures were measured with one interpolator table for every event.
+The two default sets selected by ``interp_set`` have been checked only by
+``scripts/design_interp.py`` (mean pulse error -73.0 dB at fs/8 with set 0
+and -43.7 dB at fs/4 with set 1), and neither accuracy run has been repeated
+with them.
 
 Known defects
 -------------
@@ -122,13 +158,6 @@ Not built
 
    * - Feature or check
      - State
-   * - choice of interpolator table per event
-     - not built. One 17-row table of 8 taps cannot hold the interpolation
-       error well below both accuracy targets. For a 60% pulse the default
-       table reaches -54.7 dB at fs/8 and -41.2 dB at fs/4 (mean over the
-       128 delay fractions), and a table designed for fs/4 alone reaches
-       -44.4 dB at fs/4 but only -31.6 dB at fs/8. Events would select one
-       of two loadable tables, as ``hbf_iq`` selects its coefficient set
    * - directivity in the delay-span rule
      - the checker counts every channel inside the aperture as weighted, so
        it can refuse an event whose weighted channels fit the ring (a phased

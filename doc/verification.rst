@@ -63,9 +63,11 @@ Top-level testbench
      - random valid and ready timing; register sequences written in C with
        ``sw/hbf_regs.h`` and mirrored to the model
    * - DRAM model
-     - AXI4 slave with programmable latency (500 ns), write-ready and
-       read-valid throttling, read and write error injection and protocol
-       assertions; the whole memory image is compared with the model's
+     - AXI4 slave with programmable latency (500 ns), ready and valid
+       throttling on every channel, read and write error injection and
+       protocol assertions; write data can be accepted ahead of its address
+       but must never be presented ahead of it; the whole memory image is
+       compared with the model's
    * - delay monitor
      - bound into every ``hbf_dly``; compares every lane delay with the
        model's bit-true delay in 1/128 sample, and every delay of a lane with
@@ -206,8 +208,9 @@ steering and focal depth), within the checker's limits, and groups some of
 them into compound sets of 2 or 3 angles. It draws the skew of every frame
 clock up to 3.6 ns, the AXI4-Lite gaps, the DRAM latency (20 to 250 cycles)
 and the ready and valid throttling of every DRAM channel, and redraws the
-DRAM settings after each table. About one event in twelve gets an error
-response on one block of one of its lines. Each table runs twice, the second
+DRAM settings after each table. The first compounding angle gets a read
+error response on one block of one of its lines, and about one other event
+in eight gets a read or write error response. Each table runs twice, the second
 is swapped in after the first has drained, and every image word, descriptor
 and line flag is compared with the model. ``make random-long`` runs eight
 seeds with six tables each and is not part of CI.

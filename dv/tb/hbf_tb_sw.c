@@ -13,6 +13,7 @@ extern "C" {
 #endif
 
 #define MAX_WRITES 32768
+#define INTERP_VALUES (HBF_TBL_INTERP_SETS * HBF_TBL_INTERP_SET_WORDS)
 #define PI 3.14159265358979323846
 #define UNITS_PER_MM 8000.0
 
@@ -108,6 +109,7 @@ int hbf_tb_sw_event_set(const char *field, int value)
       {"decim", offsetof(hbf_event_t, decim)},
       {"iq_taps", offsetof(hbf_event_t, iq_taps)},
       {"iq_set", offsetof(hbf_event_t, iq_set)},
+      {"interp_set", offsetof(hbf_event_t, interp_set)},
       {"nco_step", offsetof(hbf_event_t, nco_step)},
       {"iq_shift", offsetof(hbf_event_t, iq_shift)},
       {"angle", offsetof(hbf_event_t, angle)},
@@ -209,96 +211,70 @@ static void write_probe(int probe)
 
 /* The default table of the design sits beside the test inputs. The path
  * is taken from this file's own name, because the simulation runs in the
- * build folder. A file whose value count differs from the table stops the
- * run, so that a stale table is never loaded in part. */
-static int load_interp(long values[HBF_TBL_INTERP_WORDS])
+ * build folder. A missing file, or one whose value count differs from the
+ * table, stops the run, so that no test runs on a stand-in or stale table. */
+static void load_interp(long values[INTERP_VALUES])
 {
   char path[1024];
   const char *suffix = "dv/tb/hbf_tb_sw.c";
   size_t length = strlen(__FILE__);
   size_t prefix;
   char line[128];
-  FILE *file;
+  FILE *file = NULL;
   long value;
   int count = 0;
 
-  if (length < strlen(suffix) || strcmp(__FILE__ + length - strlen(suffix), suffix) != 0) {
-    return 0;
+  if (length >= strlen(suffix) && strcmp(__FILE__ + length - strlen(suffix), suffix) == 0) {
+    prefix = length - strlen(suffix);
+    if (prefix + 64 <= sizeof(path)) {
+      memcpy(path, __FILE__, prefix);
+      strcpy(path + prefix, "dv/tests/cases/interp_coefs.txt");
+      file = fopen(path, "r");
+    }
   }
-  prefix = length - strlen(suffix);
-  if (prefix + 64 > sizeof(path)) {
-    return 0;
-  }
-  memcpy(path, __FILE__, prefix);
-  strcpy(path + prefix, "dv/tests/cases/interp_coefs.txt");
-  file = fopen(path, "r");
   if (!file) {
-    return 0;
+    fprintf(stderr, "interpolator table dv/tests/cases/interp_coefs.txt not found from %s\n", __FILE__);
+    exit(1);
   }
   while (fgets(line, sizeof(line), file)) {
     if (line[0] != '#' && sscanf(line, "%ld", &value) == 1) {
-      if (count < (int)HBF_TBL_INTERP_WORDS) {
+      if (count < (int)INTERP_VALUES) {
         values[count] = value;
       }
       count++;
     }
   }
   fclose(file);
-  if (count != (int)HBF_TBL_INTERP_WORDS) {
+  if (count != (int)INTERP_VALUES) {
     fprintf(stderr, "%s: %d values, the interpolator table has %u\n", path, count,
-            (unsigned)HBF_TBL_INTERP_WORDS);
+            (unsigned)INTERP_VALUES);
     exit(1);
   }
-  return 1;
 }
 
-/* the design's default table, or an 8-tap windowed sinc when it is absent;
- * a row past phase 15 is the delay of one sample */
+/* the file holds set 0 and then set 1, each row by row */
 static void write_interp(void)
 {
-  int phase;
-  int tap;
-  long values[HBF_TBL_INTERP_WORDS];
+  unsigned set;
+  unsigned word;
+  long values[INTERP_VALUES];
 
-  if (load_interp(values)) {
-    for (tap = 0; tap < (int)HBF_TBL_INTERP_WORDS; tap++) {
-      put(HBF_TBL_INTERP(tap / 8, tap % 8), (uint32_t)values[tap] & 0xFFFFu);
-    }
-    return;
-  }
-
-  for (phase = 0; phase < (int)HBF_TBL_INTERP_WORDS / 8; phase++) {
-    double fraction = phase / 16.0;
-    double taps[8];
-    double sum = 0.0;
-    long total = 0;
-    long rounded[8];
-
-    for (tap = 0; tap < 8; tap++) {
-      double t = (tap - 3) - fraction;
-      double sinc = (t == 0.0) ? 1.0 : sin(PI * t) / (PI * t);
-      double window = 0.5 + 0.5 * cos(PI * t / 4.5);
-      taps[tap] = sinc * window;
-      sum += taps[tap];
-    }
-    for (tap = 0; tap < 8; tap++) {
-      rounded[tap] = lround(16384.0 * taps[tap] / sum);
-      total += rounded[tap];
-    }
-    rounded[3 + (phase >= 8)] += 16384 - total;
-    for (tap = 0; tap < 8; tap++) {
-      put(HBF_TBL_INTERP(phase, tap), (uint32_t)rounded[tap] & 0xFFFFu);
+  load_interp(values);
+  for (set = 0; set < HBF_TBL_INTERP_SETS; set++) {
+    for (word = 0; word < HBF_TBL_INTERP_SET_WORDS; word++) {
+      put(HBF_TBL_INTERP(set, word / 8, word % 8),
+          (uint32_t)values[HBF_TBL_INTERP_SET_WORDS * set + word] & 0xFFFFu);
     }
   }
 }
 
-/* Hann window over the 256 entries, from the aperture centre outward */
+/* Hann window centred on entry 128, where the aperture centre maps */
 static void write_window(void)
 {
   int i;
 
   for (i = 0; i < 256; i++) {
-    double value = 0.5 + 0.5 * cos(PI * i / 256.0);
+    double value = 0.5 + 0.5 * cos(PI * (i - 128) / 128.0);
     put(HBF_TBL_WINDOW(i), (uint32_t)lround(32768.0 * value));
   }
 }
