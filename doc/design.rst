@@ -40,9 +40,10 @@ and the reduced size used for layout differ only in three macros.
      - 2
      - beam engines, at most ``GROUPS``
    * - ``BANK_WORDS`` (``HBF_BANK_WORDS``)
-     - 264
-     - 72
-     - words per ring bank; a ring holds ``8 * BANK_WORDS`` samples
+     - 256
+     - 64
+     - words of two samples per ring bank, so a ring holds
+       ``16 * (BANK_WORDS - 1)`` readable samples
    * - ``LANES``
      - 16
      - 16
@@ -81,7 +82,14 @@ its tracker commands. The ring side (``ring_*``) is the same schedule
 reach ``hbf_xbar``. The ring write cycle therefore always falls in the bubble
 that the issue side left between two super-frames, and a frame never spans a
 write cycle. A ring response follows its request by ``RING_RSP_LAT`` cycles.
-Both latencies are fixed constants of ``hbf_pkg``.
+Both latencies are fixed constants of ``hbf_pkg``. Because the write cycle
+sends no request, the ring banks have no read two cycles later, and
+``hbf_store`` writes its batch of up to eight rows in that cycle.
+
+At 40 MS/s one engine needs 8 cycles for each of 40 M line-samples per
+second, 320 M of the 328 M read cycles per second that the schedule leaves,
+and at most 7.8 rows arrive per super-frame against the 8 that a write can
+store.
 
 Event contexts
 --------------
@@ -165,7 +173,8 @@ Interfaces between units
    * - ``hbf_row_if``
      - ``hbf_ingress``
      - ``hbf_store``
-     - a batch of up to eight new rows, taken in the ring write cycle
+     - the newest 16 rows, of which up to eight are new and form the batch,
+       taken in the store's write slot
    * - ``hbf_ring_if``
      - engines, ``hbf_xbar``
      - ``hbf_xbar``, ``hbf_store``

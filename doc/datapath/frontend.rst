@@ -8,7 +8,9 @@ the ADC test pattern, subtracts the channel offset and applies the channel
 mask. It aligns the ports to the transmit trigger and reports the row of each
 trigger as the event base ``B``. ``hbf_store`` writes the rows into the rings
 in batches of up to eight and answers 8-sample window reads, and ``hbf_xbar``
-connects the engines to the rings in a fixed rotation.
+connects the engines to the rings in a fixed rotation. A ring sits in eight
+single-port RAMs whose words hold two samples each, so every bank is one
+ASAP7 macro.
 
 In this section ``d(a, b)`` is the wrapped difference ``row_diff(a, b)`` of
 two row numbers, a signed ``ROW_W``-bit value, and ``sat14`` clamps a value to
@@ -28,7 +30,7 @@ Constants
      - entries per port FIFO
    * - ``BATCH_ROWS``
      - 8
-     - rows per batch, one per bank
+     - rows per batch, at most one per bank
    * - ``STALE_ROWS``
      - 8
      - rows after which a held mark of a port that is not admitted is
@@ -36,9 +38,18 @@ Constants
    * - ``FALLBACK_CYCLES``
      - 1,024
      - core cycles from the core copy of the trigger to the fallback start
+   * - ``WORD_SAMPLES``
+     - 2
+     - samples per bank word
+   * - ``BANK_WORDS``
+     - 256 (64 at the reduced size)
+     - words per bank
+   * - ``BLOCK_ROWS``
+     - ``8 * WORD_SAMPLES`` (16)
+     - rows per block, one word of every bank, and rows held by the ingress
    * - ``RING_DEPTH``
-     - ``8 * BANK_WORDS`` (2,112)
-     - samples per ring
+     - ``BLOCK_ROWS * (BANK_WORDS - 1)`` (4,080)
+     - readable samples per ring
    * - ``RING_RSP_LAT``
      - 4
      - core cycles from a request at the engine side of ``hbf_xbar`` to its
@@ -242,29 +253,52 @@ mismatch unless it equals ``pattern_word`` or its complement, and it sets
 Batches
 -------
 
-``hbf_ingress`` collects rows into a batch for ``hbf_store``. Row ``r`` of
-the batch is held in bank ``r mod 8``, so ``data[bank][ch]`` is channel
-``ch`` of the batch row whose number is ``bank`` modulo 8. ``count`` rows
-starting at ``first_row`` are valid, and rows are consecutive.
+``hbf_ingress`` keeps the newest ``BLOCK_ROWS`` rows for ``hbf_store`` in a
+block buffer. Row ``r`` is held in slot ``r mod 16`` until row ``r + 16``
+replaces it, so ``data[slot][ch]`` is channel ``ch`` of the newest row whose
+number is ``slot`` modulo 16. The rows ``first_row`` to ``first_row + count -
+1`` have not been taken yet and form the batch. They are consecutive. The
+other slots hold rows already taken, which the store needs to complete the
+words of the batch (see "Ring store").
 
-The store asserts ``take`` in every ring write cycle and takes the batch as it
-stands in that cycle, ``count`` = 0 included. A row reaches the batch two
-cycles after it is popped, and a row that reaches it after the take cycle
-belongs to the next batch. A row is popped only if the batch, the row in the
-processing pipeline and the new row together hold at most ``BATCH_ROWS``
-rows, so a batch never holds more than eight. Rows that cannot
-be popped wait in the FIFOs. At 40 MS/s at most 7.8 rows arrive per
-super-frame of 65 cycles, so a backlog drains slowly, by about 0.2 rows per
-super-frame.
+The store asserts ``take`` in its write slot, which is two cycles after each
+ring write cycle, and takes the batch as it stands in that cycle, ``count`` =
+0 included. A row reaches the buffer two cycles after it is popped, and a row
+that reaches it after the take cycle belongs to the next batch. A row is
+popped only if the batch, the row in the processing pipeline and the new row
+together hold at most ``BATCH_ROWS`` rows. A batch therefore never holds more
+than eight rows, so it has at most one row in each bank, and a new row never
+replaces a row that a row of the batch still needs to complete its word.
+Rows that cannot be popped wait in the FIFOs. At 40 MS/s at most 7.8 rows
+arrive per super-frame of 65 cycles, so a backlog drains slowly, by about
+0.2 rows per super-frame.
 
 Ring store
 ----------
 
-Each channel has a ring of ``RING_DEPTH`` samples, split into 8 banks of
-``BANK_WORDS`` words of 14 bits. Row ``r`` is placed in bank ``r mod 8`` at
-word ``floor(r / 8) mod BANK_WORDS``. Any 8 consecutive rows therefore occupy
-one word of each bank, and a window that crosses the end of the ring needs no
-special case.
+Each channel has a ring held in 8 banks. A bank is one single-port RAM of
+``BANK_WORDS`` words, and a word holds ``WORD_SAMPLES`` samples of 14 bits.
+Row ``r`` is placed in bank ``r mod 8`` at word ``floor(r / 16) mod
+BANK_WORDS``, in the low half (bits 13 to 0) when ``floor(r / 8)`` is even and
+in the high half (bits 27 to 14) when it is odd. A block of 16 rows that
+starts at a multiple of 16 therefore fills one word of every bank, and any 8
+consecutive rows occupy one half-word of each bank, so a window that crosses
+the end of the ring needs no special case. At the full size a bank is the
+macro ``fakeram7_256x32``, and bits 31 to 28 are written as zero. At the
+reduced size it is ``fakeram7_64x28``.
+
+The macros have no write mask, so every write stores a whole word. In the
+take cycle bank ``b`` is written if the batch has a row ``r`` in it, at word
+``floor(r / 16) mod BANK_WORDS``, with the low half from slot ``r mod 8`` and
+the high half from slot ``r mod 8 + 8`` of the block buffer. For a row in the
+high half the low half is row ``r - 8``, which was taken in this or an
+earlier batch, so the word is complete. For a row in the low half the high
+half is row ``r - 8`` as well, which does not belong there. That half is
+written again with row ``r + 8`` later, but the row of the previous pass that
+it held is lost up to 8 rows early. A request in the take cycle is read after
+that cycle's write, which covers up to 8 more rows. The banks hold ``16 * BANK_WORDS`` rows (4,096), and the store
+counts 16 of them as never readable, so ``RING_DEPTH`` is 4,080 (1,008 at the
+reduced size).
 
 The store keeps the committed row ``W``, the number of rows written since the
 last core reset (modulo 2\ :sup:`ROW_W`), and the number of valid rows
@@ -272,15 +306,36 @@ last core reset (modulo 2\ :sup:`ROW_W`), and the number of valid rows
 ``W - 1`` hold written samples. A ring starts empty after a core reset, and
 until it has been filled once the rows ``W - RING_DEPTH`` to ``W - V - 1``
 read as zero, so the first event after a reset is not flagged for rows that
-precede it. ``ring.committed_row`` shows ``W``. In the take cycle
-the batch must start at row ``W``, and ``W`` and ``V`` advance by ``count``
-at the end of that cycle, so rows are readable by every request from the
-next cycle on.
+precede it. ``ring.committed_row`` shows ``W``. In the take cycle the batch
+must start at row ``W``, the banks are written, and ``W`` and ``V`` advance by
+``count`` at the end of that cycle, so rows are readable by every request
+from the next cycle on.
 
 Word addresses are formed without a divide. The store keeps
-``floor(W / 8) mod BANK_WORDS`` as a counter, and the word of a requested row
-is that counter less the block distance ``floor(W / 8) - floor(R / 8)``,
-plus ``BANK_WORDS`` if the result is negative.
+``floor(W / 16) mod BANK_WORDS`` as a counter, and the word of a requested row
+is that counter less the block distance ``floor(W / 16) - floor(R / 16)``,
+plus ``BANK_WORDS`` if the result is negative, and one word further, modulo
+``BANK_WORDS``, for a tap that crosses into the next block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - rows arriving per super-frame at 40 MS/s
+     - 7.8, against 8 per batch
+   * - read cycles per super-frame
+     - 64 of 65, 41.0 M line-samples/s per engine against 40 M at 8 lines
+   * - row popped to row readable
+     - at most 67 cycles
+   * - ring margin over the 2,048-sample span
+     - 2,032 rows (51 us at 40 MS/s) for the readiness lag and engine
+       backpressure
+   * - block buffer
+     - 16 rows of 128 channels, 28,672 flip-flops
+   * - bank macros
+     - 1,024 of ``fakeram7_256x32`` (256 of ``fakeram7_64x28`` at the
+       reduced size)
 
 Window reads
 ------------
@@ -315,15 +370,16 @@ status is the first of these that applies:
 A window with any status other than ``RING_OK`` is blocked. It reads no RAM
 word and returns eight zero samples. In a ``RING_OK`` window, tap ``i``
 returns zero without a RAM read when ``d(W, R + i) > V`` (a row never written
-since reset). Reads always precede the next batch
-write in the bank, so a window that is ``RING_OK`` in its request cycle
-returns the rows it names.
+since reset). The margin in ``RING_DEPTH`` covers the write of the take
+cycle, so a window that is ``RING_OK`` in its request cycle returns the rows
+it names.
 
 The response is valid ``RING_RSP_LAT`` cycles after the request at the engine
 side of ``hbf_xbar``. Of those cycles ``hbf_xbar`` takes one on the request
-path and one on the response path, and ``hbf_store`` takes two. The batch is
-written into the banks two cycles after the take cycle, in the bank slot that
-the write cycle leaves free.
+path and one on the response path, and ``hbf_store`` takes two, one to form
+the word addresses and one for the RAM read. A ring write cycle sends no
+request, so the banks have no read two cycles later, and that is the store's
+write slot.
 
 Crossbar
 --------
