@@ -300,6 +300,11 @@ that cycle's write, which covers up to 8 more rows. The banks hold ``16 * BANK_W
 counts 16 of them as never readable, so ``RING_DEPTH`` is 4,080 (1,008 at the
 reduced size).
 
+The reduced size is built for layout and for tests at that size only. The
+delay-span limit of the configuration checker stays at 2,048 samples at every
+size, so an event at the reduced size must keep its span within
+``RING_DEPTH`` less the readiness lag, or its lines are flagged overrun.
+
 The store keeps the committed row ``W``, the number of rows written since the
 last core reset (modulo 2\ :sup:`ROW_W`), and the number of valid rows
 ``V = min(rows written since reset, RING_DEPTH)``. The rows ``W - V`` to
@@ -327,7 +332,8 @@ plus ``BANK_WORDS`` if the result is negative, and one word further, modulo
    * - read cycles per super-frame
      - 64 of 65, 41.0 M line-samples/s per engine against 40 M at 8 lines
    * - row popped to row readable
-     - at most 67 cycles
+     - at most 67 cycles, because a row that is in the buffer in the take
+       cycle joins that batch
    * - ring margin over the 2,048-sample span
      - 2,032 rows (51 us at 40 MS/s) for the readiness lag and engine
        backpressure
