@@ -7,7 +7,7 @@ SEED ?= 1
 
 RTL_F := rtl/hbf_rtl.f
 CHK_F := rtl/hbf_chk.f
-REDUCED_DEFS := +define+HBF_GROUPS=2 +define+HBF_ENGINES=2 +define+HBF_BANK_WORDS=72
+REDUCED_DEFS := +define+HBF_GROUPS=2 +define+HBF_ENGINES=2 +define+HBF_BANK_WORDS=64
 
 VERILATOR ?= verilator
 VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
@@ -24,7 +24,7 @@ lint:
 	$(VERILATOR) --lint-only -Wall -Irtl/pkg -f $(RTL_F) --top-module hbf_top rtl/lint/hbf_waivers.vlt
 	$(VERILATOR) --lint-only -Wall -Irtl/pkg $(REDUCED_DEFS) -f $(RTL_F) --top-module hbf_top rtl/lint/hbf_waivers.vlt
 	slang -Irtl/pkg -f $(RTL_F) --top hbf_top -q
-	slang -Irtl/pkg -DHBF_GROUPS=2 -DHBF_ENGINES=2 -DHBF_BANK_WORDS=72 -f $(RTL_F) --top hbf_top -q
+	slang -Irtl/pkg -DHBF_GROUPS=2 -DHBF_ENGINES=2 -DHBF_BANK_WORDS=64 -f $(RTL_F) --top hbf_top -q
 
 # elab: yosys reads the whole design and checks its structure
 elab:

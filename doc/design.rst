@@ -63,7 +63,9 @@ Clocks and resets
 Everything after the AFE FIFOs runs on the core clock ``clk`` with the
 synchronous active-low reset ``rst_n``. Each AFE port has its own frame clock
 and synchronous reset. Every crossing between a frame clock and the core clock
-goes through the dual-clock FIFO of its port or through ``hbf_sync``. Control
+goes through the dual-clock FIFO of its port or through ``hbf_sync``. The
+storage of each FIFO sits behind the dual-clock wrapper ``hbf_ram_2clk``,
+written on the frame clock and read without a clock on the core side. Control
 state is reset; no register relies on an initial value.
 
 Core schedule

@@ -107,9 +107,5 @@ Not built
        that no window is unwritten when elements enter the aperture, and a
        short frame-clock dropout at 40 MS/s in a mixed-rate sequence; the
        loss timeout is covered by ``unit-ingress`` only
-   * - AFE FIFO storage
-     - each port's 16-entry FIFO is a flop array written on the frame clock
-       and read on the core clock, not behind a RAM wrapper, because neither
-       wrapper is dual-clock
    * - Murphi models of the output hazard guard and descriptor ring
      - not written; rumur is not installed by the build

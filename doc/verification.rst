@@ -118,10 +118,14 @@ Unit testbenches
        2 and 3 synchronizer stages
      - sample order and count
    * - ``ingress``
-     - alignment, gather window, rejoin, loss, realignment, test patterns
+     - alignment, gather window, rejoin, loss, realignment, test patterns,
+       the block buffer at every take
      - ADC model of the testbench
    * - ``store``, ``xbar``
-     - ring writes and window reads, statuses, ring wrap, crossbar rotation
+     - ring writes and window reads, statuses, windows across a half-word, a
+       word and the ring wrap, a window just written, windows at the ring
+       depth read in the take cycle, rows never written since reset, full
+       batches, crossbar rotation, 64-word banks and 72-word banks
      - array model of the testbench
    * - ``dly``, ``geom``, ``seed_load``
      - trackers, seeds, line setup and re-seeding for every probe and

@@ -32,5 +32,5 @@ check_build() {
   echo "elab: $name build clean"
 }
 
-check_build reduced -DHBF_GROUPS=2 -DHBF_ENGINES=2 -DHBF_BANK_WORDS=72
+check_build reduced -DHBF_GROUPS=2 -DHBF_ENGINES=2 -DHBF_BANK_WORDS=64
 check_build full

@@ -2,11 +2,12 @@ interface hbf_row_if;
 
   import hbf_pkg::*;
 
-  // batch of new rows, committed in the store's write cycle
+  // the newest 16 rows, slot r mod 16 holding row r; the batch is the count
+  // rows from first_row on, committed in the store's write slot
   logic take;
   logic [BANK_W:0] count;
   row_t first_row;
-  sample_t [BANKS-1:0][CHANNELS-1:0] data;
+  sample_t [BLOCK_ROWS-1:0][CHANNELS-1:0] data;
 
   modport ingress(input take, output count, output first_row, output data);
 

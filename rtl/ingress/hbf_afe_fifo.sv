@@ -23,8 +23,6 @@ module hbf_afe_fifo #(
     output logic             rwptr_moved
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
-
   logic core_ready;
   logic afe_ready;
   logic core_ready_w;
@@ -109,11 +107,17 @@ module hbf_afe_fifo #(
     end
   end
 
-  always_ff @(posedge wclk) begin
-    if (write) begin
-      mem[wptr_bin[ADDR_W-1:0]] <= wdata;
-    end
-  end
+  hbf_ram_2clk #(
+      .WORDS(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_storage (
+      .wclk (wclk),
+      .we   (write),
+      .waddr(wptr_bin[ADDR_W-1:0]),
+      .wdata(wdata),
+      .raddr(rptr_bin[ADDR_W-1:0]),
+      .rdata(rdata)
+  );
 
   hbf_sync #(
       .STAGES     (SYNC_STAGES),
@@ -142,7 +146,6 @@ module hbf_afe_fifo #(
   assign empty = (rptr_gray == wptr_gray_r);
   assign rvalid = rrun && !empty;
   assign read = rvalid && rready;
-  assign rdata = mem[rptr_bin[ADDR_W-1:0]];
 
   always_ff @(posedge rclk) begin
     if (!rrun) begin

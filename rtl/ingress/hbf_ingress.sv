@@ -33,7 +33,7 @@ module hbf_ingress
   logic batch_room;
   logic row_valid;
   logic [PORTS-1:0] row_present;
-  logic [BANK_W-1:0] row_bank;
+  logic [BLOCK_ROW_W-1:0] row_slot;
 
   // afe ports
   for (genvar p = 0; p < PORTS; p++) begin : g_port
@@ -98,7 +98,7 @@ module hbf_ingress
       .batch_room     (batch_room),
       .row_valid      (row_valid),
       .row_present    (row_present),
-      .row_bank       (row_bank),
+      .row_slot       (row_slot),
       .start          (evt.start),
       .start_row      (evt.start_row),
       .start_missing  (evt.start_missing),
@@ -115,7 +115,7 @@ module hbf_ingress
       .rst_n        (rst_n),
       .row_valid    (row_valid),
       .row_present  (row_present),
-      .row_bank     (row_bank),
+      .row_slot     (row_slot),
       .row_raw      (head_data),
       .batch_room   (batch_room),
       .pattern_mode (ctl.glb.pattern_mode),

@@ -20,10 +20,10 @@ module hbf_ingress_align
     input logic                core_trigger,
 
     // rows
-    input  logic              batch_room,
-    output logic              row_valid,
-    output logic [ PORTS-1:0] row_present,
-    output logic [BANK_W-1:0] row_bank,
+    input  logic                   batch_room,
+    output logic                   row_valid,
+    output logic [      PORTS-1:0] row_present,
+    output logic [BLOCK_ROW_W-1:0] row_slot,
 
     // events
     output logic             start,
@@ -125,7 +125,7 @@ module hbf_ingress_align
 
   assign row_valid = row_pop || marked_pop;
   assign row_present = row_pop ? active : joiners;
-  assign row_bank = row_next[BANK_W-1:0];
+  assign row_slot = row_next[BLOCK_ROW_W-1:0];
 
   assign start_now = close || fallback_fire;
   assign data_end_now = event_open && !(|admitted_q);

@@ -6,11 +6,11 @@ module hbf_ingress_batch
     input logic rst_n,
 
     // rows from the fifo heads
-    input  logic                            row_valid,
-    input  logic    [ PORTS-1:0]            row_present,
-    input  logic    [BANK_W-1:0]            row_bank,
-    input  sample_t [ PORTS-1:0][LANES-1:0] row_raw,
-    output logic                            batch_room,
+    input  logic                                 row_valid,
+    input  logic    [      PORTS-1:0]            row_present,
+    input  logic    [BLOCK_ROW_W-1:0]            row_slot,
+    input  sample_t [      PORTS-1:0][LANES-1:0] row_raw,
+    output logic                                 batch_room,
 
     // configuration
     input  logic   [            1:0] pattern_mode,
@@ -22,11 +22,11 @@ module hbf_ingress_batch
     input  logic   [   SAMPLE_W-1:0] tbl_data,
     output logic   [   CHANNELS-1:0] pattern_error,
 
-    // batch to the store
-    input  logic                              take,
-    output logic    [ BANK_W:0]               count,
-    output row_t                              first_row,
-    output sample_t [BANKS-1:0][CHANNELS-1:0] data
+    // block buffer and batch to the store
+    input  logic                                   take,
+    output logic    [      BANK_W:0]               count,
+    output row_t                                   first_row,
+    output sample_t [BLOCK_ROWS-1:0][CHANNELS-1:0] data
 );
 
   localparam logic [1:0] PATTERN_OFF = 2'd0;
@@ -35,7 +35,7 @@ module hbf_ingress_batch
   localparam logic [1:0] PATTERN_FIXED = 2'd3;
 
   logic stage_valid;
-  logic [BANK_W-1:0] stage_bank;
+  logic [BLOCK_ROW_W-1:0] stage_slot;
   logic [PORTS-1:0] stage_present;
   sample_t [PORTS-1:0][LANES-1:0] stage_raw;
 
@@ -63,7 +63,7 @@ module hbf_ingress_batch
 
   always_ff @(posedge clk) begin
     if (row_valid) begin
-      stage_bank <= row_bank;
+      stage_slot <= row_slot;
       stage_present <= row_present;
       stage_raw <= row_raw;
     end
@@ -140,7 +140,9 @@ module hbf_ingress_batch
     end
   end
 
-  // batch registers
+  // batch count and block buffer
+  // a row replaces the one 16 rows older, which is no longer needed to
+  // complete a word because the batch never holds more than 8 rows
   assign count_kept = take ? '0 : count;
   assign batch_room = ({1'b0, count_kept} + stage_valid) < (BANK_W + 2)'(BATCH_ROWS);
 
@@ -157,9 +159,9 @@ module hbf_ingress_batch
   end
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < BANKS; b++) begin
-      if (stage_valid && (stage_bank == BANK_W'(b))) begin
-        data[b] <= value;
+    for (int slot = 0; slot < BLOCK_ROWS; slot++) begin
+      if (stage_valid && (stage_slot == BLOCK_ROW_W'(slot))) begin
+        data[slot] <= value;
       end
     end
   end

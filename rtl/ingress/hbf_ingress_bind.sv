@@ -6,6 +6,7 @@ bind hbf_ingress hbf_ingress_chk u_ingress_chk (
     .core_run    (core_run),
     .row_valid   (row_valid),
     .row_present (row_present),
+    .row_slot    (row_slot),
     .batch_room  (batch_room),
     .take        (row.take),
     .count       (row.count),

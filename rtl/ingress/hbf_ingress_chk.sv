@@ -4,12 +4,13 @@ module hbf_ingress_chk
     input logic clk,
     input logic rst_n,
 
-    input logic [PORTS-1:0] head_valid,
-    input logic [PORTS-1:0] head_pop,
-    input logic [PORTS-1:0] core_run,
-    input logic             row_valid,
-    input logic [PORTS-1:0] row_present,
-    input logic             batch_room,
+    input logic [      PORTS-1:0] head_valid,
+    input logic [      PORTS-1:0] head_pop,
+    input logic [      PORTS-1:0] core_run,
+    input logic                   row_valid,
+    input logic [      PORTS-1:0] row_present,
+    input logic [BLOCK_ROW_W-1:0] row_slot,
+    input logic                   batch_room,
 
     input logic            take,
     input logic [BANK_W:0] count,
@@ -53,11 +54,14 @@ module hbf_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> (row_present & ~head_pop) == '0);
 
   // batch
+  a_slot_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> row_slot == rows_popped[BLOCK_ROW_W-1:0]);
+
   a_row_needs_room :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> batch_room);
 
   a_batch_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= (BANK_W + 1)'(BANKS));
+  assert property (@(posedge clk) disable iff (!rst_n) count <= (BANK_W + 1)'(BATCH_ROWS));
 
   a_batch_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n) first_row + ROW_W'(count) == rows_landed);

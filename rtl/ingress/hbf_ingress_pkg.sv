@@ -3,7 +3,6 @@ package hbf_ingress_pkg;
   import hbf_pkg::*;
 
   localparam int unsigned AFE_FIFO_DEPTH = 16;
-  localparam int unsigned BATCH_ROWS = 8;
   localparam int unsigned STALE_ROWS = 8;
   localparam int unsigned FALLBACK_CYCLES = 1024;
   localparam int unsigned TRIGGER_STAGES = 2;

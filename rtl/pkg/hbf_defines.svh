@@ -11,7 +11,7 @@
 `endif
 
 `ifndef HBF_BANK_WORDS
-`define HBF_BANK_WORDS 264
+`define HBF_BANK_WORDS 256
 `endif
 
 `endif

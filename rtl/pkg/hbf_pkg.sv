@@ -13,10 +13,18 @@ package hbf_pkg;
   localparam int unsigned MAX_ELEMENTS = 128;
   localparam int unsigned PROBES = 4;
 
-  // ring store
+  // ring store: a bank word holds two samples, so a block of 16 rows fills one
+  // word of every bank
   localparam int unsigned BANKS = 8;
+  localparam int unsigned WORD_SAMPLES = 2;
+  localparam int unsigned BLOCK_ROWS = BANKS * WORD_SAMPLES;
   localparam int unsigned BANK_WORDS = `HBF_BANK_WORDS;
-  localparam int unsigned RING_DEPTH = BANKS * BANK_WORDS;
+  localparam int unsigned BATCH_ROWS = BANKS;
+
+  // 16 rows of the banks are never readable: a low-half write replaces the
+  // high half of the previous pass early, and a read in the take cycle follows
+  // that cycle's write
+  localparam int unsigned RING_DEPTH = BLOCK_ROWS * (BANK_WORDS - 1);
   localparam int unsigned TAPS = 8;
   localparam int unsigned PHASES = 16;
   localparam int unsigned INTERP_ROWS = PHASES + 1;
@@ -76,6 +84,7 @@ package hbf_pkg;
   localparam int unsigned CTX_W = $clog2(CONTEXTS);
   localparam int unsigned BANK_W = $clog2(BANKS);
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_WORDS);
+  localparam int unsigned BLOCK_ROW_W = $clog2(BLOCK_ROWS);
   localparam int unsigned CYCLE_W = $clog2(SUPER_CYCLES);
 
   // bus widths

@@ -12,6 +12,7 @@ module hbf_store
   localparam int unsigned DIST_W = BANK_ADDR_W + 1;
   localparam int unsigned FILL_W = $clog2(RING_DEPTH + 1);
   localparam int unsigned BLANK_W = $clog2(TAPS + 1);
+  localparam int unsigned BANK_DATA_W = WORD_SAMPLES * SAMPLE_W;
   localparam logic [BANK_ADDR_W-1:0] LAST_WORD = BANK_ADDR_W'(BANK_WORDS - 1);
 
   row_t committed;
@@ -19,22 +20,34 @@ module hbf_store
   logic [BANK_ADDR_W-1:0] block_next;
   logic [FILL_W-1:0] filled;
   logic [FILL_W:0] filled_sum;
-  logic [BANK_W:0] batch_end;
+  logic [BLOCK_ROW_W:0] batch_end;
 
-  sample_t [BANKS-1:0][CHANNELS-1:0] write_data;
-  logic [BANKS-1:0] write_bank;
-  logic [BANKS-1:0][BANK_ADDR_W-1:0] write_addr;
   logic write_wait;
-  logic write_now;
+  logic take;
+  logic [BANKS-1:0] write_bank;
+  logic [BANKS-1:0] write_wrapped;
+  logic [BANKS-1:0][BANK_ADDR_W-1:0] write_addr;
 
   logic [BANK_ADDR_W-1:0] read_block;
-  logic [BANKS-1:0] next_block_banks;
+
+  // write slot
+  // the ring write cycle sends no request, so the banks have no read two
+  // cycles later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_wait <= 1'b0;
+      take <= 1'b0;
+    end else begin
+      write_wait <= sched.ring_write;
+      take <= write_wait;
+    end
+  end
+
+  assign row.take   = take;
 
   // batch commit
-  assign row.take = sched.ring_write;
   assign block_next = (block == LAST_WORD) ? '0 : block + 1'b1;
-  assign batch_end = {1'b0, committed[BANK_W-1:0]} + row.count;
-  assign next_block_banks = ~({BANKS{1'b1}} << committed[BANK_W-1:0]);
+  assign batch_end  = {1'b0, committed[BLOCK_ROW_W-1:0]} + (BLOCK_ROW_W + 1)'(row.count);
   assign filled_sum = {1'b0, filled} + (FILL_W + 1)'(row.count);
 
   always_ff @(posedge clk) begin
@@ -42,33 +55,24 @@ module hbf_store
       committed <= '0;
       block <= '0;
       filled <= '0;
-      write_wait <= 1'b0;
-      write_now <= 1'b0;
-      write_bank <= '0;
-    end else begin
-      write_wait <= sched.ring_write;
-      write_now  <= write_wait;
-      if (sched.ring_write) begin
-        committed <= committed + ROW_W'(row.count);
-        filled <= (filled_sum > (FILL_W + 1)'(RING_DEPTH)) ? FILL_W'(RING_DEPTH) : filled_sum[FILL_W-1:0];
-        if (batch_end[BANK_W]) begin
-          block <= block_next;
-        end
-        for (int b = 0; b < BANKS; b++) begin
-          write_bank[b] <= ({1'b0, BANK_W'(b) - committed[BANK_W-1:0]} < row.count);
-        end
+    end else if (take) begin
+      committed <= committed + ROW_W'(row.count);
+      filled <= (filled_sum > (FILL_W + 1)'(RING_DEPTH)) ? FILL_W'(RING_DEPTH) : filled_sum[FILL_W-1:0];
+      if (batch_end[BLOCK_ROW_W]) begin
+        block <= block_next;
       end
     end
   end
 
-  // write the batch two cycles after the take, in the bank slot that the write
-  // cycle leaves free. the capture lets the ingress refill its batch meanwhile.
-  always_ff @(posedge clk) begin
-    if (sched.ring_write) begin
-      write_data <= row.data;
-      for (int b = 0; b < BANKS; b++) begin
-        write_addr[b] <= next_block_banks[b] ? block_next : block;
-      end
+  // bank b takes the batch row (b - W) mod 8 rows after W if the batch is that
+  // long. that row is in the next block when W is in a high half and b lies
+  // below W mod 8.
+  assign write_wrapped = ~({BANKS{1'b1}} << committed[BANK_W-1:0]);
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      write_bank[b] = ({1'b0, BANK_W'(b) - committed[BANK_W-1:0]} < row.count);
+      write_addr[b] = (committed[BANK_W] && write_wrapped[b]) ? block_next : block;
     end
   end
 
@@ -100,13 +104,14 @@ module hbf_store
       ring_status_e first_status;
       logic [BLANK_W-1:0] first_blank;
       logic [BANK_W-1:0] first_bank;
+      logic first_half;
       logic [DIST_W-1:0] first_distance;
 
       logic signed [DIST_W:0] word_low;
       logic signed [DIST_W:0] word_high;
       logic [BANK_ADDR_W-1:0] addr_low;
       logic [BANK_ADDR_W-1:0] addr_high;
-      logic [BANKS-1:0] high_banks;
+      logic [BANKS-1:0] wrapped_banks;
 
       logic second_read;
       logic second_valid;
@@ -120,7 +125,7 @@ module hbf_store
       assign request_row = ring.req_row[g][l];
       assign distance = committed - request_row;
       assign limit_gap = ring.req_limit[g] - request_row;
-      assign block_distance = committed[BANK_W+:DIST_W] - request_row[BANK_W+:DIST_W];
+      assign block_distance = committed[BLOCK_ROW_W+:DIST_W] - request_row[BLOCK_ROW_W+:DIST_W];
       assign excess = distance[FILL_W:0] - {1'b0, filled};
 
       always_comb begin
@@ -162,10 +167,11 @@ module hbf_store
         first_status <= status;
         first_blank <= blank;
         first_bank <= request_row[BANK_W-1:0];
+        first_half <= request_row[BANK_W];
         first_distance <= block_distance;
       end
 
-      // bank word addresses
+      // word addresses of the window's block and the next one
       assign word_low = $signed({2'b00, read_block}) - $signed({1'b0, first_distance});
       assign word_high = $signed(
           {2'b00, read_block}
@@ -181,30 +187,48 @@ module hbf_store
           (DIST_W + 1)'(BANK_WORDS)
       )) : BANK_ADDR_W'(word_high);
 
-      assign high_banks = ~({BANKS{1'b1}} << first_bank);
+      // banks below the window's first bank hold its later taps, in the other
+      // half of the word, which is the next word when the window starts in a
+      // high half
+      assign wrapped_banks = ~({BANKS{1'b1}} << first_bank);
 
       for (genvar b = 0; b < BANKS; b++) begin : g_bank
         logic [BANK_W-1:0] bank_tap;
+        logic below_first;
         logic bank_read;
         logic enable;
         logic [BANK_ADDR_W-1:0] addr;
+        sample_t [WORD_SAMPLES-1:0] word_write;
+        sample_t [WORD_SAMPLES-1:0] word_read;
+        logic read_half;
 
         assign bank_tap = BANK_W'(b) - first_bank;
+        assign below_first = wrapped_banks[b];
         assign bank_read = first_read && ({1'b0, bank_tap} >= first_blank);
-        assign enable = write_now ? write_bank[b] : bank_read;
-        assign addr = write_now ? write_addr[b] : (high_banks[b] ? addr_high : addr_low);
+        assign enable = take ? write_bank[b] : bank_read;
+        assign addr = take ? write_addr[b] : ((below_first && first_half) ? addr_high : addr_low);
+
+        for (genvar h = 0; h < WORD_SAMPLES; h++) begin : g_half
+          assign word_write[h] = row.data[h*BANKS+b][CH];
+        end
 
         hbf_ram_1rw #(
             .WORDS(BANK_WORDS),
-            .WIDTH(SAMPLE_W)
+            .WIDTH(BANK_DATA_W)
         ) u_bank (
             .clk  (clk),
             .en   (enable),
-            .we   (write_now),
+            .we   (take),
             .addr (addr),
-            .wdata(write_data[b][CH]),
-            .rdata(bank_data[b])
+            .wdata(word_write),
+            .rdata(word_read)
         );
+
+        always_ff @(posedge clk) begin
+          read_half <= first_half ^ below_first;
+        end
+
+        assign bank_data[b] = word_read[read_half];
       end
 
       always_ff @(posedge clk) begin

@@ -1,4 +1,5 @@
 rtl/lib/hbf_sync.sv
+rtl/lib/hbf_ram_2clk.sv
 rtl/ingress/hbf_afe_fifo.sv
 rtl/ingress/hbf_afe_fifo_chk.sv
 rtl/ingress/hbf_afe_fifo_bind.sv

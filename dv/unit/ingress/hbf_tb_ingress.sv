@@ -162,11 +162,18 @@ module hbf_tb_ingress;
       for (int i = 0; i < int'(row.count); i++) begin
         sample_t [CHANNELS-1:0] one;
         for (int ch = 0; ch < CHANNELS; ch++) begin
-          one[ch] = row.data[(rows_taken+i)%BANKS][ch];
+          one[ch] = row.data[(rows_taken+i)%BLOCK_ROWS][ch];
         end
         stored_rows[rows_taken+i] = one;
       end
       rows_taken += int'(row.count);
+
+      // the older slots still hold the rows that complete the batch's words
+      for (int r = rows_taken - BLOCK_ROWS; r < rows_taken; r++) begin
+        if (r >= 0 && row.data[r%BLOCK_ROWS] != stored_rows[r]) begin
+          $fatal(1, "block buffer slot %0d does not hold row %0d at a take", r % BLOCK_ROWS, r);
+        end
+      end
     end
     if (rst_n) begin
       if (evt.start) begin

@@ -4,7 +4,7 @@ module hbf_tb_store;
 
   import hbf_pkg::*;
 
-  // built at 4 groups, 4 engines and 72-word banks (see tb.f) to keep the
+  // built at 4 groups, 4 engines and 64-word banks (see tb.f) to keep the
   // build short, the full size runs in the top-level tests
   localparam int unsigned CYCLES = 60000;
   localparam int unsigned RESET_AT = 40000;
@@ -44,6 +44,12 @@ module hbf_tb_store;
   int unsigned depth_below;
   int unsigned depth_at;
   int unsigned depth_above;
+  int unsigned depth_in_take;
+  int unsigned just_written;
+  int unsigned across_half;
+  int unsigned across_word;
+  int unsigned full_batches;
+  bit take_seen[int unsigned];
 
   hbf_timebase u_timebase (
       .clk  (clk),
@@ -77,10 +83,22 @@ module hbf_tb_store;
     return sample_t'(mix[SAMPLE_W-1:0]);
   endfunction
 
+  // W and V as the store will see them in the request's cycle there, one
+  // cycle after the engine side
+  function automatic int signed committed_seen();
+    return rows.take ? committed + int'(rows.count) : committed;
+  endfunction
+
+  function automatic int signed held_seen();
+    int signed sum;
+    sum = held + (rows.take ? int'(rows.count) : 0);
+    return (sum > int'(RING_DEPTH)) ? int'(RING_DEPTH) : sum;
+  endfunction
+
   function automatic ring_status_e status_of(input int signed row, input bit limit_valid,
                                              input int signed limit);
     int signed distance;
-    distance = committed - row;
+    distance = committed_seen() - row;
     if (limit_valid && (row + 7 >= limit)) return RING_DATA_END;
     if (distance > int'(RING_DEPTH)) return RING_OVERWRITTEN;
     if (distance < 8) return RING_UNWRITTEN;
@@ -92,7 +110,7 @@ module hbf_tb_store;
     forever #1500 clk = ~clk;
   end
 
-  // batches, the way the ingress offers them
+  // block buffer and batches, the way the ingress offers them
   always @(posedge clk) begin
     int unsigned kept;
     if (!rst_n) begin
@@ -104,13 +122,15 @@ module hbf_tb_store;
     end else begin
       kept = rows.take ? 0 : int'(rows.count);
       if (rows.take) begin
+        take_seen[cycle] = 1'b1;
+        if (rows.count == (BANK_W + 1)'(BATCH_ROWS)) full_batches++;
         committed = committed + int'(rows.count);
         held = (held + int'(rows.count) > RING_DEPTH) ? RING_DEPTH : held + int'(rows.count);
         rows.first_row <= rows.first_row + ROW_W'(rows.count);
       end
-      if (kept < BANKS && ($urandom % 100 < row_percent)) begin
+      if (kept < BATCH_ROWS && ($urandom % 100 < row_percent)) begin
         for (int ch = 0; ch < CHANNELS; ch++) begin
-          rows.data[next_row%BANKS][ch] <= sample_of(next_row, ch);
+          rows.data[next_row%BLOCK_ROWS][ch] <= sample_of(next_row, ch);
         end
         next_row++;
         kept++;
@@ -144,31 +164,31 @@ module hbf_tb_store;
       if (sched.ring_read && ($urandom % 100 < 85)) begin
         group = (int'(sched.ring_k) + e) % GROUPS;
         limit_valid = ($urandom % 6 == 0);
-        limit = committed - int'($urandom % 64);
+        limit = committed_seen() - int'($urandom % 64);
         engine_ring.req_valid[e] = 1'b1;
         engine_ring.req_limit_valid[e] = limit_valid;
         engine_ring.req_limit[e] = row_t'(limit);
         for (int l = 0; l < LANES; l++) begin
           pick = $urandom % 100;
           if (pick < 60) begin
-            row = committed - 8 - int'($urandom % (held > 8 ? held - 7 : 1));
+            row = committed_seen() - 8 - int'($urandom % (held_seen() > 8 ? held_seen() - 7 : 1));
           end else if (pick < 70) begin
-            row = committed - 8 + int'($urandom % 3);
+            row = committed_seen() - 8 + int'($urandom % 3);
           end else if (pick < 74) begin
-            row = committed - held - 8 + int'($urandom % 9);
+            row = committed_seen() - held_seen() - 8 + int'($urandom % 9);
           end else if (pick < 80) begin
-            row = committed - RING_DEPTH - 1 + int'($urandom % 3);
+            row = committed_seen() - RING_DEPTH - 1 + int'($urandom % 3);
           end else if (pick < 90) begin
-            row = committed + 8 - int'($urandom % 48);
+            row = committed_seen() + 8 - int'($urandom % 48);
           end else begin
-            row = committed - held - int'($urandom % 300);
+            row = committed_seen() - held_seen() - int'($urandom % 300);
           end
           channel = group * LANES + l;
           engine_ring.req_row[e][l] = row_t'(row);
           engine_ring.req_enable[e][l] = ($urandom % 100 < 85);
           if (engine_ring.req_enable[e][l]) begin
             pending.push_back('{due: cycle + RING_RSP_LAT, engine: e, lane: l, channel: channel,
-                              row: row, distance: committed - row, held: held,
+                              row: row, distance: committed_seen() - row, held: held_seen(),
                               status: status_of(row, limit_valid, limit)});
           end
         end
@@ -219,8 +239,20 @@ module hbf_tb_store;
         if (item.distance == RING_DEPTH) depth_at++;
         if (item.distance == RING_DEPTH + 1) depth_above++;
       end
-      if (item.status == RING_OK && ((item.row / 8) % BANK_WORDS == BANK_WORDS - 1) && (item.row % 8 != 0)) begin
-        wrapped_windows++;
+
+      // cases of the bank organization
+      if (item.status == RING_OK) begin
+        int unsigned word;
+        int unsigned offset;
+        word   = (int'(row_t'(item.row)) / BLOCK_ROWS) % BANK_WORDS;
+        offset = int'(row_t'(item.row)) % BLOCK_ROWS;
+        if (word == BANK_WORDS - 1 && offset > BANKS) wrapped_windows++;
+        if (offset > 0 && offset < BANKS) across_half++;
+        if (offset > BANKS) across_word++;
+        if (item.distance == TAPS) just_written++;
+        if (item.distance == RING_DEPTH && take_seen.exists(item.due - 2)) begin
+          depth_in_take++;
+        end
       end
     end
     if (pending.size() > 0 && pending[0].due < cycle) begin
@@ -251,6 +283,11 @@ module hbf_tb_store;
     depth_below = 0;
     depth_at = 0;
     depth_above = 0;
+    depth_in_take = 0;
+    just_written = 0;
+    across_half = 0;
+    across_word = 0;
+    full_batches = 0;
     foreach (seen[i]) seen[i] = 0;
     engine_ring.req_valid = '0;
     rst_n = 1'b0;
@@ -261,7 +298,11 @@ module hbf_tb_store;
     while (cycle < CYCLES) begin
       @(posedge clk);
       if (cycle % 5000 == 0) begin
-        row_percent = ($urandom % 3 == 0) ? 4 : 12 + $urandom % 10;
+        case ($urandom % 4)
+          0: row_percent = 4;
+          1: row_percent = 100;
+          default: row_percent = 12 + $urandom % 10;
+        endcase
       end
       if (cycle == RESET_AT) begin
         rst_n <= 1'b0;
@@ -280,7 +321,14 @@ module hbf_tb_store;
     end
     $display("partly written %0d, across row 0 after reset %0d, depth -1/0/+1: %0d %0d %0d",
              partly_written, across_zero, depth_below, depth_at, depth_above);
+    $display(
+        "just written %0d, across halves %0d, across words %0d, at depth in a take %0d, full batches %0d",
+        just_written, across_half, across_word, depth_in_take, full_batches);
     if (wrapped_windows == 0) $fatal(1, "no window crossed the ring wrap");
+    if (just_written == 0) $fatal(1, "no window was read just after its last row was written");
+    if (across_half == 0 || across_word == 0) $fatal(1, "no window crossed a half or a word");
+    if (depth_in_take == 0) $fatal(1, "no window at the ring depth was read in a take cycle");
+    if (full_batches == 0) $fatal(1, "no batch of eight rows was taken");
     if (across_zero == 0) $fatal(1, "no window straddled row 0 after a reset");
     if (depth_below == 0 || depth_at == 0 || depth_above == 0) begin
       $fatal(1, "ring depth boundary not reached");

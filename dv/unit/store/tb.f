@@ -1,7 +1,7 @@
 // reduced size to keep the build short, the full size runs at top level
 +define+HBF_GROUPS=4
 +define+HBF_ENGINES=4
-+define+HBF_BANK_WORDS=72
++define+HBF_BANK_WORDS=64
 rtl/pkg/hbf_pkg.sv
 rtl/if/hbf_sched_if.sv
 rtl/if/hbf_row_if.sv

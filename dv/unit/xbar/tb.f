@@ -1,3 +1,4 @@
+// 72-word banks, so that word addresses wrap at a count that is not a power of two
 +define+HBF_GROUPS=4
 +define+HBF_ENGINES=2
 +define+HBF_BANK_WORDS=72
