@@ -2,8 +2,8 @@ interface hbf_row_if;
 
   import hbf_pkg::*;
 
-  // the newest 16 rows, slot r mod 16 holding row r; the batch is the count
-  // rows from first_row on, committed in the store's write slot
+  // newest 16 rows, row r in slot r mod 16, and the batch of count rows from
+  // first_row that the store takes in its write slot
   logic take;
   logic [BANK_W:0] count;
   row_t first_row;
