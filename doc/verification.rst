@@ -17,12 +17,35 @@ Reference model
 the datapath pages. It decodes the register writes of a test, decides which
 event runs at each trigger, and predicts the DRAM image: line headers, sample
 blocks, compounding and descriptors. It also generates the echo data of a test
-(point-target grids and speckle phantoms, with the event's transmit pulse and
-geometry) and carries a double-precision delay-and-sum beamformer with exact
-delays and the exact echo, from which the delay and output accuracy are
-measured. ``make -C dv/model check`` runs the model's own checks, such as its
-delays against the double-precision delays over a sweep of probes and
-transmit modes.
+(point-target grids, points on the lines of the event and speckle phantoms,
+with the event's transmit pulse and geometry) and carries a double-precision
+delay-and-sum beamformer with exact delays and the exact echo, from which the
+delay and output accuracy are measured. ``make -C dv/model check`` runs the
+model's own checks, such as its delays against the double-precision delays
+over a sweep of probes and transmit modes, and the tracker's residual search
+against the closed form of the delay page.
+
+The output error is split into three parts that add up to it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Compared signals
+   * - delay step
+     - the exact echo at the applied delays against the exact echo at the
+       double-precision delays
+   * - interpolator
+     - the loaded table, with its rows blended exactly by the sub-phase, in
+       double precision on the unrounded echo, against the exact echo at the
+       applied delays
+   * - fixed point
+     - the bit-true output against that filter (ADC rounding, the blend and
+       output roundings and saturation)
+
+The test pulse is a Gaussian-modulated cosine with a fractional bandwidth of
+60% at -6 dB, the pulse of the lane page. ``make -C dv/model accuracy`` prints
+the figures of the top-level accuracy cases from the model alone.
 
 Top-level testbench
 -------------------
@@ -45,7 +68,9 @@ Top-level testbench
        assertions; the whole memory image is compared with the model's
    * - delay monitor
      - bound into every ``hbf_dly``; compares every lane delay with the
-       model's bit-true delay and with the double-precision delay
+       model's bit-true delay in 1/128 sample, and every delay of a lane with
+       a nonzero weight with the double-precision delay within 1/16 sample,
+       and reports the largest, mean and mean magnitude error
 
 Top-level tests
 ---------------
@@ -68,8 +93,13 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
      - steering, line positions, focal depths and depths to 16,384 samples;
        every delay against the double-precision delay, maximum and mean error
    * - ``accuracy``
-     - output error against the double-precision beamformer, point targets and
-       speckle, fs/8 and fs/4, per depth band
+     - output error against the double-precision beamformer per case and depth
+       band of 256 samples, split into delay step, interpolator and fixed
+       point: linear, convex and phased probes, focused and plane-wave
+       transmits, 40 and 10 MS/s, points on the lines and speckle, pulses
+       centred at fs/8 (target 50 dB) and fs/4 (target 40 dB). A band more
+       than 30 dB below the rms of its whole line is shown but not judged.
+       ``+long`` runs twelve deeper cases with more lines
    * - ``throughput``
      - 8 lines at 40 MS/s with compounding, 500 ns latency, write-ready low
        half the time
@@ -102,6 +132,134 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
      - AXI read and write error responses
    * - ``iq_full``
      - 8 lines at 40 MS/s with I/Q, decimation 1 and 64 taps
+   * - ``geometry_sweep``
+     - linear, convex and phased probes with focused, plane-wave and
+       diverging transmits, lines steered to both sides, one event to 16,384
+       samples; the middle line of every event starts on an element (zero
+       distance, one-element aperture); delay monitor and DRAM image.
+       ``+heavy`` takes every event to 16,384 samples with nine lines, at 40
+       and at 10 MS/s
+   * - ``mixed64``
+     - 64 events in one table, eight frames of eight, in which probe,
+       steering, sample rate, line count, depth, f-number, centre frequency,
+       decimation, RF or I/Q output and transmit mode change from one event
+       to the next, with a compound set of three angles in every other frame;
+       measures the event-switch idle cycles (below)
+   * - ``random_1``, ``random_2``, ``random_3``
+     - constrained-random sequences on fixed seeds (below)
+   * - ``resets``
+     - each AFE domain reset alone in mid-event, short (1 frame cycle) and
+       long (48), each followed by a clean event and a register read as it
+       ends; then a core reset with write and read bursts in flight, AXI
+       outputs checked through the reset, and a register write and read in
+       the first cycle after it
+   * - ``fnum05_plane``
+     - plane waves at f-number 0.5 and 40 MS/s, steered by -12, 0 and 12
+       degrees, with the next trigger 4 rows after the last row read, so that
+       elements enter the aperture at the highest rate; no line may carry the
+       unwritten flag
+   * - ``dropout_40``
+     - a 10-sample frame-clock dropout in 40 MS/s events that follow 10 and
+       20 MS/s events, longer than the event's loss timeout and shorter than
+       the previous event's
+   * - ``span_limit``
+     - the delay-span rule of the checker: a span of exactly 2,048 rows
+       accepted, the next transmit angle refused, and a table whose refused
+       entry sits between two good ones; ``CHECK_SPAN`` read against the model
+   * - ``ring_span``
+     - an event whose span equals the ring's delay span (2,048 rows at full
+       size), three times back to back, with no overrun
+
+Event-switch idle cycles
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirement that lanes idle no more than 64 cycles per event beyond the
+sample-period slack is measured at the tracker commands of every engine
+(``hbf_dly_if.cmd_valid``), against the readiness rule of the lane page and
+the committed row of ``hbf_ring_if``. The specification does not define
+the idle cycles of an event change, so the testbench uses this definition.
+
+For every engine with lines in an event, the first command of the event is
+the command of slot 0 at depth 0. The engine is due to start it at the latest
+of three cycles: the cycle after its last command of any earlier event, the
+cycle in which the event's marked row appears on ``hbf_evt_if``, and the first
+cycle in which ``committed_row`` reaches ``B + first_bound`` of the engine's
+line, with ``first_bound`` from the model's line setup. The cycles from that
+point to the first command are the engine's idle cycles for the event, and
+the event's figure is the largest over its engines. Waiting for rows that
+have not arrived is the sample-period slack and is not counted. Waiting for
+seeds, for result credits and for the frame boundary is counted. An event
+whose first command comes before its first bound is committed is counted as
+an error.
+
+``mixed64`` fails when any event change after the first trigger exceeds 64
+cycles, or when fewer than three quarters of the changes could be measured.
+
+Random tests
+~~~~~~~~~~~~
+
+``random_N`` runs seed ``N``. Each test draws two tables of 3 to 6 events with
+``randomize()`` on scalar fields only (probe, transmit mode, sample rate, lines
+per engine and lines, depth, f-number, I/Q or RF, decimation, taps, filter
+set, centre frequency, speed of sound, directivity cutoff, line placement,
+steering and focal depth), within the checker's limits, and groups some of
+them into compound sets of 2 or 3 angles. It draws the skew of every frame
+clock up to 3.6 ns, the AXI4-Lite gaps, the DRAM latency (20 to 250 cycles)
+and the ready and valid throttling of every DRAM channel, and redraws the
+DRAM settings after each table. About one event in twelve gets an error
+response on one block of one of its lines. Each table runs twice, the second
+is swapped in after the first has drained, and every image word, descriptor
+and line flag is compared with the model. ``make random-long`` runs eight
+seeds with six tables each and is not part of CI.
+
+Cover points
+~~~~~~~~~~~~
+
+The sequence tests print every event they draw, so the points below can be
+read from their logs. Each is hit by the named test on its fixed seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hit by
+   * - every probe kind after every other, every transmit mode after every
+       other
+     - ``mixed64``
+   * - sample rate changing by more than 4 MS/s between events, 10 and
+       40 MS/s both present
+     - ``mixed64``, ``random_N``
+   * - 1 line, and the most lines the rate allows (32 at 10 MS/s at full
+       size)
+     - ``mixed64``
+   * - RF and I/Q alternating, decimation changing between events
+     - ``mixed64``
+   * - compound set of 2 or 3 angles inside a frame
+     - ``mixed64``, ``random_N``
+   * - read error on a compounding read, write error on a block
+     - ``random_N``
+   * - table swap taking effect at the next frame start of a running
+       sequence
+     - ``random_N``
+   * - AFE reset of every port, short and long, in mid-event
+     - ``resets``
+   * - core reset with write and read bursts outstanding
+     - ``resets``
+   * - delay span equal to the ring's delay span, and one row above the
+       checker's limit
+     - ``ring_span``, ``span_limit``
+
+Register comparison
+~~~~~~~~~~~~~~~~~~~
+
+The model predicts every register bit except those whose value depends on
+the block's timing. ``SWAP_STATUS.checking`` lasts for the checker's walk and
+``pending`` until an allocation that waits for a free context, so both are
+left out of the comparison. Tests wait for ``checking`` to clear before they
+compare the result, index and reason, and they check where the swap took
+effect through ``SWAP_TRIGGER``. ``CHECK_SPAN`` is not compared after a
+refusal by the delay-span rule, because the walk stops at the first
+checkpoint above the limit and the order of the checkpoints is free.
 
 Unit testbenches
 ----------------
@@ -144,8 +302,10 @@ Unit testbenches
      - an image model of the DRAM page
    * - ``ctl``
      - register access, SLVERR, write-one-to-clear against a hardware set,
-       tables, checker, swap, contexts, skipped triggers
-     - a register model of the testbench
+       tables, checker and its delay-span rule, swap, contexts, skipped
+       triggers
+     - a register model of the testbench and a C reference of the span rule
+       (``dv/unit/ctl/hbf_span_ref.c``)
 
 Planted faults
 --------------

@@ -27,6 +27,7 @@ package hbf_ctl_pkg;
   localparam logic [15:0] REG_SEQ_STATUS = 16'h0064;
   localparam logic [15:0] REG_SWAP_STATUS = 16'h0070;
   localparam logic [15:0] REG_SWAP_TRIGGER = 16'h0074;
+  localparam logic [15:0] REG_CHECK_SPAN = 16'h0078;
   localparam logic [15:0] REG_TRIGGER_COUNT = 16'h0080;
   localparam logic [15:0] REG_SKIP_COUNT = 16'h0084;
   localparam logic [15:0] REG_DROP_COUNT = 16'h0088;
@@ -48,7 +49,7 @@ package hbf_ctl_pkg;
   localparam logic [3:0] PAGE_ELEMENT_HI = 4'h7;
   localparam logic [3:0] PAGE_EVENT = 4'h8;
 
-  localparam int unsigned INTERP_WORDS = PHASES * TAPS;
+  localparam int unsigned INTERP_WORDS = INTERP_ROWS * TAPS;
   localparam int unsigned WINDOW_WORDS = WINDOW_ENTRIES;
   localparam int unsigned OFFSET_WORDS = CHANNELS;
   localparam int unsigned PROBE_WORDS = PROBES * 4;
@@ -95,7 +96,8 @@ package hbf_ctl_pkg;
     REASON_FNUM = 4'd6,
     REASON_DECIM = 4'd7,
     REASON_TAPS = 4'd8,
-    REASON_TX_MODE = 4'd9
+    REASON_TX_MODE = 4'd9,
+    REASON_SPAN = 4'd10
   } check_reason_e;
 
   // checker limits

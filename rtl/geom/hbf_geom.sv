@@ -203,16 +203,16 @@ module hbf_geom (
   logic [LINE_W:0] first_done;
   logic [LINE_W:0] first_issued;
 
-  // The buffer is free once every engine has left the event two before the
-  // one prepared. Events are counted wider than the context number because an
-  // engine three events behind sits on a context of the other buffer, and an
-  // engine with no lines can run up to four events ahead.
+  // a buffer is free once every engine has left the event two before the one
+  // prepared; laps are wider than the context number, because an engine can
+  // sit three events behind or, with no lines, up to four events ahead
   localparam int unsigned LAP_W = CTX_W + 2;
 
   ctx_t eng_ctx_seen[ENGINES];
   logic [LAP_W-1:0] eng_left[ENGINES];
   logic [LAP_W-1:0] prep_count;
   logic prep_begin;
+  logic jobs_idle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -235,7 +235,7 @@ module hbf_geom (
   end
 
   always_comb begin
-    buffer_free = 1'b1;
+    buffer_free = jobs_idle;
     for (int e = 0; e < ENGINES; e++) begin
       logic signed [LAP_W-1:0] lead;
       lead = $signed(eng_left[e] - prep_count + LAP_W'(1));
@@ -717,6 +717,10 @@ module hbf_geom (
   );
 
   // collector: rows, the transmit seed and the line setup
+  localparam int unsigned BASE_SHIFT = TX_FRAC - COORD_FRAC;
+  localparam int unsigned DISTANCE_SHIFT = TX_FRAC - DIST_FRAC;
+  localparam int unsigned JUMP_SHIFT = DIST_FRAC + PHASE_W - 1;
+
   rx_seed_t [LANES-1:0] row;
   logic [ROOT_IN_W/2-1:0] aperture_max;
   logic [ROOT_IN_W/2-1:0] focal_distance;
@@ -780,7 +784,7 @@ module hbf_geom (
     end
     if (result_valid && result.kind == ITEM_BASE) begin
       event_base[result.tag.buffer] <= (ctl.ctx_cfg[event_ctx[result.tag.buffer]].tx_mode == TX_DIVERGING) ?
-          -(TX_W'(result.distance) <<< (TX_FRAC - 8)) : (TX_W'(result.distance) <<< (TX_FRAC - 8));
+          -(TX_W'(result.distance) <<< BASE_SHIFT) : (TX_W'(result.distance) <<< BASE_SHIFT);
     end
     if (job_pop) begin
       collect_job <= job_head;
@@ -790,17 +794,18 @@ module hbf_geom (
         collect_tx.distance <= '0;
         collect_tx.diff1 <= result.diff1;
         collect_tx.base <= result.plane_distance;
-        first_sum <= (TX_W + 3)'(result.plane_distance) + ((TX_W + 3)'(aperture_max) <<< TX_FRAC);
+        first_sum <= (TX_W + 3)'(result.plane_distance) +
+            ((TX_W + 3)'(aperture_max) <<< DISTANCE_SHIFT);
       end else begin
         logic signed [TX_W+2:0] transmit;
         collect_tx.resid <= result.resid;
         collect_tx.distance <= DIST_W'(result.distance);
         collect_tx.diff1 <= result.diff1;
         collect_tx.base <= event_base[job_head.buffer];
-        transmit = (TX_W + 3)'(result.distance) <<< TX_FRAC;
+        transmit = (TX_W + 3)'(result.distance) <<< DISTANCE_SHIFT;
         if (job_head.focal_sample != '0) transmit = -transmit;
         first_sum <= (TX_W + 3)'(event_base[job_head.buffer]) + transmit +
-            ((TX_W + 3)'(aperture_max) <<< TX_FRAC);
+            ((TX_W + 3)'(aperture_max) <<< DISTANCE_SHIFT);
       end
     end
   end
@@ -809,12 +814,54 @@ module hbf_geom (
   always_ff @(posedge clk) begin
     if (collect_state == C_ROUND) begin
       logic signed [TX_W+2:0] whole;
-      logic [TX_FRAC+1:0] fraction;
+      logic [ROUND_SHIFT-1:0] fraction;
       logic round_up;
-      whole = first_sum >>> (TX_FRAC + 2);
-      fraction = first_sum[TX_FRAC+1:0];
-      round_up = fraction[TX_FRAC+1] && ((fraction[TX_FRAC:0] != '0) || whole[0]);
-      first_delay <= whole + (TX_W + 3)'(round_up) + (TX_W + 3)'(collect_offset);
+      whole = first_sum >>> ROUND_SHIFT;
+      fraction = first_sum[ROUND_SHIFT-1:0];
+      round_up = fraction[ROUND_SHIFT-1] && ((fraction[ROUND_SHIFT-2:0] != '0) || whole[0]);
+      first_delay <= whole + (TX_W + 3)'(round_up) + ((TX_W + 3)'(collect_offset) <<< SUBPHASE_W);
+    end
+  end
+
+  // seed jobs in flight per buffer; a new event is prepared in a buffer only
+  // when none is left, so a late re-seed never lands on its first seeds
+  localparam int unsigned JOB_COUNT_W = $clog2(JOB_DEPTH + 3);
+
+  logic [JOB_COUNT_W-1:0] jobs_in_flight[2];
+  logic [LAP_W-1:0] event_lap[2];
+  logic select_buffer;
+  logic collect_left;
+
+  assign select_buffer = reseed_found ? reseed_buffer : prep_buffer;
+  assign jobs_idle = (jobs_in_flight[prep_buffer] == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int b = 0; b < 2; b++) begin
+        jobs_in_flight[b] <= '0;
+        event_lap[b] <= '0;
+      end
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        jobs_in_flight[b] <= jobs_in_flight[b] + JOB_COUNT_W'(line_read && select_buffer == b[0]) -
+            JOB_COUNT_W'(collect_state == C_DONE && collect_job.buffer == b[0]);
+      end
+      if (prep_begin) begin
+        event_lap[prep_buffer] <= prep_count;
+      end
+    end
+  end
+
+  // an engine that has already left the event (a skipped one, say) gets no
+  // setup and no done, because its release may have passed and nothing else
+  // would clear the status before the next event in the buffer
+  always_ff @(posedge clk) begin
+    if (collect_state == C_ROUND) begin
+      logic [ENGINE_W-1:0] engine;
+      logic signed [LAP_W-1:0] lead;
+      engine = ENGINE_W'(collect_job.line % ENGINES);
+      lead   = $signed(eng_left[engine] - event_lap[collect_job.buffer] - LAP_W'(1));
+      collect_left <= (lead >= 0);
     end
   end
 
@@ -832,11 +879,11 @@ module hbf_geom (
         C_IDLE:  if (job_pop) collect_state <= C_ROUND;
         C_ROUND: collect_state <= (collect_job.block == '0) ? C_SETUP : C_DONE;
         C_SETUP: begin
-          seed.setup_valid <= 1'b1;
+          seed.setup_valid <= !collect_left;
           collect_state <= C_DONE;
         end
         C_DONE: begin
-          seed.done_valid <= 1'b1;
+          seed.done_valid <= !collect_left;
           collect_state   <= C_IDLE;
         end
         default: collect_state <= C_IDLE;
@@ -867,9 +914,10 @@ module hbf_geom (
       seed.setup_buf <= collect_job.buffer;
       seed.setup_slot <= SLOT_W'(collect_job.line >> ENGINE_BITS);
       seed.setup.diff2 <= collect_job.diff2;
-      seed.setup.first_bound <= DELAY_W'((first_delay >>> PHASE_W) + 5);
+      seed.setup.first_bound <= DELAY_W'((first_delay >>> FRAC_W) + 5);
       seed.setup.focal_sample <= collect_job.focal_sample;
-      seed.setup.focal_jump <= collect_job.focal ? DELAY_W'(focal_distance >> 5) + DELAY_W'(2) : '0;
+      seed.setup.focal_jump <= collect_job.focal ?
+          DELAY_W'(focal_distance >> JUMP_SHIFT) + DELAY_W'(2) : '0;
       seed.setup.entry_step <= event_entry[collect_job.buffer];
       seed.setup.ap_center0 <= collect_job.ap_center0;
       seed.setup.ap_center_step <= collect_job.ap_center_step;
