@@ -8,7 +8,7 @@ SIZE ?= full
 
 RTL_F := rtl/hbf_rtl.f
 CHK_F := rtl/hbf_chk.f
-REDUCED_DEFS := +define+HBF_GROUPS=2 +define+HBF_ENGINES=2 +define+HBF_BANK_WORDS=72
+REDUCED_DEFS := +define+HBF_GROUPS=2 +define+HBF_ENGINES=2 +define+HBF_BANK_WORDS=64
 REDUCED_SLANG_DEFS := $(subst +define+,-D,$(REDUCED_DEFS))
 
 VERILATOR ?= verilator

@@ -177,9 +177,5 @@ Not built
      - not written; the ring banks (264 x 14), the event tables, the I/Q
        history and the output block buffers have no macro mapping yet, so
        the full size cannot be synthesized within the flow's memory limit
-   * - AFE FIFO storage
-     - each port's 16-entry FIFO is a flop array written on the frame clock
-       and read on the core clock, not behind a RAM wrapper, because neither
-       wrapper is dual-clock
    * - Murphi models of the output hazard guard and descriptor ring
      - not written; rumur is not installed by the build
