@@ -79,5 +79,13 @@ synth:
 	$(ORFS) run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=1_3_synth_timing
 	python3 scripts/synth_report.py $(SYN_WORK)/reports/asap7/hbf_top/base
 
+# one unit alone at full size, such as synth-unit-hbf_iq
+synth-unit-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	$(ORFS) HBF_UNIT=$* synth
+	$(ORFS) HBF_UNIT=$* run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) \
+		RUN_LOG_NAME_STEM=1_3_synth_timing
+	python3 scripts/synth_report.py $(SYN_WORK)/reports/asap7/$*/base
+
 clean:
 	rm -rf $(BUILD)

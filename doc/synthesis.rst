@@ -9,8 +9,11 @@ clocks, port delays and exceptions. ``make synth`` runs the flow's synthesis
 of the full-size block, times the netlist at the slow corner with
 ``syn/synth_timing.tcl`` and prints the figures with
 ``scripts/synth_report.py``. It needs ``FLOW_HOME`` and is not part of CI.
-The reduced size is selected by passing ``HBF_REDUCED_DEFINES`` to the same
-config.
+``make synth-unit-NAME`` synthesizes the unit ``NAME`` alone at full size
+with ``syn/unit.sdc``, which times every port against the core clock. Its
+interface ports take the interfaces' default parameters, so some port widths
+differ from the unit's use in ``hbf_top``. The reduced size is selected by
+passing ``HBF_REDUCED_DEFINES`` to the same config.
 
 RAM mapping
 -----------
@@ -119,3 +122,31 @@ The exceptions and their reasons are:
        only
      - the reset nets are not buffered before placement, so only data pins
        are timed there
+
+Results
+-------
+
+The full-size ``make synth`` has not been completed. The flow's synthesis of
+the whole block was started once and stopped after 40 minutes, still in its
+coarse passes on a shared machine. The slang frontend elaborates every
+instance as a module of its own, so the eight engines and the 1,024 ring
+banks are each synthesized separately. The units below were synthesized
+alone at full size and timed at the slow corner (WC) at 3,000 ps, before
+placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Macros
+     - Worst setup slack
+     - Measured by
+   * - ``hbf_iq``
+     - 345,115
+     - 49,056
+     - 64 ``fakeregfile_32x46``
+     - +764 ps, into the read enable of a history macro (2 cells); in the
+       multiplier arrays +1,034 ps (42 cells, product to first adder level)
+     - ``make synth-unit-hbf_iq``

@@ -1,15 +1,21 @@
 HBF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 export PLATFORM = asap7
-export DESIGN_NAME = hbf_top
 
-# HBF_REDUCED_DEFINES selects the reduced layout build
-ifeq ($(strip $(HBF_REDUCED_DEFINES)),)
-export DESIGN_NICKNAME = hbf_top
-HBF_SIZE_DEFINES =
+# HBF_UNIT synthesizes one unit alone, HBF_REDUCED_DEFINES the reduced layout build
+ifneq ($(strip $(HBF_UNIT)),)
+export DESIGN_NAME = $(HBF_UNIT)
+export DESIGN_NICKNAME = $(HBF_UNIT)
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+export SDC_FILE = $(HBF_ROOT)/syn/unit.sdc
 else
-export DESIGN_NICKNAME = hbf_top_reduced
-HBF_SIZE_DEFINES = $(HBF_REDUCED_DEFINES)
+export DESIGN_NAME = hbf_top
+export DESIGN_NICKNAME = hbf_top
+export SDC_FILE = $(HBF_ROOT)/syn/constraint.sdc
+endif
+
+ifneq ($(strip $(HBF_REDUCED_DEFINES)),)
+export DESIGN_NICKNAME := $(DESIGN_NICKNAME)_reduced
 endif
 
 # sources in the order of rtl/hbf_rtl.f, one level of nested lists
@@ -18,8 +24,7 @@ HBF_SOURCES := $(shell cd $(HBF_ROOT) && while read -r word list; do \
 
 export VERILOG_FILES = $(addprefix $(HBF_ROOT)/,$(HBF_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(HBF_ROOT)/rtl/pkg
-export VERILOG_DEFINES = -DHBF_ASAP7_MACROS $(HBF_SIZE_DEFINES)
-export SDC_FILE = $(HBF_ROOT)/syn/constraint.sdc
+export VERILOG_DEFINES = -DHBF_ASAP7_MACROS $(HBF_REDUCED_DEFINES)
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -41,8 +41,12 @@ foreach clock [all_clocks] {
 set units [dict create]
 foreach path [find_timing_paths -path_delay max -corner WC -group_path_count 20000 \
     -endpoint_path_count 1 -sort_by_slack] {
-  set parts [split [get_full_name [get_property $path endpoint]] "/"]
-  set unit [expr {[llength $parts] > 2 ? [lindex $parts 0] : "hbf_top"}]
+  set endpoint [get_full_name [get_property $path endpoint]]
+  if {[llength [split $endpoint "/"]] > 2} {
+    set unit [lindex [split $endpoint "/."] 0]
+  } else {
+    set unit $::env(DESIGN_NAME)
+  }
   if {![dict exists $units $unit]} {
     dict set units $unit 1
     puts $summary [path_line unit $unit $path]
