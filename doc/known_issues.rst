@@ -98,10 +98,13 @@ Not built
      - not measured
    * - ``make coverage``, ``make formal``
      - not written
-   * - ``make synth``, ``make pnr``
-     - not written; the ring banks (264 x 14), the event tables, the I/Q
-       history and the output block buffers have no macro mapping yet, so
-       the full size cannot be synthesized within the flow's memory limit
+   * - ``make synth``
+     - written, but no full-size run has completed: one run was stopped
+       after 40 minutes in the flow's coarse passes, because the slang
+       frontend makes every engine and ring bank a module of its own; units
+       are synthesized alone with ``make synth-unit-NAME`` instead
+   * - ``make pnr``
+     - not written
    * - directed top-level tests for review rows 14 and 16
      - not written: an f-number 0.5 plane-wave event at full rate checking
        that no window is unwritten when elements enter the aperture, and a

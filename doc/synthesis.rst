@@ -150,3 +150,15 @@ placement.
      - +764 ps, into the read enable of a history macro (2 cells); in the
        multiplier arrays +1,034 ps (42 cells, product to first adder level)
      - ``make synth-unit-hbf_iq``
+   * - ``hbf_out``
+     - 44,777
+     - 12,437
+     - 24 ``fakeregfile_64x64``, 4 ``fakeregfile_128x64``
+     - +1,199 ps, from the line stride register input to the line offset
+       product (25 cells)
+     - ``make synth-unit-hbf_out``
+
+The submodules of ``hbf_out`` take their control signals as plain ports,
+because two instances of one modport would each declare every output and
+leave the other's outputs undriven, which the flow's structural check
+refuses once the hierarchy is kept.

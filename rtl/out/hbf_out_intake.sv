@@ -4,7 +4,12 @@ module hbf_out_intake
 (
     input logic clk,
     input logic rst_n,
-    hbf_ctl_if.out ctl,
+    input logic [5:0] fb_slots,
+    input logic [5:0] desc_read_index,
+    input event_cfg_t ctx_cfg[CONTEXTS],
+    input ctx_run_t ctx_run[CONTEXTS],
+    output logic frame_dropped,
+    output logic [5:0] desc_write_index,
     hbf_strm_if.sink strm,
     hbf_out_job_if.intake jobs
 );
@@ -133,15 +138,15 @@ module hbf_out_intake
   block_t word_block;
   line_index_t word_line_index;
 
-  assign cfg_frame_first = ctl.ctx_cfg[word.ctx].frame_first;
-  assign cfg_frame_last = ctl.ctx_cfg[word.ctx].frame_last;
-  assign cfg_out_iq = ctl.ctx_cfg[word.ctx].out_iq;
-  assign cfg_angle = ctl.ctx_cfg[word.ctx].angle;
-  assign cfg_angles = ctl.ctx_cfg[word.ctx].angles;
-  assign cfg_line_base = ctl.ctx_cfg[word.ctx].line_base;
-  assign run_skipped = ctl.ctx_run[word.ctx].skipped;
-  assign run_trigger = ctl.ctx_run[word.ctx].trigger_count;
-  assign run_seq = ctl.ctx_run[word.ctx].seq_index;
+  assign cfg_frame_first = ctx_cfg[word.ctx].frame_first;
+  assign cfg_frame_last = ctx_cfg[word.ctx].frame_last;
+  assign cfg_out_iq = ctx_cfg[word.ctx].out_iq;
+  assign cfg_angle = ctx_cfg[word.ctx].angle;
+  assign cfg_angles = ctx_cfg[word.ctx].angles;
+  assign cfg_line_base = ctx_cfg[word.ctx].line_base;
+  assign run_skipped = ctx_run[word.ctx].skipped;
+  assign run_trigger = ctx_run[word.ctx].trigger_count;
+  assign run_seq = ctx_run[word.ctx].seq_index;
   assign word_half = word.depth[WORD_INDEX_W];
   assign word_index = word.depth[WORD_INDEX_W-1:0];
   assign word_block = word.depth[DEPTH_W-1:WORD_INDEX_W];
@@ -156,8 +161,8 @@ module hbf_out_intake
   entry_t next_entry;
   logic has_free;
 
-  assign ring_size = {1'b0, ctl.glb.fb_slots};
-  assign owned_diff = {1'b0, write_index_q} - {1'b0, ctl.glb.desc_read_index};
+  assign ring_size = {1'b0, fb_slots};
+  assign owned_diff = {1'b0, write_index_q} - {1'b0, desc_read_index};
   assign owned = owned_diff[ENTRY_W] ? owned_diff + ring_size : owned_diff;
   assign in_use = {1'b0, owned} + {2'b00, reserved_q} + 1'b1;
   assign has_free = in_use < {1'b0, ring_size};
@@ -441,7 +446,7 @@ module hbf_out_intake
     end
   end
 
-  assign ctl.out_frame_dropped = dropped_q;
-  assign ctl.out_desc_write_index = write_index_q;
+  assign frame_dropped = dropped_q;
+  assign desc_write_index = write_index_q;
 
 endmodule

@@ -4,7 +4,15 @@ module hbf_out_xfer
 (
     input logic clk,
     input logic rst_n,
-    hbf_ctl_if.out ctl,
+    input logic [AXI_ADDR_W-1:0] fb_base,
+    input logic [31:0] fb_slot_stride,
+    input logic [23:0] fb_line_stride,
+    input logic [AXI_ADDR_W-1:0] desc_base,
+    output logic release_valid,
+    output ctx_t release_ctx,
+    output logic read_error,
+    output logic write_error,
+    output logic desc_written,
     hbf_out_job_if.xfer jobs,
     hbf_axi_if.master axi
 );
@@ -140,13 +148,13 @@ module hbf_out_xfer
 
   always_ff @(posedge clk) begin
     if (data_kind_q == JOB_DESC) begin
-      base_q <= ctl.glb.desc_base;
+      base_q <= desc_base;
       slot_offset_q <= AXI_ADDR_W'(data_entry_q) << BLOCK_SHIFT;
       line_offset_q <= '0;
     end else begin
-      base_q <= ctl.glb.fb_base;
-      slot_offset_q <= AXI_ADDR_W'(data_entry_q) * AXI_ADDR_W'(ctl.glb.fb_slot_stride);
-      line_offset_q <= AXI_ADDR_W'(data_line_index_q) * AXI_ADDR_W'(ctl.glb.fb_line_stride);
+      base_q <= fb_base;
+      slot_offset_q <= AXI_ADDR_W'(data_entry_q) * AXI_ADDR_W'(fb_slot_stride);
+      line_offset_q <= AXI_ADDR_W'(data_line_index_q) * AXI_ADDR_W'(fb_line_stride);
     end
     if (data_kind_q == JOB_DATA) begin
       block_offset_q <= (AXI_ADDR_W'(data_block_q) + 1'b1) << BLOCK_SHIFT;
@@ -570,10 +578,10 @@ module hbf_out_xfer
   assign axi.bready = b_ready_q;
 
   // status
-  assign ctl.release_valid = release_valid_q;
-  assign ctl.release_ctx = release_out_q;
-  assign ctl.out_read_error = read_error_q;
-  assign ctl.out_write_error = write_error_q;
-  assign ctl.out_desc_written = desc_written_q;
+  assign release_valid = release_valid_q;
+  assign release_ctx = release_out_q;
+  assign read_error = read_error_q;
+  assign write_error = write_error_q;
+  assign desc_written = desc_written_q;
 
 endmodule

@@ -61,8 +61,10 @@ make mutants     # planted faults against their tests
 
 ## Measured results
 
-Figures from the full-size design in simulation, seed 1. Synthesis and layout
-have not been run yet.
+Figures from the full-size design in simulation, seed 1, and from the
+synthesis of single units at full size (ASAP7, slow corner, 333 MHz, before
+placement). The whole block has not been synthesized yet and layout has not
+been run.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
@@ -72,6 +74,8 @@ have not been run yet.
 | output error below output RMS, fs/8 (points, speckle) | 36.3 dB, 31.5 dB (missed) | 50 dB | `make top-accuracy` |
 | output error below output RMS, fs/4 (points, speckle) | 29.3 dB, 28.5 dB (missed) | 40 dB | `make top-accuracy` |
 | 8 lines at 40 MS/s with compounding, 500 ns DRAM latency, write-ready low on 12,363 of 24,851 write cycles | no sample dropped, image bit-exact | no sample dropped | `make top-throughput` |
+| `hbf_iq` alone: cells, area, macros, worst setup slack at 3.0 ns | 345,115 cells, 49,056 um2, 64 macros, +764 ps | no negative slack | `make synth-unit-hbf_iq` |
+| `hbf_out` alone: cells, area, macros, worst setup slack at 3.0 ns | 44,777 cells, 12,437 um2, 28 macros, +1,199 ps | no negative slack | `make synth-unit-hbf_out` |
 
 ## Known issues
 
