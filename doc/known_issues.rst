@@ -82,6 +82,46 @@ focused and diverging transmits add a rounding bias of up to 1/16 u, because
 the fraction of the transmit base below one quarter unit is fixed for the
 event.
 
+Synthesis timing
+----------------
+
+``hbf_engine`` synthesized alone at full size (``make synth-unit-hbf_engine``,
+slow corner, 3,000 ps, before placement) misses the clock. The run was made
+before the 17-row interpolator table and the last ``hbf_dly`` changes were
+merged, and has 530,743 cells, 91,276 um2 and 119 macros. Every failing path
+starts at the engine input ``sched.issue_frame_start`` and passes a net in
+``hbf_engine_seq`` that drives 109 loads unbuffered for 3.3 ns, so the figures
+depend on the buffering that is only inserted after placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 12 22
+
+   * - Unit
+     - Worst path
+     - Slack
+     - Cells on the path
+   * - ``hbf_engine``
+     - ``sched.issue_frame_start`` to ``kill_valid[2]``
+     - -2,533 ps
+     - 14
+   * - ``u_apod``
+     - ``sched.issue_frame_start`` to ``u_apod/center0_1[0]``
+     - -2,377 ps
+     - 11
+   * - ``u_seq``
+     - ``sched.issue_frame_start`` to ``u_seq/frame_slot[1]``
+     - -1,993 ps
+     - 7
+   * - ``u_dly``
+     - ``sched.issue_frame_start`` to ``u_dly/command[337]``
+     - -1,842 ps
+     - 4
+   * - ``u_interp``
+     - ``u_interp/product_q`` to ``u_interp/half_q`` (met)
+     - +1,145 ps
+     - 36
+
 Not built
 ---------
 
