@@ -149,6 +149,46 @@ Known defects
        of the control unit testbench keep every line position at or right of
        element 0
 
+Synthesis timing
+----------------
+
+``hbf_engine`` synthesized alone at full size (``make synth-unit-hbf_engine``,
+slow corner, 3,000 ps, before placement) misses the clock. The run was made
+before the 17-row interpolator table and the last ``hbf_dly`` changes were
+merged, and has 530,743 cells, 91,276 um2 and 119 macros. Every failing path
+starts at the engine input ``sched.issue_frame_start`` and passes a net in
+``hbf_engine_seq`` that drives 109 loads unbuffered for 3.3 ns, so the figures
+depend on the buffering that is only inserted after placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 12 22
+
+   * - Unit
+     - Worst path
+     - Slack
+     - Cells on the path
+   * - ``hbf_engine``
+     - ``sched.issue_frame_start`` to ``kill_valid[2]``
+     - -2,533 ps
+     - 14
+   * - ``u_apod``
+     - ``sched.issue_frame_start`` to ``u_apod/center0_1[0]``
+     - -2,377 ps
+     - 11
+   * - ``u_seq``
+     - ``sched.issue_frame_start`` to ``u_seq/frame_slot[1]``
+     - -1,993 ps
+     - 7
+   * - ``u_dly``
+     - ``sched.issue_frame_start`` to ``u_dly/command[337]``
+     - -1,842 ps
+     - 4
+   * - ``u_interp``
+     - ``u_interp/product_q`` to ``u_interp/half_q`` (met)
+     - +1,145 ps
+     - 36
+
 Not built
 ---------
 
@@ -173,9 +213,21 @@ Not built
        (engine 0, 20.8 us, seed 1); every top-level test runs at full size
    * - ``make coverage``, ``make formal``
      - not written
-   * - ``make synth``, ``make pnr``
-     - not written; the ring banks (264 x 14), the event tables, the I/Q
-       history and the output block buffers have no macro mapping yet, so
-       the full size cannot be synthesized within the flow's memory limit
+   * - ``make synth``
+     - written, but no full-size run has completed: one run was stopped
+       after 40 minutes in the flow's coarse passes, because the slang
+       frontend makes every engine and ring bank a module of its own; units
+       are synthesized alone with ``make synth-unit-NAME`` instead
+   * - ``make pnr``
+     - not written
+   * - directed top-level tests for review rows 14 and 16
+     - not written: an f-number 0.5 plane-wave event at full rate checking
+       that no window is unwritten when elements enter the aperture, and a
+       short frame-clock dropout at 40 MS/s in a mixed-rate sequence; the
+       loss timeout is covered by ``unit-ingress`` only
+   * - AFE FIFO storage
+     - each port's 16-entry FIFO is a flop array written on the frame clock
+       and read on the core clock, not behind a RAM wrapper, because neither
+       wrapper is dual-clock
    * - Murphi models of the output hazard guard and descriptor ring
      - not written; rumur is not installed by the build
