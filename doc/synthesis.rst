@@ -157,6 +157,13 @@ placement.
      - +1,199 ps, from the line stride register input to the line offset
        product (25 cells)
      - ``make synth-unit-hbf_out``
+   * - ``hbf_sum``
+     - 60,000
+     - 9,101
+     - none
+     - +1,559 ps, from the event shift input to the rounding register
+       (19 cells)
+     - ``make synth-unit-hbf_sum``
 
 The submodules of ``hbf_out`` take their control signals as plain ports,
 because two instances of one modport would each declare every output and

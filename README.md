@@ -76,6 +76,7 @@ been run.
 | 8 lines at 40 MS/s with compounding, 500 ns DRAM latency, write-ready low on 12,363 of 24,851 write cycles | no sample dropped, image bit-exact | no sample dropped | `make top-throughput` |
 | `hbf_iq` alone: cells, area, macros, worst setup slack at 3.0 ns | 345,115 cells, 49,056 um2, 64 macros, +764 ps | no negative slack | `make synth-unit-hbf_iq` |
 | `hbf_out` alone: cells, area, macros, worst setup slack at 3.0 ns | 44,777 cells, 12,437 um2, 28 macros, +1,199 ps | no negative slack | `make synth-unit-hbf_out` |
+| `hbf_sum` alone: cells, area, macros, worst setup slack at 3.0 ns | 60,000 cells, 9,101 um2, no macros, +1,559 ps | no negative slack | `make synth-unit-hbf_sum` |
 
 ## Known issues
 
