@@ -16,7 +16,7 @@ Failing tests
    * - Test
      - Reason
    * - ``top-accuracy``
-     - 4 of the 36 depth bands of its six cases miss the output-accuracy
+     - 6 of the 36 depth bands of its six cases miss the output-accuracy
        target, all of them in speckle and in the first 256 samples of a line
        (see below).
    * - ``top-compound_inflight``
@@ -69,22 +69,23 @@ Missed targets
      - Best figure
      - Measured by
    * - Output error at least 50 dB below output RMS up to fs/8
-     - whole lines 53.0 to 55.1 dB (points) and 50.6 to 53.3 dB (speckle),
-       worst band 48.6 dB (phased probe, focused, speckle, depth 0 to 255)
+     - whole lines 53.0 to 55.1 dB (points) and 51.0 to 52.5 dB (speckle),
+       worst band 49.8 dB (phased probe, focused, speckle, depth 0 to 255)
      - ``make -C dv/model accuracy``
    * - Output error at least 40 dB below output RMS up to fs/4
-     - whole lines 41.8 to 42.6 dB (points) and 38.3 to 41.3 dB (speckle),
+     - whole lines 41.8 to 42.6 dB (points) and 38.3 to 41.4 dB (speckle),
        worst band 38.3 dB (convex probe, focused, 10 MS/s, speckle, depth 0
-       to 255)
+       to 255), five bands below 40 dB
      - ``make -C dv/model accuracy``
 
-``make -C dv/model accuracy`` runs the cases of ``make top-accuracy`` in the
-model alone. The split of the error shows two causes of about the same size.
-The default interpolator table leaves 54 to 56 dB at fs/8 and 39 to 44 dB at
-fs/4 on its own, and the 1/128-sample delay step leaves 52 to 57 dB at fs/8
-and 46 to 49 dB at fs/4 in speckle. Together they fall up to 1.4 dB short at
-fs/8 and 1.7 dB short at fs/4. The fixed-point part (ADC rounding included)
-is 53 dB or more everywhere. Speckle is hardest in the first 256 samples,
+``make -C dv/model accuracy`` runs the cases and scenes of ``make
+top-accuracy`` (seed 1) in the model alone, and the top-level output is
+bit-exact with it. The split of the error shows two causes. The default
+interpolator table leaves 55 to 57 dB at fs/8 and 39 to 44 dB at fs/4 on its
+own, and the 1/128-sample delay step leaves 53 to 56 dB at fs/8 and 45 to
+50 dB at fs/4 in speckle. Together they fall up to 0.2 dB short at fs/8 and
+1.7 dB short at fs/4. The fixed-point part (ADC rounding included) is 56 dB or
+more everywhere. Speckle is hardest in the first 256 samples,
 where the aperture holds few elements and the rounding errors of neighbouring
 channels do not average out.
 

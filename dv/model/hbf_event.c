@@ -36,13 +36,31 @@ static double centre_frequency(const struct hbf_trigger *trigger)
   return event->fs_khz * 1e3 / 8.0;
 }
 
+static void exact_rows_ready(struct hbf_trigger *trigger);
+
 static void echo_ready(struct hbf_trigger *trigger)
 {
+  int limit = trigger->scene->peak_limit;
+
   if (trigger->echo_ready)
     return;
   trigger->geometry.centre_hz = centre_frequency(trigger);
   hbf_echo_prepare(&trigger->echo, &trigger->geometry, trigger->scene);
   trigger->echo_ready = 1;
+
+  /* the echo is linear in its scale, so the rendered rows scale with it */
+  if (limit > 0 && trigger->has_event) {
+    exact_rows_ready(trigger);
+    if (trigger->exact_peak > limit) {
+      double factor = limit / trigger->exact_peak;
+      size_t k;
+
+      trigger->echo.scale *= factor;
+      for (k = 0; k < (size_t)trigger->exact_count * hbf.channels; k++)
+        trigger->exact_rows[k] *= factor;
+      trigger->exact_peak *= factor;
+    }
+  }
 }
 
 int hbf_noise_sample(const struct hbf_scene *scene, int trigger, int channel, int k)

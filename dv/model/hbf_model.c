@@ -35,6 +35,7 @@ void hbf_model_init(int groups, int engines, int bank_words)
   hbf_scene_state.noise_rms = 0;
   hbf_scene_state.centre_khz = 0;
   hbf_scene_state.bandwidth_percent = 60;
+  hbf_scene_state.peak_limit = 0;
   reset_epoch++;
   hbf.epoch = reset_epoch;
 }
@@ -56,6 +57,12 @@ void hbf_model_scene_level(int amplitude, int noise_rms)
 {
   hbf_scene_state.amplitude = amplitude;
   hbf_scene_state.noise_rms = noise_rms;
+  hbf_scene_state.generation++;
+}
+
+void hbf_model_scene_peak_limit(int codes)
+{
+  hbf_scene_state.peak_limit = codes;
   hbf_scene_state.generation++;
 }
 

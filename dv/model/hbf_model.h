@@ -88,6 +88,12 @@ void hbf_model_scene(int kind, unsigned seed);
  * added noise in codes (0 after init). accuracy runs need noise 0 */
 void hbf_model_scene_level(int amplitude, int noise_rms);
 
+/* largest echo of every later trigger in ADC codes, 0 for no limit. a
+ * trigger whose unrounded echo over the rows its event reads would exceed
+ * it has its whole echo scaled down to that peak, so that no case clips
+ * the ADC whatever its scatterers add up to */
+void hbf_model_scene_peak_limit(int codes);
+
 /* transmit pulse: gaussian-modulated sine of centre_khz with a -6 dB
  * bandwidth of bandwidth_percent of the centre. centre_khz 0 takes the
  * event's NCO frequency for an I/Q event and fs/8 for an RF event */

@@ -1161,7 +1161,7 @@ static void check_iq_output(void)
 }
 
 /* output error against the double-precision beamformer, per depth band,
- * for the cases of the top-level accuracy test */
+ * for the cases and scenes of the top-level accuracy test at seed 1 */
 /* a band whose rms is 30 dB below that of all depths holds no echo to
  * speak of, and its figure is reported but not checked */
 #define ACCURACY_WEAK_BAND 0.0316
@@ -1257,8 +1257,9 @@ static void check_accuracy(int long_run)
       expect(load_default_table(), "default interpolator table read", 0, 1);
       expect(run_sequence(&event, 1) == 1, "accuracy event accepted", c, 1);
       hbf_model_scene_level(scene ? 1200 : 1000, 0);
+      hbf_model_scene_peak_limit(6000);
       hbf_model_scene_pulse(cases[c].fs_khz / divisor, 60);
-      hbf_model_scene(scene ? HBF_SCENE_SPECKLE : HBF_SCENE_LINE_POINTS, 11 + c);
+      hbf_model_scene(scene ? HBF_SCENE_SPECKLE : HBF_SCENE_LINE_POINTS, (unsigned)(1 + combination * case_count + c));
       hbf_model_trigger_start(0);
       hbf_model_trigger(0, hbf_model_event_rows(0) + 16, 0, 0);
       expect(hbf_model_accuracy_parts(0, 0, cases[c].samples, &whole[5], &whole[4], &whole[0], &whole[1], &whole[2], &whole[3]), "accuracy of the case", c,

@@ -185,6 +185,7 @@ struct hbf_scene {
   int noise_rms;
   int centre_khz;
   int bandwidth_percent;
+  int peak_limit;
   int count;
   double *x;
   double *z;

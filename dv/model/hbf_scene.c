@@ -3,7 +3,7 @@
 
 #include "hbf_model_core.h"
 
-struct hbf_scene hbf_scene_state = {1, HBF_SCENE_NONE, 1, 2000, 0, 0, 60, 0, NULL, NULL, NULL};
+struct hbf_scene hbf_scene_state = {1, HBF_SCENE_NONE, 1, 2000, 0, 0, 60, 0, 0, NULL, NULL, NULL};
 
 /* every scene a trigger may still refer to, released only at init */
 static struct hbf_scene **snapshots;

@@ -35,6 +35,7 @@ package hbf_tb_pkg;
     int amplitude,
     int noise_rms
   );
+  import "DPI-C" function void hbf_model_scene_peak_limit(int codes);
   import "DPI-C" function void hbf_model_scene_pulse(
     int centre_khz,
     int bandwidth_percent

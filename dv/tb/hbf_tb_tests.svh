@@ -260,6 +260,7 @@
   localparam int ACCURACY_BAND = 256;
   localparam int ACCURACY_BANDWIDTH = 60;
   localparam real ACCURACY_WEAK_BAND_DB = 30.0;
+  localparam int ACCURACY_PEAK = 6000;
   int accuracy_probe[ACCURACY_CASES] = '{0, 0, 1, 1, 2, 2, 0, 0, 1, 1, 2, 2};
   int accuracy_mode[ACCURACY_CASES] = '{0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1};
   int accuracy_rate[ACCURACY_CASES] = '{
@@ -362,6 +363,7 @@
         int scene = (number / cases < 2) ? SCENE_LINE_POINTS : SCENE_SPECKLE;
         int divisor = (number / cases) % 2 ? 4 : 8;
         hbf_model_scene_level((scene == SCENE_SPECKLE) ? 1200 : 1000, 0);
+        hbf_model_scene_peak_limit(ACCURACY_PEAK);
         hbf_model_scene_pulse(accuracy_rate[number % cases] / divisor, ACCURACY_BANDWIDTH);
         hbf_model_scene(scene, seed + number);
         fire();
