@@ -13,7 +13,7 @@ VERILATOR ?= verilator
 VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	--x-assign unique --x-initial unique -O2 -CFLAGS -O1
 
-.PHONY: ci lint test elab top-build mutants clean
+.PHONY: ci lint test elab top-build random-long mutants clean
 
 ci:
 	bash scripts/ci.sh $(BUILD)
@@ -57,14 +57,34 @@ $(TOP_BIN):
 		{ tail -40 $(BUILD)/top/build.log; exit 1; }
 
 top-%: $(TOP_BIN)
-	cd $(BUILD)/top && ./hbf_tb_top +test=$* +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED) > $*.log 2>&1; status=$$?; tail -5 $*.log; \
+	cd $(BUILD)/top && ./hbf_tb_top +test=$* +seed=$(SEED) $(TOP_ARGS) +verilator+rand+reset+2 +verilator+seed+$(SEED) > $*.log 2>&1; status=$$?; tail -5 $*.log; \
 		grep -q "^TEST PASSED" $*.log && [ $$status -eq 0 ]
+
+# longer random runs, outside CI
+LONG_SEEDS ?= 11 12 13 14 15 16 17 18
+random-long: $(TOP_BIN)
+	for seed in $(LONG_SEEDS); do \
+		$(MAKE) --no-print-directory top-random SEED=$$seed TOP_ARGS=+long || exit 1; \
+	done
 
 test:
 	bash scripts/run_tests.sh $(BUILD)
 
 mutants:
 	python3 scripts/mutants.py run $(BUILD)/mutants
+
+# synthesis with the stock OpenROAD flow in FLOW_HOME, outside CI
+SYN_WORK = $(abspath $(BUILD))/syn
+ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK)
+
+.PHONY: synth
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	$(ORFS) synth
+	$(ORFS) run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=1_3_synth_timing
+	python3 scripts/synth_report.py $(SYN_WORK)/reports/asap7/hbf_top/base
 
 clean:
 	rm -rf $(BUILD)

@@ -24,13 +24,26 @@ Failing tests
        a sequence of short compounding events: the first seeds of an event
        arrive in a buffer while seeds of the previous event in that buffer
        are still marked present and unloaded; the cause is not yet found
+   * - ``top-span_limit``
+     - the RTL checker has no delay-span rule yet: it accepts an entry whose
+       span is 2,049 rows, and ``CHECK_SPAN`` is unmapped (``SLVERR``)
+   * - ``top-ring_span``
+     - at full size, an event whose span is exactly 2,048 rows (probe 3 of
+       the test, 128 elements at 0.6 mm pitch, 1,250 m/s, plane wave steered
+       by 11,459 x 2^-14 rad, two lines at the array ends, 3,072 samples at
+       40 MS/s) gets the overrun flag on line 0 in every one of its three
+       events, where the model expects none; the entry step of this probe is
+       21 rows by the line-setup formula, against a ring margin of 64 rows,
+       but the cause is not yet found
 
 Surviving planted faults
 ------------------------
 
 Five of the 30 rows of ``dv/mutants/mutants.tsv`` survived their test in the
-first run of ``make mutants`` (25 killed). Each still needs a new test or a
-proof that it is equivalent. They are reported by ``make mutants`` and do not
+first run of ``make mutants`` (25 killed). Row m17 has since been killed by
+the control testbench, which now checks that each walk of the checker reads
+every word once. The four below still need a new test or a proof that they
+are equivalent. They are reported by ``make mutants`` and do not
 fail the run while they are listed here.
 
 .. list-table::
@@ -46,9 +59,6 @@ fail the run while they are listed here.
    * - ``mutant-m29``
      - ``hbf_sum_merge``: allocation and the served mark joined by OR; same
        gap in ``unit-sum``
-   * - ``mutant-m17``
-     - ``hbf_ctl_check``: the walk of the shadow table does not stop at its
-       last entry; ``unit-ctl`` does not observe the walk after the verdict
    * - ``mutant-m19``
      - ``hbf_geom``: the engine progress counters are not reset; unit tests
        start from zero state, so only a run from random initial state can
@@ -89,6 +99,23 @@ more everywhere. Speckle is hardest in the first 256 samples,
 where the aperture holds few elements and the rounding errors of neighbouring
 channels do not average out.
 
+Known defects
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Defect
+     - Effect
+   * - line positions left of element 0
+     - ``hbf_geom_line`` compares the line's element index with the unsigned
+       ``N_el - 2`` before it clamps it at 0, so a line position below 0 is
+       taken from elements ``N_el - 2`` and ``N_el - 1`` instead of 0 and 1.
+       ``hbf_geom`` and the span rule both use that origin. The random events
+       of the control unit testbench keep every line position at or right of
+       element 0
+
 Not built
 ---------
 
@@ -98,9 +125,6 @@ Not built
 
    * - Feature or check
      - State
-   * - delay-span check of the configuration checker (2,048 samples)
-     - not built; it needs the square-root units of ``hbf_geom``, and the
-       checker accepts such events
    * - choice of interpolator table per event
      - not built. One 17-row table of 8 taps cannot hold the interpolation
        error well below both accuracy targets. For a 60% pulse the default
@@ -108,19 +132,20 @@ Not built
        128 delay fractions), and a table designed for fs/4 alone reaches
        -44.4 dB at fs/4 but only -31.6 dB at fs/8. Events would select one
        of two loadable tables, as ``hbf_iq`` selects its coefficient set
-   * - event-switch target (64 idle lane cycles per event)
-     - not measured
+   * - directivity in the delay-span rule
+     - the checker counts every channel inside the aperture as weighted, so
+       it can refuse an event whose weighted channels fit the ring (a phased
+       line steered beyond the directivity cutoff)
+   * - aperture-limit checkpoints of a moving aperture
+     - ``n_low`` and ``n_high`` use the half-width before its limit, so the
+       depth at which the limited aperture of a steered linear line reaches
+       an array end is not a checkpoint
    * - ``make coverage``, ``make formal``
      - not written
    * - ``make synth``, ``make pnr``
      - not written; the ring banks (264 x 14), the event tables, the I/Q
        history and the output block buffers have no macro mapping yet, so
        the full size cannot be synthesized within the flow's memory limit
-   * - directed top-level tests for review rows 14 and 16
-     - not written: an f-number 0.5 plane-wave event at full rate checking
-       that no window is unwritten when elements enter the aperture, and a
-       short frame-clock dropout at 40 MS/s in a mixed-rate sequence; the
-       loss timeout is covered by ``unit-ingress`` only
    * - AFE FIFO storage
      - each port's 16-entry FIFO is a flop array written on the frame clock
        and read on the core clock, not behind a RAM wrapper, because neither
