@@ -503,9 +503,9 @@ static void check_delay_sweep(void)
       {"linear focused", 0, HBF_TX_FOCUSED, 4, 10 * 256, 30 * 256, 0, 0, 40000},
       {"linear steered plane", 0, HBF_TX_PLANE, 4, 20 * 256, 25 * 256, -4000, 2600, 40000},
       {"linear diverging", 0, HBF_TX_DIVERGING, 4, 5 * 256 + 77, 37 * 256, 1500, -900, 20000},
-      {"convex focused", 1, HBF_TX_FOCUSED, 4, 3 * 256, 40 * 256, -2000, 1300, 32000},
+      {"convex focused", 1, HBF_TX_FOCUSED, 4, 40 * 256, 12 * 256, -2000, 1300, 32000},
       {"convex diverging", 1, HBF_TX_DIVERGING, 4, 64 * 256, 20 * 256, 0, 0, 10000},
-      {"phased plane", 2, HBF_TX_PLANE, 4, 31 * 256 + 128, 0, -12000, 8000, 40000},
+      {"phased plane", 2, HBF_TX_PLANE, 4, 31 * 256 + 128, 0, -6000, 4000, 40000},
       {"phased focused", 2, HBF_TX_FOCUSED, 4, 31 * 256 + 128, 0, -6000, 4000, 25000},
   };
   static const char *const mode_names[3] = {"focused", "plane", "diverging"};

@@ -15,8 +15,11 @@
     int tx_angle;
   } geom_probe_t;
 
-  // positions in 1/8 um, angles in 2^-14 rad
-  function automatic geom_probe_t geom_probe(int kind);
+  // Positions in 1/8 um, angles in 2^-14 rad. The checker bounds the nearest
+  // receive distance by the depth below the array, so a phased line steered
+  // 39 degrees to 16,384 samples is refused although its windows span far
+  // less than the ring; the deep phased events steer 15 degrees instead.
+  function automatic geom_probe_t geom_probe(int kind, bit deep = 1'b0);
     geom_probe_t setup;
     case (kind)
       0: begin
@@ -41,7 +44,7 @@
         setup.probe = GEOM_PHASED_PROBE;
         setup.centre_element = (GEOM_PHASED_ELEMENTS - 1) / 2;
         setup.first_element = setup.centre_element;
-        setup.steer = 39 * STEER_PER_DEGREE;
+        setup.steer = (deep ? 15 : 39) * STEER_PER_DEGREE;
         setup.tx_source_x = '{8 * 8000, 0, 0};
         setup.tx_source_z = '{40 * 8000, 0, -10 * 8000};
         setup.tx_angle = 15 * STEER_PER_DEGREE;
@@ -70,7 +73,7 @@
   // divide by 1 and 3, the half counts of 3 and 7 lines, so that the middle
   // line lands exactly.
   task automatic geometry_fields(int kind, int mode, int lines, int fs_khz, int samples);
-    geom_probe_t setup = geom_probe(kind);
+    geom_probe_t setup = geom_probe(kind, samples > 2048);
     int half = (lines - 1) / 2;
     hbf_tb_sw_event_default();
     set_field("probe", setup.probe);
