@@ -71,6 +71,7 @@ void hbf_event_decode(const uint32_t *word, hbf_event_t *event)
   event->decim = bits(word[2], 12, 8);
   event->iq_taps = bits(word[2], 22, 16);
   event->iq_set = bits(word[2], 25, 24);
+  event->interp_set = bits(word[2], 26, 26);
   event->sound_mps = bits(word[3], 11, 0);
   event->dir_cos = bits(word[3], 31, 16);
   event->line_pos0 = (int32_t)hbf_sign_extend(bits(word[4], 15, 0), 16);
@@ -492,6 +493,14 @@ static int table_word(unsigned addr, unsigned base, unsigned words, unsigned *in
   return 1;
 }
 
+/* two interpolator sets of 136 words at a stride of 256 words */
+static int interp_word(unsigned addr, unsigned *index)
+{
+  if (!table_word(addr, HBF_TBL_INTERP_BASE, HBF_TBL_INTERP_SETS * HBF_TBL_INTERP_SET_STRIDE, index))
+    return 0;
+  return *index % HBF_TBL_INTERP_SET_STRIDE < HBF_TBL_INTERP_SET_WORDS;
+}
+
 static int event_window(unsigned addr)
 {
   return addr >= HBF_EVT_BASE && addr < HBF_EVT_BASE + 4 * HBF_EVT_ENTRIES * HBF_EVT_WORDS;
@@ -528,7 +537,7 @@ static int register_mapped(unsigned addr)
     return 1;
   if (addr >= HBF_PATTERN_CHAN(0) && addr < HBF_PATTERN_CHAN(4))
     return 1;
-  if (table_word(addr, HBF_TBL_INTERP_BASE, HBF_TBL_INTERP_WORDS, &index) ||
+  if (interp_word(addr, &index) ||
       table_word(addr, HBF_TBL_WINDOW_BASE, HBF_TBL_WINDOW_WORDS, &index) ||
       table_word(addr, HBF_TBL_OFFSET_BASE, hbf.channels, &index) ||
       table_word(addr, HBF_TBL_PROBE_BASE, HBF_TBL_PROBE_WORDS, &index) ||
@@ -562,8 +571,9 @@ void hbf_model_reg_write(unsigned addr, unsigned data)
     hbf.event_bank[hbf.active_bank ^ 1][index / HBF_EVT_WORDS][index % HBF_EVT_WORDS] = data;
     return;
   }
-  if (table_word(addr, HBF_TBL_INTERP_BASE, HBF_TBL_INTERP_WORDS, &index)) {
-    hbf.interp[index / HBF_TAPS][index % HBF_TAPS] = (int16_t)(data & 0xffffu);
+  if (interp_word(addr, &index)) {
+    hbf.interp[index / HBF_TBL_INTERP_SET_STRIDE][index % HBF_TBL_INTERP_SET_STRIDE / HBF_TAPS][index % HBF_TAPS] =
+        (int16_t)(data & 0xffffu);
     return;
   }
   if (table_word(addr, HBF_TBL_WINDOW_BASE, HBF_TBL_WINDOW_WORDS, &index)) {

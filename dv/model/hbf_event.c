@@ -10,7 +10,7 @@ void hbf_event_prepare(struct hbf_trigger *trigger)
   const hbf_event_t *event = &trigger->event;
   int tap;
 
-  memcpy(trigger->interp, hbf.interp, sizeof(trigger->interp));
+  memcpy(trigger->interp, hbf.interp[event->interp_set & 1], sizeof(trigger->interp));
   memcpy(trigger->window, hbf.window, sizeof(trigger->window));
   memcpy(trigger->offset, hbf.offset, sizeof(trigger->offset));
   trigger->iq.decim = (int)event->decim;

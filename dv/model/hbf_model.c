@@ -5,11 +5,14 @@
 
 static int reset_epoch;
 
-/* the interpolator's last row resets to the one-sample delay, an impulse in
- * tap 4, and rows 0 to 15 to zero */
+/* the last row of both interpolator sets resets to the one-sample delay, an
+ * impulse in tap 4, and rows 0 to 15 to zero */
 static void interp_reset(void)
 {
-  hbf.interp[HBF_PHASES][HBF_WINDOW_PRE + 1] = 16384;
+  int set;
+
+  for (set = 0; set < HBF_INTERP_SETS; set++)
+    hbf.interp[set][HBF_PHASES][HBF_WINDOW_PRE + 1] = 16384;
 }
 
 void hbf_model_init(int groups, int engines, int bank_words)

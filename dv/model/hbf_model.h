@@ -40,8 +40,8 @@ extern "C" {
 void hbf_model_init(int groups, int engines, int bank_words);
 
 /* core reset: registers, sequencer, output state and the row count return
- * to reset values. offsets and interpolator rows 0 to 15 clear, row 16
- * returns to the one-sample delay, the probe
+ * to reset values. offsets and rows 0 to 15 of both interpolator sets
+ * clear, row 16 of both returns to the one-sample delay, the probe
  * table returns to its reset entries, and the element, window and I/Q
  * tables and the memory image are kept. trigger numbers of this interface
  * keep counting while TRIGGER_COUNT restarts */

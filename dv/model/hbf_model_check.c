@@ -191,32 +191,36 @@ static double sinc(double x)
   return fabs(x) < 1e-12 ? 1.0 : sin(HBF_PI * x) / (HBF_PI * x);
 }
 
-static int16_t interp_table[17][8];
+static int16_t interp_table[2][17][8];
 
-/* windowed-sinc fractional delay, unit gain, Q1.14. the 17th row, the delay
- * of one sample, is an impulse in tap 4, which is also its reset value, so a
- * setup that writes 16 rows relies on the reset */
+/* windowed-sinc fractional delays, unit gain, Q1.14, with a narrower window
+ * in set 1 so that the sets differ. the 17th row, the delay of one sample,
+ * is an impulse in tap 4, which is also its reset value, so a setup that
+ * writes 16 rows relies on the reset */
 static void load_tables(int rows)
 {
+  int set;
   int phase;
   int tap;
   int i;
 
-  for (phase = 0; phase < 17; phase++) {
-    double taps[8];
-    double sum = 0.0;
+  for (set = 0; set < 2; set++) {
+    for (phase = 0; phase < 17; phase++) {
+      double taps[8];
+      double sum = 0.0;
 
-    for (tap = 0; tap < 8; tap++) {
-      double x = tap - 3 - phase / 16.0;
-      double window = 0.5 * (1.0 + cos(HBF_PI * x / 4.5));
+      for (tap = 0; tap < 8; tap++) {
+        double x = tap - 3 - phase / 16.0;
+        double window = 0.5 * (1.0 + cos(HBF_PI * x / (set ? 3.5 : 4.5)));
 
-      taps[tap] = sinc(x) * window;
-      sum += taps[tap];
-    }
-    for (tap = 0; tap < 8; tap++) {
-      interp_table[phase][tap] = (int16_t)lround(16384.0 * taps[tap] / sum);
-      if (phase < rows)
-        write_register(HBF_TBL_INTERP(phase, tap), (unsigned)interp_table[phase][tap] & 0xffffu);
+        taps[tap] = sinc(x) * window;
+        sum += taps[tap];
+      }
+      for (tap = 0; tap < 8; tap++) {
+        interp_table[set][phase][tap] = (int16_t)lround(16384.0 * taps[tap] / sum);
+        if (phase < rows)
+          write_register(HBF_TBL_INTERP(set, phase, tap), (unsigned)interp_table[set][phase][tap] & 0xffffu);
+      }
     }
   }
   for (i = 0; i < 256; i++)
@@ -335,6 +339,7 @@ static void check_event_fields(void)
     event.decim = next_random() % 32;
     event.iq_taps = next_random() % 128;
     event.iq_set = next_random() % 4;
+    event.interp_set = next_random() % 2;
     event.nco_step = next_random();
     event.iq_shift = next_random() % 32;
     event.angle = next_random() % 32;
@@ -655,7 +660,7 @@ static uint32_t memory_word(uint64_t addr)
 
 /* one output sample recomputed from the model's delays, weights and ADC
  * data. previous_rows -1 means the trigger is the first after a reset */
-static int direct_rf(int trigger, int line, int depth, int shift, int previous_rows)
+static int direct_rf(int trigger, int line, int depth, int shift, int previous_rows, int set)
 {
   double accumulator = 0.0;
   int channel;
@@ -682,7 +687,7 @@ static int direct_rf(int trigger, int line, int depth, int shift, int previous_r
         sample = 0;
       else
         sample = hbf_model_adc(trigger - 1, channel, row + previous_rows);
-      sum += (interp_table[phase][tap] * (8.0 - subphase) + interp_table[phase + 1][tap] * (double)subphase) * sample;
+      sum += (interp_table[set][phase][tap] * (8.0 - subphase) + interp_table[set][phase + 1][tap] * (double)subphase) * sample;
     }
     value = floor((sum + 32768.0) / 65536.0);
     value = fmin(fmax(value, -32768.0), 32767.0);
@@ -736,7 +741,7 @@ static void check_output(void)
       for (depth = 0; depth < 2048; depth += 7) {
         int i_value;
         int q_value;
-        int want = direct_rf(0, line, depth, 10, -1);
+        int want = direct_rf(0, line, depth, 10, -1, 0);
 
         hbf_model_line_sample(0, line, depth, &i_value, &q_value);
         expect(i_value == want, "first event sample against direct sum", i_value, want);
@@ -807,7 +812,7 @@ static void check_output(void)
     for (depth = 0; depth < 2048; depth += 13) {
       int i_value;
       int q_value;
-      int want = direct_rf(1, line, depth, 10, rows + 50);
+      int want = direct_rf(1, line, depth, 10, rows + 50, 0);
       uint64_t addr = fb_base + slot_stride + line * line_stride + 64 * (uint64_t)(depth / 16 + 1) + 4 * (uint64_t)(depth % 16);
 
       hbf_model_line_sample(1, line, depth, &i_value, &q_value);
@@ -1070,8 +1075,9 @@ static void check_reduced(void)
 
   hbf_model_init(2, 2, 72);
   load_tables(16);
-  expect(interp_table[16][4] == 16384 && interp_table[16][0] == 0 && interp_table[16][7] == 0, "last row is the reset impulse",
-         interp_table[16][4], 16384);
+  expect(interp_table[1][16][4] == 16384 && interp_table[1][16][0] == 0 && interp_table[1][16][7] == 0, "last row is the reset impulse",
+         interp_table[1][16][4], 16384);
+  expect(interp_table[1][5][3] != interp_table[0][5][3], "the two sets differ", interp_table[1][5][3], interp_table[0][5][3]);
   load_probe(0, HBF_KIND_LINEAR, 32, 300e-6, 0.0);
   write_register(HBF_FB_BASE_LO, (unsigned)fb_base);
   write_register(HBF_FB_SLOT_STRIDE, (unsigned)slot_stride);
@@ -1083,6 +1089,7 @@ static void check_reduced(void)
   event.fs_khz = 10000;
   expect(run_sequence(&event, 1) == 0, "nine lines refused on two engines", 0, 0);
   event.lines = 8;
+  event.interp_set = 1;
   event.samples = 600;
   event.line_pos0 = 4 * 256;
   event.line_pos_step = 3 * 256;
@@ -1103,7 +1110,8 @@ static void check_reduced(void)
       int q_value;
 
       hbf_model_line_sample(1, line, depth, &i_value, &q_value);
-      expect(i_value == direct_rf(1, line, depth, 8, 1200), "reduced sample against direct sum", i_value, direct_rf(1, line, depth, 8, 1200));
+      expect(i_value == direct_rf(1, line, depth, 8, 1200, 1), "reduced sample against direct sum with set 1", i_value,
+             direct_rf(1, line, depth, 8, 1200, 1));
     }
   }
 }
@@ -1213,16 +1221,16 @@ static int load_default_table(void)
   for (count = 0; count < 256; count++)
     write_register(HBF_TBL_WINDOW(count), (unsigned)lround(32768.0 * (0.5 + 0.5 * cos(HBF_PI * count / 256.0))));
   count = 0;
-  while (count < 17 * 8 && fgets(text, sizeof(text), file)) {
+  while (count < 2 * 17 * 8 && fgets(text, sizeof(text), file)) {
     long value;
 
     if (text[0] != '#' && sscanf(text, "%ld", &value) == 1) {
-      write_register(HBF_TBL_INTERP(count / 8, count % 8), (unsigned)value & 0xffffu);
+      write_register(HBF_TBL_INTERP(count / 136, count % 136 / 8, count % 8), (unsigned)value & 0xffffu);
       count++;
     }
   }
   fclose(file);
-  return count == 17 * 8;
+  return count == 2 * 17 * 8;
 }
 
 static void check_accuracy(int long_run)
@@ -1253,8 +1261,10 @@ static void check_accuracy(int long_run)
       double whole[6];
       int band;
 
+      /* software takes set 1 for centres above fs/8 */
+      event.interp_set = divisor == 4;
       setup_block(4);
-      expect(load_default_table(), "default interpolator table read", 0, 1);
+      expect(load_default_table(), "default interpolator tables read", 0, 1);
       expect(run_sequence(&event, 1) == 1, "accuracy event accepted", c, 1);
       hbf_model_scene_level(scene ? 1200 : 1000, 0);
       hbf_model_scene_peak_limit(6000);

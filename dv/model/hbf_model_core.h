@@ -17,6 +17,7 @@
 #define HBF_TAPS 8
 #define HBF_PHASES 16
 #define HBF_ROWS 17
+#define HBF_INTERP_SETS 2
 #define HBF_SUBPHASE_BITS 3
 #define HBF_FRAC_BITS 7
 #define HBF_WINDOW_PRE 3
@@ -310,7 +311,7 @@ struct hbf_state {
   uint32_t pattern_chan[4];
 
   /* tables */
-  int16_t interp[HBF_ROWS][HBF_TAPS];
+  int16_t interp[HBF_INTERP_SETS][HBF_ROWS][HBF_TAPS];
   uint16_t window[HBF_WINDOW_ENTRIES];
   int16_t offset[HBF_MAX_CHANNELS];
   uint32_t probe[HBF_PROBES * 4];

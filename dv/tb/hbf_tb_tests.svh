@@ -351,15 +351,19 @@
 
     if (long_run) watchdog_cycles = 20_000_000;
     else watchdog_cycles = 4_000_000;
+    // Each case has a second entry with interpolator set 1, which software
+    // selects for centres above fs/8. The sequence runs the set-0 entries
+    // with the fs/8 pulses and the set-1 entries with the fs/4 pulses.
     prepare();
-    for (int entry = 0; entry < cases; entry++) begin
-      accuracy_fields(entry, lines);
-      set_field("line_base", entry * lines);
-      set_field("frame_first", entry == 0);
-      set_field("frame_last", entry == cases - 1);
+    for (int entry = 0; entry < 2 * cases; entry++) begin
+      accuracy_fields(entry % cases, lines);
+      set_field("interp_set", entry / cases);
+      set_field("line_base", (entry % cases) * lines);
+      set_field("frame_first", entry % cases == 0);
+      set_field("frame_last", entry % cases == cases - 1);
       write_current(entry);
     end
-    start(cases);
+    start(2 * cases);
     for (int number = 0; number <= total; number++) begin
       if (number < total) begin
         int scene = (number / cases < 2) ? SCENE_LINE_POINTS : SCENE_SPECKLE;
