@@ -16,9 +16,8 @@ Failing tests
    * - Test
      - Reason
    * - ``top-accuracy``
-     - 6 of the 36 depth bands of its six cases miss the output-accuracy
-       target, all of them in speckle and in the first 256 samples of a line
-       (see below).
+     - not yet run at the top level with the two interpolator sets. With one
+       set, 6 of its 36 depth bands missed the target (see below)
    * - ``top-compound_inflight``
      - the seed check ``a_seed_not_overwritten`` of ``hbf_dly_chk`` fires in
        a sequence of short compounding events: the first seeds of an event
@@ -79,48 +78,26 @@ Missed targets
      - Best figure
      - Measured by
    * - Output error at least 50 dB below output RMS up to fs/8
-     - whole lines 53.0 to 55.1 dB (points) and 51.0 to 52.5 dB (speckle),
-       worst band 49.8 dB (phased probe, focused, speckle, depth 0 to 255)
+     - met in the model: whole lines 56.7 to 61.2 dB (points) and 52.9 to
+       56.1 dB (speckle), worst band 51.4 dB; the top-level run with two sets
+       is pending
      - ``make -C dv/model accuracy``
    * - Output error at least 40 dB below output RMS up to fs/4
-     - whole lines 41.8 to 42.6 dB (points) and 38.3 to 41.4 dB (speckle),
-       worst band 38.3 dB (convex probe, focused, 10 MS/s, speckle, depth 0
-       to 255), five bands below 40 dB
+     - met in the model: whole lines 43.8 to 45.0 dB (points) and 40.2 to
+       43.5 dB (speckle), worst band 40.2 dB (convex probe, focused, 10 MS/s,
+       speckle, depth 0 to 255); the top-level run with two sets is pending
      - ``make -C dv/model accuracy``
 
 ``make -C dv/model accuracy`` runs the cases and scenes of ``make
-top-accuracy`` (seed 1) in the model alone, and the top-level output is
-bit-exact with it. The split of the error shows two causes. The default
-interpolator table leaves 55 to 57 dB at fs/8 and 39 to 44 dB at fs/4 on its
-own, and the 1/128-sample delay step leaves 53 to 56 dB at fs/8 and 45 to
-50 dB at fs/4 in speckle. Together they fall up to 0.2 dB short at fs/8 and
-1.7 dB short at fs/4. The fixed-point part (ADC rounding included) is 56 dB or
-more everywhere. Speckle is hardest in the first 256 samples,
-where the aperture holds few elements and the rounding errors of neighbouring
-channels do not average out.
-
-These figures were measured with one interpolator table for every event.
-The two default sets selected by ``interp_set`` have been checked only by
-``scripts/design_interp.py`` (mean pulse error -73.0 dB at fs/8 with set 0
-and -43.7 dB at fs/4 with set 1), and neither accuracy run has been repeated
-with them.
-
-Known defects
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Defect
-     - Effect
-   * - line positions left of element 0
-     - ``hbf_geom_line`` compares the line's element index with the unsigned
-       ``N_el - 2`` before it clamps it at 0, so a line position below 0 is
-       taken from elements ``N_el - 2`` and ``N_el - 1`` instead of 0 and 1.
-       ``hbf_geom`` and the span rule both use that origin. The random events
-       of the control unit testbench keep every line position at or right of
-       element 0
+top-accuracy`` (seed 1) in the model alone, each case with interpolator set 0
+at fs/8 and set 1 at fs/4. With one table for both bands the top-level run
+was bit-exact with the model and 6 of 36 depth bands missed, all in speckle
+in the first 256 samples of a line (worst 49.8 dB at fs/8 and 38.3 dB at
+fs/4), because the table left 55 to 57 dB at fs/8 and 39 to 44 dB at fs/4 on
+top of the delay step. With two sets the interpolator part is 72 dB or more
+at fs/8 and 42 to 47 dB at fs/4. The 1/128-sample delay step (53 to 56 dB at
+fs/8 and 45 to 50 dB at fs/4 in speckle) then sets the figure, and the worst
+band at fs/4 keeps 0.2 dB of margin.
 
 Not built
 ---------

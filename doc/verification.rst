@@ -97,7 +97,9 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
        band of 256 samples, split into delay step, interpolator and fixed
        point: linear, convex and phased probes, focused and plane-wave
        transmits, 40 and 10 MS/s, points on the lines and speckle, pulses
-       centred at fs/8 (target 50 dB) and fs/4 (target 40 dB). A band more
+       centred at fs/8 (target 50 dB, interpolator set 0) and fs/4 (target
+       40 dB, set 1), each scene scaled to an echo peak of at most 6,000
+       codes so that the ADC never clips. A band more
        than 30 dB below the rms of its whole line is shown but not judged.
        ``+long`` runs twelve deeper cases with more lines
    * - ``throughput``
