@@ -28,6 +28,8 @@ Failing tests
        asserts ``afe_rst_n`` while the frame clocks run, so the write half
        starts from its random pointers and handshake levels. It passes from
        zero initial state.
+     - not yet run at the top level with the two interpolator sets. With one
+       set, 6 of its 36 depth bands missed the target (see below)
    * - ``top-compound_inflight``
      - the seed check ``a_seed_not_overwritten`` of ``hbf_dly_chk`` fires in
        a sequence of short compounding events: the first seeds of an event
@@ -100,13 +102,14 @@ Missed targets
      - Best figure
      - Measured by
    * - Output error at least 50 dB below output RMS up to fs/8
-     - whole lines 53.0 to 55.1 dB (points) and 50.6 to 53.3 dB (speckle),
-       worst band 48.6 dB (phased probe, focused, speckle, depth 0 to 255)
+     - met in the model: whole lines 56.7 to 61.2 dB (points) and 52.9 to
+       56.1 dB (speckle), worst band 51.4 dB; the top-level run with two sets
+       is pending
      - ``make -C dv/model accuracy``
    * - Output error at least 40 dB below output RMS up to fs/4
-     - whole lines 41.8 to 42.6 dB (points) and 38.3 to 41.3 dB (speckle),
-       worst band 38.3 dB (convex probe, focused, 10 MS/s, speckle, depth 0
-       to 255)
+     - met in the model: whole lines 43.8 to 45.0 dB (points) and 40.2 to
+       43.5 dB (speckle), worst band 40.2 dB (convex probe, focused, 10 MS/s,
+       speckle, depth 0 to 255); the top-level run with two sets is pending
      - ``make -C dv/model accuracy``
 
    * - Lanes idle no more than 64 cycles per event beyond the sample-period
@@ -148,6 +151,16 @@ Known defects
        ``hbf_geom`` and the span rule both use that origin. The random events
        of the control unit testbench keep every line position at or right of
        element 0
+``make -C dv/model accuracy`` runs the cases and scenes of ``make
+top-accuracy`` (seed 1) in the model alone, each case with interpolator set 0
+at fs/8 and set 1 at fs/4. With one table for both bands the top-level run
+was bit-exact with the model and 6 of 36 depth bands missed, all in speckle
+in the first 256 samples of a line (worst 49.8 dB at fs/8 and 38.3 dB at
+fs/4), because the table left 55 to 57 dB at fs/8 and 39 to 44 dB at fs/4 on
+top of the delay step. With two sets the interpolator part is 72 dB or more
+at fs/8 and 42 to 47 dB at fs/4. The 1/128-sample delay step (53 to 56 dB at
+fs/8 and 45 to 50 dB at fs/4 in speckle) then sets the figure, and the worst
+band at fs/4 keeps 0.2 dB of margin.
 
 Synthesis timing
 ----------------

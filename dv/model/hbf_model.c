@@ -5,11 +5,14 @@
 
 static int reset_epoch;
 
-/* the interpolator's last row resets to the one-sample delay, an impulse in
- * tap 4, and rows 0 to 15 to zero */
+/* the last row of both interpolator sets resets to the one-sample delay, an
+ * impulse in tap 4, and rows 0 to 15 to zero */
 static void interp_reset(void)
 {
-  hbf.interp[HBF_PHASES][HBF_WINDOW_PRE + 1] = 16384;
+  int set;
+
+  for (set = 0; set < HBF_INTERP_SETS; set++)
+    hbf.interp[set][HBF_PHASES][HBF_WINDOW_PRE + 1] = 16384;
 }
 
 void hbf_model_init(int groups, int engines, int bank_words)
@@ -35,6 +38,7 @@ void hbf_model_init(int groups, int engines, int bank_words)
   hbf_scene_state.noise_rms = 0;
   hbf_scene_state.centre_khz = 0;
   hbf_scene_state.bandwidth_percent = 60;
+  hbf_scene_state.peak_limit = 0;
   reset_epoch++;
   hbf.epoch = reset_epoch;
 }
@@ -56,6 +60,12 @@ void hbf_model_scene_level(int amplitude, int noise_rms)
 {
   hbf_scene_state.amplitude = amplitude;
   hbf_scene_state.noise_rms = noise_rms;
+  hbf_scene_state.generation++;
+}
+
+void hbf_model_scene_peak_limit(int codes)
+{
+  hbf_scene_state.peak_limit = codes;
   hbf_scene_state.generation++;
 }
 

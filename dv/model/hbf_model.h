@@ -40,8 +40,8 @@ extern "C" {
 void hbf_model_init(int groups, int engines, int bank_words);
 
 /* core reset: registers, sequencer, output state and the row count return
- * to reset values. offsets and interpolator rows 0 to 15 clear, row 16
- * returns to the one-sample delay, the probe
+ * to reset values. offsets and rows 0 to 15 of both interpolator sets
+ * clear, row 16 of both returns to the one-sample delay, the probe
  * table returns to its reset entries, and the element, window and I/Q
  * tables and the memory image are kept. trigger numbers of this interface
  * keep counting while TRIGGER_COUNT restarts */
@@ -93,6 +93,12 @@ void hbf_model_scene(int kind, unsigned seed);
 /* peak ADC code of the strongest echo (2000 after init) and rms of the
  * added noise in codes (0 after init). accuracy runs need noise 0 */
 void hbf_model_scene_level(int amplitude, int noise_rms);
+
+/* largest echo of every later trigger in ADC codes, 0 for no limit. a
+ * trigger whose unrounded echo over the rows its event reads would exceed
+ * it has its whole echo scaled down to that peak, so that no case clips
+ * the ADC whatever its scatterers add up to */
+void hbf_model_scene_peak_limit(int codes);
 
 /* transmit pulse: gaussian-modulated sine of centre_khz with a -6 dB
  * bandwidth of bandwidth_percent of the centre. centre_khz 0 takes the

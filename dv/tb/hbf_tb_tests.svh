@@ -262,6 +262,7 @@
   localparam int ACCURACY_BAND = 256;
   localparam int ACCURACY_BANDWIDTH = 60;
   localparam real ACCURACY_WEAK_BAND_DB = 30.0;
+  localparam int ACCURACY_PEAK = 6000;
   int accuracy_probe[ACCURACY_CASES] = '{0, 0, 1, 1, 2, 2, 0, 0, 1, 1, 2, 2};
   int accuracy_mode[ACCURACY_CASES] = '{0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1};
   int accuracy_rate[ACCURACY_CASES] = '{
@@ -350,20 +351,25 @@
 
     if (long_run) watchdog_cycles = 20_000_000;
     else watchdog_cycles = 4_000_000;
+    // Each case has a second entry with interpolator set 1, which software
+    // selects for centres above fs/8. The sequence runs the set-0 entries
+    // with the fs/8 pulses and the set-1 entries with the fs/4 pulses.
     prepare();
-    for (int entry = 0; entry < cases; entry++) begin
-      accuracy_fields(entry, lines);
-      set_field("line_base", entry * lines);
-      set_field("frame_first", entry == 0);
-      set_field("frame_last", entry == cases - 1);
+    for (int entry = 0; entry < 2 * cases; entry++) begin
+      accuracy_fields(entry % cases, lines);
+      set_field("interp_set", entry / cases);
+      set_field("line_base", (entry % cases) * lines);
+      set_field("frame_first", entry % cases == 0);
+      set_field("frame_last", entry % cases == cases - 1);
       write_current(entry);
     end
-    start(cases);
+    start(2 * cases);
     for (int number = 0; number <= total; number++) begin
       if (number < total) begin
         int scene = (number / cases < 2) ? SCENE_LINE_POINTS : SCENE_SPECKLE;
         int divisor = (number / cases) % 2 ? 4 : 8;
         hbf_model_scene_level((scene == SCENE_SPECKLE) ? 1200 : 1000, 0);
+        hbf_model_scene_peak_limit(ACCURACY_PEAK);
         hbf_model_scene_pulse(accuracy_rate[number % cases] / divisor, ACCURACY_BANDWIDTH);
         hbf_model_scene(scene, seed + number);
         fire();
