@@ -320,7 +320,7 @@ void hbf_event_run(struct hbf_trigger *trigger)
   static struct line_walker walker;
   struct ring_view view;
   int depth = event_depth(trigger);
-  int ring_depth = 8 * hbf.bank_words;
+  int ring_depth = 16 * (hbf.bank_words - 1);
   int invalid = 0;
   int port;
   int line;

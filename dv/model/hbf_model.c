@@ -26,7 +26,7 @@ void hbf_model_init(int groups, int engines, int bank_words)
     hbf.history[i].number = -1;
   hbf.groups = groups > 0 && groups <= 8 ? groups : 8;
   hbf.engines = engines > 0 && engines <= hbf.groups ? engines : hbf.groups;
-  hbf.bank_words = bank_words > 0 ? bank_words : 264;
+  hbf.bank_words = bank_words > 0 ? bank_words : 256;
   hbf.channels = hbf.groups * HBF_LANES;
   hbf.last_started = -1;
   hbf_control_reset();
@@ -129,6 +129,13 @@ int hbf_model_event_lines(int trigger_number)
   struct hbf_trigger *trigger = started(trigger_number);
 
   return trigger && trigger->has_event ? (int)trigger->event.lines : 0;
+}
+
+int hbf_model_event_elements(int trigger_number)
+{
+  struct hbf_trigger *trigger = started(trigger_number);
+
+  return trigger && trigger->has_event ? trigger->geometry.elements : 0;
 }
 
 void hbf_model_port_lost(int trigger_number, int port, int row)

@@ -123,6 +123,7 @@ int hbf_model_event_index(int trigger_number);
 int hbf_model_event_fs_khz(int trigger_number);
 int hbf_model_event_rows(int trigger_number);
 int hbf_model_event_lines(int trigger_number);
+int hbf_model_event_elements(int trigger_number);
 
 /* events */
 

@@ -281,7 +281,7 @@ static void write_event(int entry, const hbf_event_t *event)
 
 static void setup_block(int slots)
 {
-  hbf_model_init(8, 8, 264);
+  hbf_model_init(8, 8, 256);
   load_tables(17);
   load_probe(0, HBF_KIND_LINEAR, 128, 300e-6, 0.0);
   load_probe(1, HBF_KIND_CONVEX, 128, 400e-6, 50e-3);
@@ -1073,7 +1073,7 @@ static void check_reduced(void)
   int line;
   int depth;
 
-  hbf_model_init(2, 2, 72);
+  hbf_model_init(2, 2, 64);
   load_tables(16);
   expect(interp_table[1][16][4] == 16384 && interp_table[1][16][0] == 0 && interp_table[1][16][7] == 0, "last row is the reset impulse",
          interp_table[1][16][4], 16384);

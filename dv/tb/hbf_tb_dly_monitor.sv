@@ -71,8 +71,11 @@ module hbf_tb_dly_monitor
       return;
     end
 
+    // a channel past the probe's last element has no specified delay
     for (int lane = 0; lane < LANES; lane++) begin
       int channel = tag.group * LANES + lane;
+      if (channel >= hbf_tb_pkg::hbf_model_event_elements(trigger_number)) continue;
+      begin
       int seen = int'($signed(dly.out_index[lane])) * FRAC_STEPS + int'(dly.out_frac[lane]);
       int expected = hbf_tb_pkg::hbf_model_delay_fixed(trigger_number, line, channel, tag.depth);
       hbf_tb_pkg::dly_checks++;
@@ -99,6 +102,7 @@ module hbf_tb_dly_monitor
           ) != 0) begin
         real exact = hbf_tb_pkg::hbf_model_delay_exact(trigger_number, line, channel, tag.depth);
         hbf_tb_pkg::note_delay_error(real'(seen) / real'(FRAC_STEPS) - exact);
+      end
       end
     end
   endfunction

@@ -100,6 +100,7 @@ package hbf_tb_pkg;
     int channel,
     int depth
   );
+  import "DPI-C" function int hbf_model_event_elements(input int trigger_number);
   import "DPI-C" function int hbf_model_weight(
     int trigger_number,
     int line,

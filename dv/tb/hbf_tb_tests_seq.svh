@@ -675,10 +675,10 @@
     expect_swap(3, 0, 1, 10);
   endtask
 
-  // an event whose span fills the ring to its delay span, back to back
+  // an event whose span is the checker's limit of 2,048 rows, back to back
   task automatic test_ring_span();
     int elements = (CHANNELS < 128) ? CHANNELS : 128;
-    int rows = RING_DEPTH - 64;
+    int rows = 2048;
     int angle;
     int span;
     int samples = 3072;
