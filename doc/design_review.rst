@@ -73,8 +73,9 @@ listed in the known issues.
        batch and the readiness lag. Checking every 256th depth misses a span
        peak between checkpoints.
      - high
-     - Rings of 2,112 samples. The checker evaluates the aperture-saturation
-       depth and both sides of a focal crossing too.
+     - Rings of 2,112 samples, now 4,080 with two samples per bank word.
+       The checker evaluates the aperture-saturation depth and both sides of
+       a focal crossing too.
      - ring size: ``top-ring_wrap``; span rule: ``unit-ctl`` (spans of
        2,048 and 2,049 rows, a peak at a focal crossing and one at the
        aperture limit between checkpoints)
@@ -120,9 +121,11 @@ listed in the known issues.
      - A tracker search one unit at a time needs up to 32 dependent steps,
        about 42 ns against a 24 ns revisit interval.
      - medium
-     - Depth step fixed at 8 units, and the new distance found by a 7-step
-       binary search of shift-and-add compares.
-     - planned: ``make synth`` timing of the tracker loop (not written yet)
+     - Depth step fixed at 8 units, and the new distance found by a binary
+       search of shift-and-add compares, now 10 steps at 1/32 unit, two
+       steps per cycle.
+     - planned: ``make synth`` timing of the tracker loop (the full-size run
+       has not completed)
    * - 14
      - The readiness bound follows the largest window end of the weighted
        lanes, but an element entering the aperture or the directivity cutoff
@@ -131,8 +134,7 @@ listed in the known issues.
      - high
      - ``hbf_geom`` supplies a per-line entry step that the engine adds to
        the bound. The ring margin includes it.
-     - planned: f-number 0.5 plane-wave event at full rate with no unwritten
-       window
+     - ``top-fnum05_plane``
    * - 15
      - A swap or a skipped trigger inside a compound frame leaves a reserved
        descriptor entry that is never released, or lets a later angle add to
@@ -151,7 +153,7 @@ listed in the known issues.
      - high
      - The loss timeout is a field of each event, so it follows the event's
        sample rate.
-     - ``unit-ingress`` (loss timeout); top-level dropout test planned
+     - ``unit-ingress`` (loss timeout), ``top-dropout_40``
    * - 17
      - The core copy of the trigger opens the gather window before any port
        can have captured its mark, so every port is judged to have lost a
@@ -225,7 +227,7 @@ reviewer who had no part in it.
      - high
      - ``hbf_geom`` supplies the entry step with the first seeds, and the
        engine adds it to the bound.
-     - planned: a top-level f-number 0.5 plane-wave test at full rate
+     - ``top-fnum05_plane``
 
 Ring words of two samples
 -------------------------

@@ -214,6 +214,11 @@ static int64_t event_span(const hbf_event_t *event)
     span_keep(span_at(fixed, n), &largest);
   if (samples > 0)
     span_keep(span_at(fixed, samples - 1), &largest);
+  if (fixed->lines > 0 && fixed->line[0].ap_half_step > 0) {
+    n = ceil_divide((int64_t)fixed->elements_capped << 23, fixed->line[0].ap_half_step);
+    if (n < samples)
+      span_keep(span_at(fixed, n), &largest);
+  }
 
   for (l = 0; l < fixed->lines && l < HBF_MAX_LINES; l++) {
     const struct hbf_fixed_line *line = &fixed->line[l];

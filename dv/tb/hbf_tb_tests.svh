@@ -724,8 +724,8 @@
     wait_rows(hbf_model_event_rows(2) + gap_margin - 4);
     hbf_tb_sw_swap(1);
     apply_writes();
-    fire();
     wait_swap();
+    fire();
     fire();
     fire();
     wait_bound();

@@ -3,7 +3,7 @@
 Hornblende-BF is a 128-channel digital receive beamformer for the front-end
 ASIC of a medical ultrasound scanner, written in SystemVerilog. It takes
 14-bit RF from eight AFE ports, aligns every channel to the transmit trigger,
-forms up to 8 lines at 40 MS/s or 32 lines at 10 MS/s with delays to 1/16
+forms up to 8 lines at 40 MS/s or 32 lines at 10 MS/s with delays to 1/128
 sample and dynamic apodization computed on the fly in fixed point, and writes
 RF or baseband I/Q to DRAM over AXI4, with coherent compounding of transmit
 angles.
@@ -11,7 +11,7 @@ angles.
 ```
  afe[8] --> hbf_ingress --> hbf_store --> hbf_xbar --> hbf_engine x 8 --> hbf_sum --> hbf_iq --> hbf_out --> AXI4 master
  (frame     (CDC FIFOs,     (128 rings    (rotating    (hbf_dly,          (adder     (NCO,      (blocks,
-  clocks)    alignment,      of 2,112      group        hbf_apod,          trees,     decimating compounding,
+  clocks)    alignment,      of 4,080      group        hbf_apod,          trees,     decimating compounding,
              offset, mask)   samples)      access)      hbf_interp)        merge)     FIR)       descriptors)
                                                            ^
  tx_trigger                                     hbf_geom --+ seeds and line setup
@@ -24,14 +24,19 @@ angles.
   Gray-pointer dual-clock FIFO with a reset handshake.
 - Trigger alignment of all 128 channels, per-channel offset, channel mask,
   ADC test-pattern check and lost-clock detection.
+- Rings of 4,080 readable samples per channel, each bank one ASAP7 macro
+  with two samples per word.
 - Delays computed per event from element-position tables, the line geometry,
   the transmit mode and a programmable speed of sound, tracked per sample
-  with adds only and rounded once to 1/16 sample.
-- 8-tap, 16-phase interpolation, expanding aperture with a 256-entry window
-  and a directivity cutoff, 40-bit accumulation and 24-bit RF.
+  in 1/32 unit with adds only and rounded once to 1/128 sample.
+- 8-tap interpolation from two loadable tables of 17 rows, chosen per event,
+  with a linear blend of neighbouring rows for the 3-bit sub-phase.
+- Expanding aperture with a 256-entry window and a directivity cutoff, 40-bit
+  accumulation and 24-bit RF.
 - Baseband mixing and decimating FIR, line headers, compounding by
   read-modify-write and a frame-descriptor ring.
-- An event sequence table of 64 entries with a shadow copy and a checker.
+- An event sequence table of 64 entries with a shadow copy and a checker of
+  ranges, lane capacity and the 2,048-sample delay span.
 
 ## Layout of the repository
 
@@ -58,8 +63,10 @@ make elab          # Yosys structural checks on the full and reduced builds
 make test          # every unit testbench, the model check and every top-level test
 make regress       # the same at seeds 1 to 4, every top-level test at full size
 make unit-NAME     # one unit testbench in dv/unit/NAME (SEED=N)
-make top-NAME      # one top-level test (SIZE=full or reduced, SEED=N)
+make top-NAME      # one top-level test (SEED=N), at full size
 make mutants       # planted faults against the unit tests of their rows
+make synth         # full-size synthesis and slow-corner timing, outside CI
+make synth-unit-NAME  # one unit synthesized alone at full size, outside CI
 ```
 
 Every simulation starts from random initial state, seeded by `SEED`. Each
