@@ -230,7 +230,7 @@ void hbf_memory_expect_clear(void);
 
 /* one trigger: its event, what the pins showed and the results */
 #define HBF_TRIGGER_HISTORY 64
-#define HBF_TRIGGER_KEEP 4
+#define HBF_TRIGGER_KEEP 16
 #define HBF_MAX_AXI_ERRORS 64
 
 struct hbf_trigger {
