@@ -217,7 +217,7 @@ def run(workdir, only):
         return False
     surviving = {name.removeprefix("mutant-") for name in listed("Surviving planted faults", "mutant-")}
     failing_tests = listed("Failing tests", "")
-    waived = [row["id"] for row in table if row["waiver"] != "-"]
+    waived = [row["id"] for row in table if row["active"] == "yes" and row["waiver"] != "-"]
 
     # A row whose test fails without the fault cannot show a kill, and only
     # unit tests rebuild the unit alone. A test with its own arguments (a

@@ -74,20 +74,22 @@ testbench is built once per size and rebuilt only when a source changed.
 Top-level tests and their sizes are listed in `dv/tests/top_tests.txt`.
 
 `bash .ci/run`, which installs the tools and runs the steps of `make ci`,
-was run once, limited to two cores, in a clean clone of this
-branch on the shared development machine, at a load average of about 25 on
+was run once limited to two cores, in a clean clone of an earlier state of
+this tree, on the shared development machine at a load average of about 25 on
 its 8 cores, so every figure below is slower than on an idle two-core machine:
 
 ```
 env -i HOME= PATH=$PATH FULLSIZE_LOCK=/tmp/hbf-fullsize.lock taskset -c 0,1 bash .ci/run
 ```
 
-The run did not give a complete figure, and it ended with 42 passed and 27
-failed. Its full-size build waited for the lock that the machine's users
-share, and it was then stopped by the 20-minute limit that the test runner
-applied to builds at the time (builds now have an hour), so none of the 26
+That run did not give a complete figure, and it ended with 42 passed and 27
+failed. Its full-size build waited for a lock that the machine's users
+shared, and it was then stopped by the 20-minute limit that the test runner
+applied to builds at the time (builds now have an hour), so none of the
 top-level tests ran. The 30-minute budget on two cores is therefore not yet
-shown.
+shown. On 8 cores the full-size top-level build of the present tree took
+about 25 minutes, most of it one compiler process on one group of generated
+files.
 
 | Stage | Wall time |
 | --- | --- |
@@ -103,27 +105,31 @@ shown.
 
 ## Measured results
 
-Figures from the full-size design in simulation, seed 1, and from the
-synthesis of single units at full size (ASAP7, slow corner, 333 MHz, before
-placement). The whole block has not been synthesized yet and layout has not
-been run.
+Figures from the full-size design in simulation, seed 1, from the `make ci`
+run of this tree, and from the synthesis of single units at full size
+(ASAP7, slow corner, 3.0 ns, before placement), run with the settings of
+`make synth-unit-NAME` on a copy of the tree. The whole block has not been
+synthesized and layout has not been run.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| delay error against the double-precision round-trip delay, linear probe sweep | at most 0.0448 sample, mean 0.0005, mean magnitude 0.0160, over 13,040,346 weighted lane delays | 1/16 sample (0.0625) | `make top-delay_sweep` |
-| delay error, linear, convex and phased probes, all transmit modes, depths to 16,384 | at most 0.735/16 sample over 48,516,096 lane delays | 1/16 sample | `make unit-dly` |
-| output against the C model | bit-exact in every test that compares the DRAM image | bit-exact | `make test` |
-| output error below output RMS, fs/8 (points, speckle) | 36.3 dB, 31.5 dB (missed) | 50 dB | `make top-accuracy` |
-| output error below output RMS, fs/4 (points, speckle) | 29.3 dB, 28.5 dB (missed) | 40 dB | `make top-accuracy` |
-| 8 lines at 40 MS/s with compounding, 500 ns DRAM latency, write-ready low on 12,363 of 24,851 write cycles | no sample dropped, image bit-exact | no sample dropped | `make top-throughput` |
-| `hbf_iq` alone: cells, area, macros, worst setup slack at 3.0 ns | 345,115 cells, 49,056 um2, 64 macros, +764 ps | no negative slack | `make synth-unit-hbf_iq` |
-| `hbf_out` alone: cells, area, macros, worst setup slack at 3.0 ns | 44,777 cells, 12,437 um2, 28 macros, +1,199 ps | no negative slack | `make synth-unit-hbf_out` |
-| `hbf_sum` alone: cells, area, macros, worst setup slack at 3.0 ns | 60,000 cells, 9,101 um2, no macros, +1,559 ps | no negative slack | `make synth-unit-hbf_sum` |
+| delay error against the double-precision round-trip delay, linear probe sweep | at most 0.0062 sample, mean 0.00098, mean magnitude 0.0021, over 13,002,936 weighted lane delays | 1/16 sample (0.0625) | `make top-delay_sweep` |
+| delay error, linear, convex and phased probes, all transmit modes, depths to 16,384 | at most 0.0946/16 sample, mean magnitude 0.0326/16, over 10,767,360 lane delays, bit-exact with the reference | 1/16 sample | `make unit-dly` |
+| output against the C model | bit-exact in every passing test that compares the DRAM image, and in `top-accuracy` | bit-exact | `make test` |
+| output error below output RMS, fs/8, whole lines (points, speckle) | 56.7 to 62.0 dB, 51.5 to 56.8 dB, every depth band met | 50 dB | `make top-accuracy` |
+| output error below output RMS, fs/4, whole lines (points, speckle) | 43.7 to 44.8 dB, 38.7 to 43.6 dB, 35 of 36 depth bands met (missed) | 40 dB | `make top-accuracy` |
+| 8 lines at 40 MS/s with compounding, 500 ns DRAM latency, write-ready low on 12,256 of 24,744 write cycles | no sample dropped, image bit-exact | no sample dropped | `make top-throughput` |
+| `hbf_iq` alone: cells, area, macros, worst setup slack | 345,115 cells, 49,056 um2, 64 macros, +764 ps | no negative slack | `make synth-unit-hbf_iq` settings |
+| `hbf_out` alone: cells, area, macros, worst setup slack | 44,777 cells, 12,437 um2, 28 macros, +1,199 ps | no negative slack | `make synth-unit-hbf_out` settings |
+| `hbf_sum` alone: cells, area, macros, worst setup slack | 60,000 cells, 9,101 um2, no macros, +1,559 ps | no negative slack | `make synth-unit-hbf_sum` settings |
+| `hbf_engine` alone, before the last interpolator and tracker changes | 530,743 cells, 91,276 um2, 119 macros, -2,533 ps (missed) | no negative slack | `make synth-unit-hbf_engine` settings |
 
 ## Known issues
 
-`doc/known_issues.rst` lists the failing tests, the missed targets and what is
-not built yet. The main ones: the output-accuracy target is missed, one
-compounding sequence trips a seed check in `hbf_dly`, the configuration
-checker has no delay-span rule yet, and coverage, formal, synthesis and layout
-are not part of the flow yet.
+`doc/known_issues.rst` lists the failing tests, the missed targets, the known
+defects and what is not built yet. The main ones: one depth band of the
+output-accuracy target at fs/4 is missed, the random, reset and 64-event
+sequence tests at the top level fail, `hbf_engine` misses 333 MHz before
+placement, the top level does not run at the reduced size, and coverage,
+formal, the full-size synthesis, layout and the Murphi models are not part of
+the flow yet.
