@@ -40,6 +40,12 @@ Failing tests
        requires none. The trigger spacing or the latency of the test must
        change, and the serialized reads are a throughput weakness of
        ``hbf_out`` at long latencies.
+   * - ``top-geometry_sweep``
+     - The delay monitor reports 299,520 lane delays that differ from the
+       model, starting at trigger 6, line 2, depth 0, where channels 63 to
+       72 show 3,137,808/128 and 3,798,094/128 in turn and the model
+       expects 0. Line 2 of every event starts on an element, so this is the
+       zero-distance case of the seventh event. Not diagnosed.
    * - ``top-mixed64``
      - The checker ``a_prep_hold`` of ``hbf_ctl_chk`` fires at 1,055 us
        (seed 1), and every engine reports trigger 23 starting at slot 1.
