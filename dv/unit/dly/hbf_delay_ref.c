@@ -2,6 +2,8 @@
 #include <stdint.h>
 #include <string.h>
 
+#include "../common/hbf_cordic_ref.h"
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -13,12 +15,6 @@ enum { TX_FOCUSED = 0, TX_PLANE = 1, TX_DIVERGING = 2 };
 
 #define MAX_LINES 32
 #define ELEMENTS 128
-
-static const int64_t atan_table[28] = {
-    421657428, 248918915, 131521918, 66762579, 33510843, 16771758, 8387925,
-    4194219,   2097141,   1048575,   524288,   262144,   131072,   65536,
-    32768,     16384,     8192,      4096,     2048,     1024,     512,
-    256,       128,       64,        32,       16,       8,        4};
 
 static struct {
   int kind, count;
@@ -59,53 +55,6 @@ static int64_t scale_pos(int64_t v) { return (int64_t)asr128((i128)v * scale + (
 static int64_t round_dist(int64_t d2) { return (int64_t)((isqrt64((uint64_t)d2 >> 8) + 1) >> 1); }
 
 static int64_t residual(int64_t d2, int64_t q) { return d2 - 1024 * (q * q - q) - 256; }
-
-static void rot(int64_t theta, int64_t *sine, int64_t *cosine) {
-  int flip = 0;
-  if (theta > 843314857) {
-    theta -= 1686629713;
-    flip = 1;
-  } else if (theta < -843314857) {
-    theta += 1686629713;
-    flip = 1;
-  }
-  int64_t x = 652032874, y = 0, z = theta;
-  for (int i = 0; i < 28; i++) {
-    int64_t xs = asr(x, i), ys = asr(y, i);
-    if (z >= 0) {
-      x -= ys;
-      y += xs;
-      z -= atan_table[i];
-    } else {
-      x += ys;
-      y -= xs;
-      z += atan_table[i];
-    }
-  }
-  if (flip) {
-    x = -x;
-    y = -y;
-  }
-  *sine = asr(y + 32, 6);
-  *cosine = asr(x + 32, 6);
-}
-
-static int64_t vec(int64_t x, int64_t y) {
-  int64_t z = 0;
-  for (int i = 0; i < 28; i++) {
-    int64_t xs = asr(x, i), ys = asr(y, i);
-    if (y >= 0) {
-      x += ys;
-      y -= xs;
-      z += atan_table[i];
-    } else {
-      x -= ys;
-      y += xs;
-      z -= atan_table[i];
-    }
-  }
-  return z;
-}
 
 static int64_t rhe(i128 z, int shift) {
   i128 k = asr128(z, shift);
@@ -204,7 +153,7 @@ void hbf_ref_event(int tx_mode, int lines, int samples, int fs_khz, int sound_mp
   tx_x = scale_pos(cfg.tx_origin_x);
   src_x = scale_pos(cfg.tx_source_x);
   src_z = scale_pos(cfg.tx_source_z);
-  rot((int64_t)cfg.tx_angle * 32768, &tx_s, &tx_c);
+  cordic_rotate((int64_t)cfg.tx_angle * 32768, &tx_s, &tx_c);
   int64_t dsx = src_x - tx_x;
   int64_t r8 = (int64_t)((isqrt64((uint64_t)(4 * (dsx * dsx + src_z * src_z))) + 1) >> 1);
   tx_base = (cfg.tx_mode == TX_FOCUSED) ? (r8 << 12) : (cfg.tx_mode == TX_DIVERGING) ? -(r8 << 12) : 0;
@@ -226,9 +175,9 @@ void hbf_ref_event(int tx_mode, int lines, int samples, int fs_khz, int sound_mp
     int64_t theta = ln->steer * 32768;
     if (probe.kind == PROBE_CONVEX) {
       int64_t cz = scale_pos(-probe.radius);
-      theta += vec((ln->oz - cz) * 65536, ln->ox * 65536);
+      theta += cordic_vector((ln->oz - cz) * 65536, ln->ox * 65536);
     }
-    rot(theta, &ln->dx, &ln->dz);
+    cordic_rotate(theta, &ln->dx, &ln->dz);
     ln->n2 = ln->dx * ln->dx + ln->dz * ln->dz;
     ln->s2 = (ln->n2 + (1 << 21)) >> 22;
 
