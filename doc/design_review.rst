@@ -174,8 +174,9 @@ listed in the known issues.
        is not held by the hazard guard, so two angles read the same old
        block and one contribution is lost.
      - high
-     - A block address is held from the issue of its compounding read until
-       its write response.
+     - A block address is held from the cycle its block takes a place in the
+       output unit until its write response, and a compounding read waits
+       for the newest earlier place of its block.
      - ``top-compound_inflight``, ``unit-out``
 
 Delay resolution of 1/128 sample
@@ -386,3 +387,121 @@ batches, the reduced ring at its wrap, the crossbar rotation, the credit
 count, the result order, the rate rule, the engine capacity, the seed
 release and the unchanged full-size figures were worked through with no
 fault.
+
+Pipelined seed preparation
+--------------------------
+
+The preparation of ``hbf_geom`` was changed to event constants in parallel,
+two line-constant stages, an unrolled CORDIC and dividers of two quotient
+bits per cycle, so that the first seeds of an event follow at the rate of the
+seed jobs. The change was given with the requirements to one reviewer who
+had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - A 32-sample event of one line at 40 MS/s before an 8-line event
+       leaves engine 7 idle for at least 281 cycles, because the next
+       preparation waits until every engine has left the event before, and
+       only ``prep_done`` was bounded.
+     - medium
+     - Every line has its own setup bound, and the delay page states how
+       long the preceding event must run for the event-switch target to hold.
+       A shorter preceding event is a stated limit.
+     - ``unit-geom``, ``unit-seed_load``, ``mixed64``
+   * - G2
+     - The verification table claimed checks of the preparation time that
+       the testbenches did not make.
+     - medium
+     - The checks were written, and the table gives what ran.
+     - ``unit-geom``, ``unit-seed_load``
+   * - G3
+     - A reset at cycle 60 of a 32-line convex preparation, with lines in the
+       CORDIC and the dividers, was neither specified nor tested.
+     - low
+     - A reset clears the valid bit of every preparation stage, and a unit
+       case resets in the middle of a preparation.
+     - ``unit-geom``
+   * - G4
+     - The base item and the ray stage's two element reads could meet on
+       the even table port in cycles 29 to 31.
+     - low
+     - The cycles of both are named.
+     - specification
+   * - G5
+     - The cycle table read as exact figures for every event.
+     - low
+     - The table is an example, and the bounds are the rule.
+     - specification
+   * - G6
+     - A skipped 32-line event that every engine had left still ran its
+       whole preparation and delayed the next event by up to 2,451 cycles.
+     - low
+     - An event that every engine has left at ``prep_start`` is counted and
+       issues no seed jobs.
+     - ``unit-seed_load``
+
+The stage times, the divider widths, the re-seed priority, the line order,
+the hand-over register and job queue depths, the two seed buffers, the
+skipped-event delivery, the first event after reset, the configuration
+checker's copy of the line stage and the path lengths against 3.0 ns were
+worked through with no fault.
+
+Newest-write hazard guard
+-------------------------
+
+The output unit's hazard guard was relaxed so that a compounding read waits
+only for the newest earlier write of its own block. The rule and its RTL were
+given to one reviewer who had no part in them. The RTL was found to follow
+the specification, and the faults were in the documents and the model runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - The results table of the compounding protocol gave the state count of
+       the pipeline model's older guard for ``pipe_rtl``.
+     - low
+     - The table gives a new run of ``make model``.
+     - ``make model``
+   * - O2
+     - With two angles, no model run reaches a read whose block has two
+       earlier places, so a guard that waits for the oldest of them passes
+       as well.
+     - medium
+     - ``pipe_rtl_3`` runs the unit's guard with three angles and a cover
+       for that case, and ``pipe_oldest_match`` shows that the oldest-match
+       guard fails there.
+     - ``make model``
+   * - O3
+     - Row 19 held the address from the issue of the compounding read. With
+       a read held in its queue, the next angle's place would then commit
+       with no wait and both reads would merge onto the same old data.
+     - medium
+     - The row states the rule of the specification and the RTL.
+     - ``unit-out``
+   * - O4
+     - The DRAM page said that ``strm.ready`` falls while all 64 places are
+       taken, which the RTL does not do.
+     - low
+     - The sentence was removed. The places fill through the gather buffer.
+     - specification
+
+A block read while the previous angle's write is in flight, a third angle on
+the same block, two direct writes of one block, a write whose address has not
+issued, error responses, full read and write queues, dropped and closed
+frames, the descriptor write, the core reset and the wrap of the slot pointer
+were worked through with no fault.

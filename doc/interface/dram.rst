@@ -70,8 +70,7 @@ The unit takes at most one stream word per cycle. Samples are gathered in a
 buffer that holds two blocks of every line, and up to 64 blocks and headers
 can wait between that buffer and their write responses. ``strm.ready`` is held
 low while the next sample of a line would overwrite a block that is still
-waiting, or while those 64 places are all taken. Backpressure never drops or
-reorders a word.
+waiting. Backpressure never drops or reorders a word.
 
 Compounding
 -----------

@@ -80,7 +80,10 @@ memory at its address handshake and a write commits at its response, the order
 in which a read that passes a write sees stale data. The model holds a gather
 block until the write response of its block, the longest that the stall rule
 allows. A second run (``pipe_rtl``) uses the rules of the unit described
-under Comparison with the RTL.
+under Comparison with the RTL. With two angles no block ever has two earlier
+places, so a third run (``pipe_rtl_3``) checks the unit's rules with three
+angles of one line, where a read must wait for the newer of two writes of its
+block, and covers that case.
 
 Both models check:
 
@@ -192,55 +195,68 @@ threads search.
      - no error, every cover property reached
      - 684,592
      - 1,887,865
-     - 15 s
+     - 23 s
    * - ``pipe``
      - none
      - no error, every cover property reached
      - 501,828
      - 3,367,229
-     - 49 s
+     - 99 s
    * - ``pipe_rtl``
      - the guard and gather release of the unit
      - no error, every cover property reached
-     - 623,708
-     - 4,324,640
-     - 54 s
+     - 643,221
+     - 4,500,308
+     - 121 s
+   * - ``pipe_rtl_3``
+     - as above, with three angles of one line
+     - no error, every cover property reached
+     - 95,612
+     - 672,343
+     - 20 s
    * - ``msg_guard_from_data``
      - address held from the formed write data
      - two operations in flight on one block
-     - 57,895
-     - 134,837
-     - 1 s
+     - 66,872
+     - 160,474
+     - 0 s
    * - ``msg_lost_angle``
      - as above, without the ownership checks, three reads
      - block or header misses an angle
-     - 531,140
-     - 1,445,140
+     - 332,246
+     - 858,240
      - 4 s
    * - ``msg_ring_spare``
      - frame accepted while ``U + V < N``
      - reservations within the ring
-     - 148
-     - 177
-     - 1 s
+     - 249
+     - 341
+     - 0 s
    * - ``msg_early_descriptor``
      - descriptor not waiting for the frame's responses
      - header of another frame
-     - 113
-     - 126
+     - 85
+     - 102
      - 0 s
    * - ``pipe_no_guard``
      - no hazard guard
      - two operations in flight on one block
-     - 2,915
-     - 11,223
-     - 0 s
+     - 2,903
+     - 10,362
+     - 1 s
    * - ``pipe_early_descriptor``
      - descriptor not waiting for the frame's responses
      - header misses an angle
-     - 8,859
-     - 35,830
-     - 0 s
+     - 14,714
+     - 62,994
+     - 2 s
+   * - ``pipe_oldest_match``
+     - ``pipe_rtl_3`` with a read that waits for the oldest earlier place
+       of its block
+     - two operations in flight on one block
+     - 31,308
+     - 164,653
+     - 4 s
 
 Each counterexample is a directed case of ``unit-out``:
 

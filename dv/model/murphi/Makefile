@@ -21,6 +21,7 @@ models:
 	$(RUN) msg hbf_out_msg "" ""
 	$(RUN) pipe hbf_out_pipe "" ""
 	$(RUN) pipe_rtl hbf_out_pipe RTL_GUARD=true,GATHER_UNTIL_RESPONSE=false ""
+	$(RUN) pipe_rtl_3 hbf_out_pipe RTL_GUARD=true,GATHER_UNTIL_RESPONSE=false,ANGLES=3,LINES=1 ""
 
 # negative controls: each changed constant must make the named check fail,
 # while the models themselves must pass and reach every cover property
@@ -33,6 +34,9 @@ controls: models
 	$(RUN) msg_early_descriptor hbf_out_msg DESCRIPTOR_WAITS=false "header of another frame"
 	$(RUN) pipe_no_guard hbf_out_pipe GUARD=false "two operations in flight on one block"
 	$(RUN) pipe_early_descriptor hbf_out_pipe DESCRIPTOR_WAITS=false "misses an angle"
+	$(RUN) pipe_oldest_match hbf_out_pipe \
+		RTL_GUARD=true,GATHER_UNTIL_RESPONSE=false,ANGLES=3,LINES=1,OLDEST_MATCH=true \
+		"two operations in flight on one block"
 
 clean:
 	rm -rf $(BUILD)

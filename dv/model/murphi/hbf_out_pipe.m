@@ -17,9 +17,11 @@ const
   GATHER_UNTIL_RESPONSE : true;
 
   -- negative controls, each of which must make the check fail: no hazard
-  -- guard, a descriptor written before the responses of its frame
+  -- guard, a descriptor written before the responses of its frame, and a read
+  -- that waits for the oldest earlier place of its block instead of the newest
   GUARD : true;
   DESCRIPTOR_WAITS : true;
+  OLDEST_MATCH : false;
 
 type
   line_t : 0..LINES-1;
@@ -69,6 +71,7 @@ type
     stage : stage_t;
     data : content_t;
     wait : boolean;
+    wait_count : place_count_t;
   end;
 
   read_t : record
@@ -192,8 +195,23 @@ begin
   return PLACES;
 end;
 
+function earlier_matches(n : place_index_t) : place_count_t;
+var c : place_count_t;
+begin
+  c := 0;
+  for i : place_index_t do
+    if i < n then
+      if places[i].addr = places[n].addr then c := c + 1; end;
+    end;
+  end;
+  return c;
+end;
+
 function guarded(n : place_index_t) : boolean;
 begin
+  if RTL_GUARD & OLDEST_MATCH then
+    return places[n].wait & earlier_matches(n) = places[n].wait_count;
+  end;
   if RTL_GUARD then
     return places[n].wait
            & exists i : place_index_t do i < n & places[i].addr = places[n].addr end;
@@ -651,6 +669,14 @@ ruleset choice : 0..3; flag : boolean; ar_ready : boolean; aw_ready : boolean;
         end;
         p.wait := RTL_GUARD
                   & exists i : place_index_t do i < place_count & places[i].addr = p.addr end;
+        p.wait_count := 0;
+        if OLDEST_MATCH then
+          for i : place_index_t do
+            if i < place_count then
+              if places[i].addr = p.addr then p.wait_count := p.wait_count + 1; end;
+            end;
+          end;
+        end;
         assert place_count < PLACES "place overflow";
         places[place_count] := p;
         place_count := place_count + 1;
@@ -705,6 +731,12 @@ cover "every read outstanding" read_count = READS;
 cover "every write outstanding" write_count = WRITES;
 cover "stream held by a gather block"
   !GATHER_UNTIL_RESPONSE | (stream_valid & gather_blocked());
+cover "a place with two earlier places on its block"
+  ANGLES < 3
+  | exists n : place_index_t do exists i : place_index_t do exists j : place_index_t do
+      i < j & j < n & n < place_count
+      & places[i].addr = places[n].addr & places[j].addr = places[n].addr
+    end end end;
 cover "read held by the guard"
   read_count < READS & first_stage(WAIT_READ) < PLACES
   & guarded(first_stage(WAIT_READ) % PLACES);
