@@ -910,6 +910,8 @@ bit set, or when ``start_missing`` includes a port with any channel whose
 
 An engine has started a context when it shows it in ``eng_ctx`` with
 ``eng_busy`` set, or when its ``eng_ctx`` moves from that context to another.
+What an engine shows in one cycle counts for triggers from the next cycle on,
+so a trigger in the same cycle still finds the context not started by it.
 At most one triggered event is pending, so a trigger that arrives while the
 newest triggered context is allocated and not yet started by every engine is
 skipped. The waiting context is then bound as above, with ``skipped`` also set,
@@ -944,7 +946,10 @@ Reset
 A core reset returns every register to its reset value, frees every context,
 clears the staging register and the swap state, and marks the active table as
 not valid, so nothing is allocated until a swap has been accepted. The RAM
-contents of both banks are undefined after reset and must be written again. The
+contents of both banks are undefined after reset and must be written again.
+The ``frame_first`` bit of every entry reads as clear until the entry is
+written, because the sequencer keeps its own copy of those bits and clears it
+at reset. The
 slave keeps every ready low while ``rst_n`` is low and until the first clock
 edge at which ``rst_n`` is sampled high. A request presented in the first cycle
 after reset, or held through reset, is accepted at the following edge.
