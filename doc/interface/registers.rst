@@ -947,7 +947,7 @@ A core reset returns every register to its reset value, frees every context,
 clears the staging register and the swap state, and marks the active table as
 not valid, so nothing is allocated until a swap has been accepted. The RAM
 contents of both banks are undefined after reset and must be written again.
-The ``frame_first`` bit of every entry reads as clear until the entry is
+The ``frame_first`` bit of every entry counts as clear until the entry is
 written, because the sequencer keeps its own copy of those bits and clears it
 at reset. The
 slave keeps every ready low while ``rst_n`` is low and until the first clock
