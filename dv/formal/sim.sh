@@ -62,4 +62,15 @@ else
   failed=1
 fi
 
+if build_one ctl_alloc_prop +define+HBF_GROUPS=2 +define+HBF_ENGINES=2 \
+  "$root/rtl/pkg/hbf_pkg.sv" "$root/rtl/ctl/hbf_ctl_pkg.sv" "$root/rtl/if/hbf_axil_if.sv" \
+  "$root/rtl/ctl/hbf_ctl_regs.sv" "$root/rtl/ctl/hbf_ctl_seq.sv" \
+  "$here/hbf_ctl_alloc_prop.sv" "$here/hbf_tb_ctl_alloc_prop.sv"; then
+  run_one ctl_alloc_prop
+else
+  echo "formal sim ctl_alloc_prop: build failed"
+  tail -20 "$build/ctl_alloc_prop-build.log"
+  failed=1
+fi
+
 exit $failed
