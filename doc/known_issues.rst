@@ -290,13 +290,14 @@ Not built
    * - ``make coverage``
      - not written
    * - ``make formal``
-     - the context allocator of ``hbf_ctl`` has no proof. The proofs of the
-       AFE FIFO, the output unit's address guard and the order of the sum
-       unit's results are bounded (see the verification page, "Formal
-       proofs"), because ``abc pdr`` left the FIFO and the result order
-       undecided after 10 minutes each. The guard's port-level property does
-       not cover a read that overtakes a write whose address is not yet
-       issued.
+     - the proofs of the AFE FIFO, the output unit's address guard and the
+       order of the sum unit's results are bounded (see the verification
+       page, "Formal proofs"), because ``abc pdr`` left the FIFO and the
+       result order undecided after 10 minutes each. The guard's port-level
+       property does not cover a read that overtakes a write whose address is
+       not yet issued. The context allocator proofs take the staged bit from
+       the sequencer, so the order of entries and the point at which a table
+       swap takes effect are not proved.
    * - ``make synth``
      - written, but no full-size run has completed in two attempts. The
        first was stopped after 40 minutes in the flow's coarse passes, the

@@ -441,9 +441,9 @@ a proof fails, ends in an error, is left undecided or runs past its limit of
 20 minutes, and when a simulation fails or shows too little traffic. Each line of its output names the proof,
 its result, whether it is full or bounded, its depth and its run time. The
 run times below are those of one ``make formal`` on the shared development
-machine at a load average of about 20 on its 8 cores, so they are longer
+machine at a load average of about 28 on its 8 cores, so they are longer
 than on an idle machine. The whole target, the Verilator builds and runs
-included, took 3 minutes 20 seconds there.
+included, took 7 minutes there.
 
 .. list-table::
    :header-rows: 1
@@ -463,14 +463,14 @@ included, took 3 minutes 20 seconds there.
        the depth
      - smtbmc yices
      - bounded, 28 steps
-     - 71 s
+     - 24 s
    * - ``out_guard``
      - ``hbf_out_xfer`` at full size, job and AXI inputs free
      - no read address is accepted for a block whose write address has been
        accepted and whose write response has not
      - smtbmc bitwuzla
      - bounded, 16 cycles
-     - 43 s
+     - 42 s
    * - ``sum_credit``
      - one ``hbf_sum_engine`` at full size (8 result credits, frames of 8
        cycles)
@@ -486,7 +486,45 @@ included, took 3 minutes 20 seconds there.
        repeated
      - smtbmc yices
      - bounded, 40 cycles
-     - 59 s
+     - 64 s
+   * - ``ctl_own``
+     - ``hbf_ctl_seq`` with ``hbf_ctl_regs`` at two groups and two
+       engines (4 contexts, 64 table entries)
+     - a context is allocated only while it is free and only as the next in
+       cyclic order, it is bound to at most one trigger, it stays allocated
+       and bound to the same trigger while an engine that has found it
+       runnable is in it, it is released only while allocated, and it reads
+       as free for at least one cycle after its release
+     - abc pdr
+     - full
+     - 210 s
+   * - ``ctl_trigger``
+     - the same
+     - every trigger is bound to the context that the allocation rules name
+       or is skipped, and is skipped exactly in the two cases of the trigger
+       rules. The ``skipped`` flag of each context, the ``skipped`` status
+       cause, ``SKIP_COUNT`` read over the bus, ``TRIGGER_COUNT``,
+       ``CTX_STATE`` and the started bits of ``ENGINE_STATE`` all agree with
+       the reference model
+     - smtbmc yices (induction) beside abc pdr
+     - full, 4-step induction
+     - 8 s
+   * - ``ctl_prep``
+     - the same
+     - ``prep_valid`` rises once for every allocation and is held until its
+       ``prep_start``, and ``prep_ctx`` follows allocation order
+     - smtbmc yices (induction) beside abc pdr
+     - full, 4-step induction
+     - 5 s
+   * - ``ctl_progress``
+     - the same
+     - while a table is active, ``CTRL.enable`` is set, no context waits for
+       a trigger and the next context is free with ``prep_done`` seen for its
+       last allocation, that context is allocated within 16 cycles, unless a
+       trigger or an accepted swap restarts the staging copy
+     - abc pdr
+     - full
+     - 6 s
 
 In ``afe_fifo`` every write carries its sequence number as data. A core run
 expects the first entry of the AFE run it is paired with, and then every
@@ -526,6 +564,48 @@ with every pop. The lanes and the shift are held at zero, because neither
 property depends on them. Forty cycles hold three results in the queue, but
 not a full queue of eight.
 
+The ``ctl_`` proofs share one wrapper. It holds a reference model of the
+allocation and trigger rules of the "Registers and event sequencing" page
+("Sequencer and contexts" and "Triggers"), written from that page, and plays
+the units around the sequencer within what their pages promise:
+
+* ``hbf_geom`` starts a preparation only while ``prep_valid`` is high and
+  never two at once, and pulses ``prep_done`` only for a running one.
+* Each engine takes the contexts in cyclic order from context 0. It enters a
+  context once the context is allocated and triggered or skipped and the
+  engine has not finished it, may raise ``eng_busy`` only in an entered
+  context that is not skipped, and leaves at any time. Its finished marks
+  clear while a context is free.
+* ``hbf_out`` releases contexts in allocation order, each once every engine
+  has left it.
+* The checker answers each start once and accepts only a sequence length of
+  1 to 64, and event-table writes are refused while a swap is in progress.
+
+Triggers, ``CTRL.enable``, swap requests, ``SEQ_LEN``, event-table writes
+with their ``frame_first`` bits, reset and the timing of every handshake are
+free. The event data reach no property, so the banks read as zero, and data
+ends, port losses, realignment and the channel mask are held inactive. The
+register file is included so that ``SKIP_COUNT`` is read through the bus, at
+random times.
+
+The model takes the staged bit (``SEQ_STATUS.staged``) from the sequencer,
+so the staging copy, the order of entries and the point at which a swap takes
+effect are not proved. The register page does not say whether an engine
+that shows a context busy in the same cycle as a trigger has started it. The
+model counts what an engine shows in one cycle for triggers from the next
+cycle on, as the sequencer does. The 16 cycles of ``ctl_progress`` are one
+cycle to begin the staging copy, the 14 cycles of the copy and the
+allocation cycle.
+
+The port-level equalities of ``ctl_trigger`` and ``ctl_prep`` are not
+inductive alone. Both runs therefore also compare the state that no port
+shows with the model by hierarchical name: the waiting context, the
+preparation flags and pointers, the previous ``eng_ctx`` of each engine, and
+the skip counter and read stage of the register file. With these the
+induction closes at 4 steps. abc pdr runs beside it, because a failed
+induction step is not a trace, and finds the faults below. ``ctl_own``
+depends on the wrapper's engines and releases and is left to abc pdr.
+
 Every proof was checked to fail on a fault. ``dv/formal/faults.py`` applies
 each one-line fault of ``dv/formal/faults.tsv`` to a scratch copy of the tree
 and runs its proof, which must fail.
@@ -552,6 +632,24 @@ and runs its proof, which must fail.
    * - ``sum_order``
      - the read pointer of the result queue steps by two
      - a result out of order at cycle 24; the Verilator run also fails
+   * - ``ctl_own``
+     - allocation ignores whether the next context is still allocated
+     - the allocation state differs from the model at step 149; the
+       Verilator run also fails
+   * - ``ctl_trigger``
+     - a trigger counts as pending only while no engine has started the
+       newest context, instead of while not every engine has
+     - ``CTX_STATE.pending`` differs from the model at step 25; the
+       Verilator run also fails
+   * - ``ctl_prep``
+     - ``prep_start`` clears the pending flag of the context prepared before
+       instead of its own
+     - the preparation flags differ from the model at step 39; the
+       Verilator run also fails
+   * - ``ctl_progress``
+     - the staging copy waits for a word past the last one it reads
+     - no allocation within 16 cycles at step 22; the Verilator run
+       also fails
 
 The Verilator runs drive each wrapper for a fixed time at seed 1. The FIFO
 testbench runs a 333 MHz core clock against a frame clock of 24 to 100 ns
@@ -560,9 +658,11 @@ output testbench sends random jobs over two lines, one frame entry and
 two blocks, so that compounding jobs often meet earlier writes, answers
 with random stalls and requires 100 compounding reads and 200 writes. The
 sum testbench starts frames and pops results at random, resets the engine
-now and then in mid-traffic and requires 5,000 results.
-
-The context allocator of ``hbf_ctl`` has no proof yet.
+now and then in mid-traffic and requires 5,000 results. The sequencer
+testbench alternates phases of 2,000 cycles with sparse triggers, dense
+triggers, slow releases and slow preparation, resets now and then, and
+requires 500 allocations, binds and releases, 20 skips of each kind and 1,000
+reads of ``SKIP_COUNT``.
 
 Not run
 -------
