@@ -296,8 +296,7 @@ Not built
        result order undecided after 10 minutes each. The guard's port-level
        property does not cover a read that overtakes a write whose address is
        not yet issued. The context allocator proofs take the staged bit from
-       the sequencer, so the order of entries and the point at which a table
-       swap takes effect are not proved.
+       the sequencer and do not check the contents of the staging copy.
    * - ``make synth``
      - written, but no full-size run has completed in two attempts. The
        first was stopped after 40 minutes in the flow's coarse passes, the

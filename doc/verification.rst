@@ -441,9 +441,9 @@ a proof fails, ends in an error, is left undecided or runs past its limit of
 20 minutes, and when a simulation fails or shows too little traffic. Each line of its output names the proof,
 its result, whether it is full or bounded, its depth and its run time. The
 run times below are those of one ``make formal`` on the shared development
-machine at a load average of about 28 on its 8 cores, so they are longer
+machine at a load average of about 30 on its 8 cores, so they are longer
 than on an idle machine. The whole target, the Verilator builds and runs
-included, took 7 minutes there.
+included, took 6 minutes there.
 
 .. list-table::
    :header-rows: 1
@@ -463,14 +463,14 @@ included, took 7 minutes there.
        the depth
      - smtbmc yices
      - bounded, 28 steps
-     - 24 s
+     - 25 s
    * - ``out_guard``
      - ``hbf_out_xfer`` at full size, job and AXI inputs free
      - no read address is accepted for a block whose write address has been
        accepted and whose write response has not
      - smtbmc bitwuzla
      - bounded, 16 cycles
-     - 42 s
+     - 39 s
    * - ``sum_credit``
      - one ``hbf_sum_engine`` at full size (8 result credits, frames of 8
        cycles)
@@ -486,7 +486,7 @@ included, took 7 minutes there.
        repeated
      - smtbmc yices
      - bounded, 40 cycles
-     - 64 s
+     - 58 s
    * - ``ctl_own``
      - ``hbf_ctl_seq`` with ``hbf_ctl_regs`` at two groups and two
        engines (4 contexts, 64 table entries)
@@ -497,7 +497,7 @@ included, took 7 minutes there.
        as free for at least one cycle after its release
      - abc pdr
      - full
-     - 210 s
+     - 179 s
    * - ``ctl_trigger``
      - the same
      - every trigger is bound to the context that the allocation rules name
@@ -508,7 +508,7 @@ included, took 7 minutes there.
        the reference model
      - smtbmc yices (induction) beside abc pdr
      - full, 4-step induction
-     - 8 s
+     - 7 s
    * - ``ctl_prep``
      - the same
      - ``prep_valid`` rises once for every allocation and is held until its
@@ -516,6 +516,17 @@ included, took 7 minutes there.
      - smtbmc yices (induction) beside abc pdr
      - full, 4-step induction
      - 5 s
+   * - ``ctl_entry``
+     - the same
+     - every allocation takes the entry that the sequence pointer and the
+       swap rule name, a skipped trigger consumes that entry where the
+       trigger rules say so, and a swap takes effect at the first such entry
+       with ``frame_first`` set. ``seq_index``, ``SEQ_STATUS``, the checking
+       and pending bits of ``SWAP_STATUS``, the ``swap_done`` status cause and
+       ``SWAP_TRIGGER`` all agree with the reference model
+     - smtbmc yices (induction) beside abc pdr
+     - full, 4-step induction
+     - 8 s
    * - ``ctl_progress``
      - the same
      - while a table is active, ``CTRL.enable`` is set, no context waits for
@@ -589,22 +600,26 @@ register file is included so that ``SKIP_COUNT`` is read through the bus, at
 random times.
 
 The model takes the staged bit (``SEQ_STATUS.staged``) from the sequencer,
-so the staging copy, the order of entries and the point at which a swap takes
-effect are not proved. The register page does not say whether an engine
-that shows a context busy in the same cycle as a trigger has started it. The
-model counts what an engine shows in one cycle for triggers from the next
-cycle on, as the sequencer does. The 16 cycles of ``ctl_progress`` are one
-cycle to begin the staging copy, the 14 cycles of the copy and the
-allocation cycle.
+and the banks read as zero, so the contents of the staging copy are not
+proved, and its timing only through the bound of ``ctl_progress``. Bits of
+``frame_first`` that were not written since reset count as clear, as in the
+sequencer, where the register page leaves them undefined. The register page
+does not say whether an engine that shows a context busy in the same cycle
+as a trigger has started it. The model counts what an engine shows in one
+cycle for triggers from the next cycle on, as the sequencer does. The 16
+cycles of ``ctl_progress`` are one cycle to begin the staging copy, the 14
+cycles of the copy and the allocation cycle.
 
-The port-level equalities of ``ctl_trigger`` and ``ctl_prep`` are not
-inductive alone. Both runs therefore also compare the state that no port
-shows with the model by hierarchical name: the waiting context, the
-preparation flags and pointers, the previous ``eng_ctx`` of each engine, and
-the skip counter and read stage of the register file. With these the
-induction closes at 4 steps. abc pdr runs beside it, because a failed
-induction step is not a trace, and finds the faults below. ``ctl_own``
-depends on the wrapper's engines and releases and is left to abc pdr.
+The port-level equalities of ``ctl_trigger``, ``ctl_prep`` and
+``ctl_entry`` are not inductive alone. These runs therefore also compare the
+state that no port shows with the model by hierarchical name: the waiting
+context, the preparation flags and pointers, the previous ``eng_ctx`` of each
+engine, the skip counter and read stage of the register file, both copies of
+``frame_first``, the pending length, the entry and swap flag of the staging
+copy, and the first-of-new-table flags. With these the induction closes at
+4 steps. abc pdr runs beside it, because a failed induction step is not a
+trace, and finds the faults below. ``ctl_own`` depends on the wrapper's
+engines and releases and is left to abc pdr.
 
 Every proof was checked to fail on a fault. ``dv/formal/faults.py`` applies
 each one-line fault of ``dv/formal/faults.tsv`` to a scratch copy of the tree
@@ -634,21 +649,26 @@ and runs its proof, which must fail.
      - a result out of order at cycle 24; the Verilator run also fails
    * - ``ctl_own``
      - allocation ignores whether the next context is still allocated
-     - the allocation state differs from the model at step 149; the
-       Verilator run also fails
+     - at step 86 a context is allocated again while an engine is in it;
+       the Verilator run also fails
    * - ``ctl_trigger``
      - a trigger counts as pending only while no engine has started the
        newest context, instead of while not every engine has
-     - ``CTX_STATE.pending`` differs from the model at step 25; the
+     - ``CTX_STATE.pending`` differs from the model at step 24; the
        Verilator run also fails
    * - ``ctl_prep``
      - ``prep_start`` clears the pending flag of the context prepared before
        instead of its own
-     - the preparation flags differ from the model at step 39; the
+     - the preparation flags differ from the model at step 43; the
        Verilator run also fails
+   * - ``ctl_entry``
+     - a skipped trigger at which a swap takes effect wraps the pointer at
+       the old length instead of the new one
+     - ``SEQ_STATUS`` differs from the model at step 6; the Verilator run
+       also fails
    * - ``ctl_progress``
      - the staging copy waits for a word past the last one it reads
-     - no allocation within 16 cycles at step 22; the Verilator run
+     - no allocation within 16 cycles at step 23; the Verilator run
        also fails
 
 The Verilator runs drive each wrapper for a fixed time at seed 1. The FIFO
@@ -661,8 +681,8 @@ sum testbench starts frames and pops results at random, resets the engine
 now and then in mid-traffic and requires 5,000 results. The sequencer
 testbench alternates phases of 2,000 cycles with sparse triggers, dense
 triggers, slow releases and slow preparation, resets now and then, and
-requires 500 allocations, binds and releases, 20 skips of each kind and 1,000
-reads of ``SKIP_COUNT``.
+requires 500 allocations, binds and releases, 20 skips of each kind, 20
+swaps taking effect and 1,000 reads of ``SKIP_COUNT``.
 
 Not run
 -------

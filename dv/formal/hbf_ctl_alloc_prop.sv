@@ -430,6 +430,118 @@ module hbf_ctl_alloc_prop
     end
   end
 
+  // reference model of the sequence pointer and the table swap
+  logic model_checking;
+  logic model_swap_pending;
+  logic model_table_valid;
+  logic [SEQ_LEN_W-1:0] model_length;
+  logic [SEQ_LEN_W-1:0] model_pending_length;
+  logic [ENTRY_W-1:0] model_pointer;
+  logic [SEQ_ENTRIES-1:0] model_first_active;
+  logic [SEQ_ENTRIES-1:0] model_first_shadow;
+  logic [ENTRY_W-1:0] model_entry[CONTEXTS];
+  logic [CONTEXTS-1:0] model_new_table;
+  logic model_swap_done;
+  logic [31:0] model_swap_trigger;
+  logic model_flip_here;
+  logic model_consume;
+  logic [ENTRY_W-1:0] model_take;
+
+  function automatic logic [ENTRY_W-1:0] entry_after(input logic [ENTRY_W-1:0] entry,
+                                                     input logic [SEQ_LEN_W-1:0] length);
+    if (SEQ_LEN_W'(entry) + SEQ_LEN_W'(1) >= length) begin
+      return '0;
+    end
+    return entry + 1'b1;
+  endfunction
+
+  assign model_flip_here = model_swap_pending
+      && (!model_table_valid || model_first_active[model_pointer]);
+  assign model_consume = trigger && !model_bind && (model_table_valid || model_swap_pending);
+  assign model_take = model_flip_here ? '0 : model_pointer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_checking <= 1'b0;
+      model_swap_pending <= 1'b0;
+      model_table_valid <= 1'b0;
+      model_length <= '0;
+      model_pending_length <= '0;
+      model_pointer <= '0;
+      model_first_active <= '0;
+      model_first_shadow <= '0;
+      model_new_table <= '0;
+      model_swap_done <= 1'b0;
+      model_swap_trigger <= '0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        model_entry[c] <= '0;
+      end
+    end else begin
+      model_swap_done <= 1'b0;
+
+      // request and check
+      if (swap_request && !model_checking && !model_swap_pending) begin
+        model_checking <= 1'b1;
+        model_pending_length <= seq_len;
+      end
+      if (check_done) begin
+        model_checking <= 1'b0;
+        model_swap_pending <= check_accepted;
+      end
+
+      // shadow copy of frame_first
+      if (evt_we && write_addr[EVENT_WORD_W-1:0] == '0) begin
+        model_first_shadow[write_addr[EVT_ADDR_W-1:EVENT_WORD_W]] <= write_frame_first;
+      end
+
+      // an allocation or a skipped trigger takes the entry at the pointer
+      if (model_alloc || model_consume) begin
+        if (model_flip_here) begin
+          model_first_active <= model_first_shadow;
+          model_first_shadow <= model_first_active;
+          model_length <= model_pending_length;
+          model_table_valid <= 1'b1;
+          model_swap_pending <= 1'b0;
+          model_pointer <= entry_after('0, model_pending_length);
+        end else begin
+          model_pointer <= entry_after(model_pointer, model_length);
+        end
+      end
+      if (model_alloc) begin
+        model_entry[model_next] <= model_take;
+      end
+
+      // first trigger of the new table
+      if (release_valid) begin
+        model_new_table[release_ctx] <= 1'b0;
+      end
+      if (model_alloc) begin
+        model_new_table[model_next] <= model_flip_here;
+      end
+      if (model_bind) begin
+        if (model_waiting ? model_new_table[model_waiting_ctx] : model_flip_here) begin
+          model_swap_done <= 1'b1;
+          model_swap_trigger <= model_triggers;
+        end
+      end else if (model_consume && model_flip_here) begin
+        model_swap_done <= 1'b1;
+        model_swap_trigger <= model_triggers;
+      end
+    end
+  end
+
+  logic [CONTEXTS-1:0] entry_ok;
+  logic table_ok;
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      entry_ok[c] = !model_allocated[c] || ctx_run[c].seq_index == model_entry[c];
+    end
+    table_ok = seq_status[SEQ_LEN_W-1:0] == model_length
+        && seq_status[8+:ENTRY_W] == model_pointer && seq_status[16] == model_table_valid
+        && swap_status[0] == model_checking && swap_status[1] == model_swap_pending;
+  end
+
   // observations one cycle back
   logic skip_seen;
   logic released;
@@ -588,6 +700,21 @@ module hbf_ctl_alloc_prop
           && u_regs.skip_count == read_expect));
       assert (!bus.rvalid || bus.rdata == read_expect);
 `endif
+`ifdef HBF_CTL_ENTRY
+      assert (u_seq.frame_first[u_seq.active_bank] == model_first_active);
+      assert (u_seq.frame_first[!u_seq.active_bank] == model_first_shadow);
+      assert (u_seq.pending_len == model_pending_length);
+      assert (u_seq.swap_first == model_new_table);
+      assert (2'(u_seq.swap_state) != 2'd3);
+      assert (checking == (model_checking && !check_start));
+      assert (!(u_seq.staging || u_seq.staged_valid) || (u_seq.stage_entry == model_take
+          && u_seq.stage_flip == model_flip_here));
+      assert (table_ok);
+      assert (entry_ok == '1);
+      assert (swap_done == model_swap_done);
+      assert (trigger_count == model_triggers);
+      assert (swap_trigger == model_swap_trigger);
+`endif
 `ifdef HBF_CTL_PROGRESS
       assert (alloc_wait <= WAIT_W'(ALLOC_WAIT_LIMIT));
 `endif
@@ -639,6 +766,18 @@ module hbf_ctl_alloc_prop
 
   a_skip_flag :
   assert property (@(posedge clk) disable iff (!rst_n) skip_flag_ok == '1);
+
+  a_table_state :
+  assert property (@(posedge clk) disable iff (!rst_n) table_ok);
+
+  a_entry_order :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_ok == '1);
+
+  a_swap_done :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_done == model_swap_done);
+
+  a_swap_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_trigger == model_swap_trigger);
 
   a_alloc_progress :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_wait <= WAIT_W'(ALLOC_WAIT_LIMIT));

@@ -29,6 +29,7 @@ module hbf_tb_ctl_alloc_prop;
   int unsigned pending_skips = 0;
   int unsigned releases = 0;
   int unsigned reads = 0;
+  int unsigned swaps = 0;
 
   hbf_ctl_alloc_prop u_prop (
       .clk                 (clk),
@@ -105,6 +106,9 @@ module hbf_tb_ctl_alloc_prop;
       if (u_prop.release_valid) begin
         releases <= releases + 1;
       end
+      if (u_prop.model_swap_done) begin
+        swaps <= swaps + 1;
+      end
       if (u_prop.bus.rvalid && u_prop.bus.rready) begin
         reads <= reads + 1;
       end
@@ -114,15 +118,15 @@ module hbf_tb_ctl_alloc_prop;
   initial begin
     #800000;
     if (allocations < 500 || binds < 500 || pending_skips < 20 || skips - pending_skips < 20
-        || releases < 500 || reads < 1000) begin
+        || releases < 500 || reads < 1000 || swaps < 20) begin
       $display(
-          "TEST FAILED: %0d allocations, %0d binds, %0d skips (%0d bound), %0d releases, %0d reads",
-          allocations, binds, skips, pending_skips, releases, reads);
+          "TEST FAILED: %0d allocations, %0d binds, %0d skips (%0d bound), %0d releases, %0d reads, %0d swaps",
+          allocations, binds, skips, pending_skips, releases, reads, swaps);
       $fatal(1);
     end
     $display(
-        "TEST PASSED: %0d allocations, %0d binds, %0d skips (%0d bound), %0d releases, %0d reads",
-        allocations, binds, skips, pending_skips, releases, reads);
+        "TEST PASSED: %0d allocations, %0d binds, %0d skips (%0d bound), %0d releases, %0d reads, %0d swaps",
+        allocations, binds, skips, pending_skips, releases, reads, swaps);
     $finish;
   end
 
