@@ -657,9 +657,9 @@ module hbf_ctl_alloc_prop
     assume (powered || !rst_n);
   end
 
-  // one-expression forms for the proofs, one group per run. The induction
-  // runs also compare the state that no port shows with the reference
-  // model by name, because the port-level equalities alone are not inductive.
+  // one-expression forms for the proofs, one group per run; the induction
+  // runs also compare the state that no port shows with the reference model
+  // by name, because the port-level equalities alone are not inductive
   always_ff @(posedge clk) begin
     if (rst_n && powered) begin
 `ifdef HBF_CTL_OWN
