@@ -505,3 +505,54 @@ the same block, two direct writes of one block, a write whose address has not
 issued, error responses, full read and write queues, dropped and closed
 frames, the descriptor write, the core reset and the wrap of the slot pointer
 were worked through with no fault.
+
+Readiness bound of lines off the array
+--------------------------------------
+
+The rule for ``first_bound`` was changed to take the elements near the
+aperture centre after clamping the centre to the elements that have a
+channel, because a line whose centre lies off the array had no element near
+it and its bound fell short once the aperture grew to the end element. The
+change was given with the requirements to one reviewer who had no part in
+it, who checked the bound over 20,000 random lines with the delay reference.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The lane page required the clamped rule while the line-setup row, the
+       RTL and the model still gave the old one (first_bound -86 where 93 is
+       needed for a convex line centred 4.16 elements off the array).
+     - medium
+     - The rule is stated once, in the line-setup row, and the lane page
+       refers to it.
+     - ``unit-geom``, the model check
+   * - R2
+     - A 64-element linear probe at full size with the centre clamped to
+       element 63 also took lane 64, which is no element and whose seeds come
+       from table words that are never written.
+     - medium
+     - The elements themselves are limited to ``min(N_el, CHANNELS)``.
+     - ``unit-geom``
+   * - R3
+     - A sentence of the lane page required every newly weighted lane to
+       neighbour a covered one, which a convex line whose first weighted lane
+       is four lanes away breaks while its bound holds.
+     - low
+     - The sentence was removed.
+     - specification
+   * - R4
+     - The ``entry_step`` term allows one element to enter per reference
+       interval while the directivity edge can pass several, so the window
+       end exceeds the bound by up to 4 rows at a lag of 3 to 5 frames
+       (convex, 128 elements, plane wave, 40 MS/s). No unwritten read
+       followed, because the wait for ``first_bound`` leaves the ring ahead.
+     - low
+     - See the known defects.
+     - none
