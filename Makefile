@@ -125,6 +125,50 @@ synth-unit-%:
 		RUN_LOG_NAME_STEM=1_3_synth_timing
 	python3 scripts/synth_report.py $(SYN_WORK)/reports/asap7/$*/base
 
+# layout with the stock flow, unit by unit from the same config and SDC as
+# synth-unit-NAME, outside CI; SIZE=reduced builds a unit at the reduced size
+PNR_FULL_UNITS := hbf_engine_seq
+PNR_REDUCED_UNITS :=
+PNR_CORES ?= 4
+PNR_DEFINES_full :=
+PNR_DEFINES_reduced := $(REDUCED_SLANG_DEFS)
+PNR_NICKNAME = $*$(if $(filter reduced,$(SIZE)),_reduced)
+PNR_ORFS = $(ORFS) NUM_CORES=$(PNR_CORES) HBF_UNIT=$* HBF_REDUCED_DEFINES="$(PNR_DEFINES_$(SIZE))"
+
+.PHONY: pnr
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_FULL_UNITS); do \
+		$(MAKE) --no-print-directory pnr-unit-$$unit SIZE=full || status=1; \
+	done; \
+	for unit in $(PNR_REDUCED_UNITS); do \
+		$(MAKE) --no-print-directory pnr-unit-$$unit SIZE=reduced || status=1; \
+	done; \
+	exit $$status
+
+pnr-unit-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	$(PNR_ORFS) synth
+	$(PNR_ORFS) floorplan place cts route finish
+	$(PNR_ORFS) run RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=6_pnr_timing
+	python3 scripts/pnr_report.py $(SYN_WORK) $(PNR_NICKNAME)
+
+# final netlist of a laid-out unit under Icarus from X, with the platform's
+# cell models; gate-engine_seq runs dv/gate/engine_seq.sv on hbf_engine_seq
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+GATE_NETLIST = $(SYN_WORK)/results/asap7/hbf_$*/base/6_final.v
+
+gate-%:
+	@test -n "$(GATE_CELLS)" || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	@test -s $(GATE_NETLIST) || { echo "gate: no netlist, run make pnr-unit-hbf_$* first"; exit 1; }
+	@mkdir -p $(BUILD)/gate/$*
+	iverilog -g2012 -s hbf_gate_$* -o $(BUILD)/gate/$*/gate.vvp dv/gate/$*.sv \
+		$(GATE_NETLIST) $(GATE_CELLS) > $(BUILD)/gate/$*/build.log 2>&1 || \
+		{ tail -20 $(BUILD)/gate/$*/build.log; exit 1; }
+	vvp -n $(BUILD)/gate/$*/gate.vvp > $(BUILD)/gate/$*/run.log 2>&1; status=$$?; \
+		tail -3 $(BUILD)/gate/$*/run.log; grep -q "^TEST PASSED" $(BUILD)/gate/$*/run.log && [ $$status -eq 0 ]
+
 # Murphi models of the output protocol with rumur, outside CI
 .PHONY: model
 

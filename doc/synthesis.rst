@@ -155,7 +155,7 @@ placement.
      - 12,437
      - 24 ``fakeregfile_64x64``, 4 ``fakeregfile_128x64``
      - +1,199 ps, from the line stride register input to the line offset
-       product (25 cells)
+       product (25 cells), measured before the newest-write guard was added
      - ``make synth-unit-hbf_out``
    * - ``hbf_sum``
      - 60,000

@@ -50,3 +50,9 @@ export ADDER_MAP_FILE :=
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# a unit laid out alone has its whole interface as pins on a small die, so
+# pins use two layer pairs at one track apart to fit the perimeter
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
