@@ -169,3 +169,96 @@ The submodules of ``hbf_out`` take their control signals as plain ports,
 because two instances of one modport would each declare every output and
 leave the other's outputs undriven, which the flow's structural check
 refuses once the hierarchy is kept.
+
+Layout
+------
+
+The whole block is far past 40,000 cells (one engine alone had 530,743), so
+it is laid out unit by unit. ``make pnr-unit-NAME`` runs the flow's
+synthesis, floorplan, placement, clock tree synthesis, routing and finishing
+steps on one unit from ``syn/config.mk`` and ``syn/unit.sdc``, the same
+config and SDC as ``make synth-unit-NAME``, and ``SIZE=reduced`` adds the
+reduced-size defines. ``syn/pnr_timing.tcl`` then loads the final layout
+with its extracted parasitics and records the cell count and area, the
+signal nets with no routed wire, and the worst setup and hold slack at the
+slow (WC) and fast (BC) corners. ``scripts/pnr_report.py`` prints these
+with the detailed router's last violation count and the run time, and fails
+on an unrouted net, a router DRC violation, negative slack, or a missing
+report or figure. ``make pnr`` lays out every unit in ``PNR_FULL_UNITS`` and
+``PNR_REDUCED_UNITS`` of the Makefile, one after another, and fails if any
+of them fails. Layout runs with 4 threads (``PNR_CORES``).
+
+The floorplan takes a core utilization of 40% and a placement density of
+0.55. A unit laid out alone brings its whole interface out as pins, which is
+far more than its die edge holds at the platform's default spacing
+(``hbf_engine_seq`` has 3,218 pins on a core of 35 um square). Pins are
+therefore placed on M4 and M6 for horizontal edges and M5 and M7 for
+vertical edges, one track apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``hbf_engine_seq``, full size
+   * - Cells after synthesis
+     - 4,024
+   * - Cells after layout (buffers and clock tree included, fill and taps
+       left out)
+     - 4,904
+   * - Cell area, core area, utilization
+     - 573.9 um2, 1,237.7 um2, 46.4%
+   * - Worst setup slack, WC and BC
+     - +1,552.6 ps, +2,039.7 ps
+   * - Worst hold slack, WC and BC
+     - +8.3 ps, +24.2 ps
+   * - Unrouted nets, router DRC violations
+     - 0, 0 (1,036 after the first routing iteration)
+   * - Layout run time, floorplan to finish
+     - 69.0 min on the shared machine at a load average of 20 to 28
+   * - Measured by
+     - ``make pnr-unit-hbf_engine_seq``
+
+The worst hold paths start at input ports, whose minimum delay is 50 ps. No
+other unit has been laid out. The cell counts below are from the flow's
+synthesis of each unit alone at the reduced size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells at the reduced size
+     - Reason
+   * - ``hbf_sum``
+     - 15,152, 5,816 port bits
+     - under 40,000 cells, but not laid out for lack of time
+   * - ``hbf_ingress``
+     - 74,342
+     - past 40,000 cells, because each port's FIFO storage is 18,500 cells
+       of flip-flops; it also has the frame clocks, which ``syn/unit.sdc``
+       does not describe
+   * - ``hbf_ctl``
+     - 175,833
+     - past 40,000 cells
+
+The units synthesized alone at full size (see "Results" and the synthesis
+timing of the known issues) are all past 40,000 cells, and apart from
+``hbf_sum`` their reduced sizes have not been synthesized.
+
+Gate-level check
+----------------
+
+``make gate-engine_seq`` compiles the final netlist of ``hbf_engine_seq``
+(``6_final.v``) with ``dv/gate/engine_seq.sv`` and the platform's ASAP7 cell
+models (RVT, typical corner) under Icarus. The flip-flop models are UDPs
+with no initial value, and nothing initializes them, so every register
+starts at X. The testbench holds ``rst_n`` low for 16 cycles, drives the
+timebase schedule and idle values on every other input, and checks at each of
+the next 300 cycles that every control output (``cmd_valid``,
+``cmd_first``, ``cmd_last``, ``release_valid``, ``release_buf``,
+``eng_ctx``, ``eng_busy``) is 0 or 1. The command payload is qualified by
+``cmd_valid`` and is not checked. The test passes. With ``rst_n`` held high
+from the start, the same testbench reports unknown control outputs at every
+cycle and fails.
+
+The synthesized netlist of the whole block has not run a top-level test,
+because the whole block has not been synthesized.
