@@ -231,18 +231,22 @@ synthesis of each unit alone at the reduced size.
    * - ``hbf_sum``
      - 15,152, 5,816 port bits
      - under 40,000 cells, but not laid out for lack of time
+   * - ``hbf_apod``
+     - 32,368 and 16 ``fakeram7_256x32``, 2,722 port bits
+     - under 40,000 cells, but not laid out for lack of time
    * - ``hbf_ingress``
      - 74,342
      - past 40,000 cells, because each port's FIFO storage is 18,500 cells
-       of flip-flops; it also has the frame clocks, which ``syn/unit.sdc``
+       of flip-flops. It also has the frame clocks, which ``syn/unit.sdc``
        does not describe
    * - ``hbf_ctl``
      - 175,833
      - past 40,000 cells
 
-The units synthesized alone at full size (see "Results" and the synthesis
-timing of the known issues) are all past 40,000 cells, and apart from
-``hbf_sum`` their reduced sizes have not been synthesized.
+The other units synthesized alone at full size (``hbf_dly``, ``hbf_geom``,
+``hbf_xbar``, ``hbf_iq``, ``hbf_out`` and ``hbf_sum``) are past 40,000 cells
+there. No unit outside the table above has been synthesized at the reduced
+size.
 
 Gate-level check
 ----------------
