@@ -155,7 +155,7 @@ pnr-unit-%:
 	python3 scripts/pnr_report.py $(SYN_WORK) $(PNR_NICKNAME)
 
 # final netlist of a laid-out unit under Icarus from X, with the platform's
-# cell models; gate-engine_seq runs dv/gate/engine_seq.sv on hbf_engine_seq
+# cell models; gate-NAME runs dv/gate/hbf_gate_NAME.sv on hbf_NAME
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 GATE_NETLIST = $(SYN_WORK)/results/asap7/hbf_$*/base/6_final.v
 
@@ -163,7 +163,7 @@ gate-%:
 	@test -n "$(GATE_CELLS)" || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
 	@test -s $(GATE_NETLIST) || { echo "gate: no netlist, run make pnr-unit-hbf_$* first"; exit 1; }
 	@mkdir -p $(BUILD)/gate/$*
-	iverilog -g2012 -s hbf_gate_$* -o $(BUILD)/gate/$*/gate.vvp dv/gate/$*.sv \
+	iverilog -g2012 -s hbf_gate_$* -o $(BUILD)/gate/$*/gate.vvp dv/gate/hbf_gate_$*.sv \
 		$(GATE_NETLIST) $(GATE_CELLS) > $(BUILD)/gate/$*/build.log 2>&1 || \
 		{ tail -20 $(BUILD)/gate/$*/build.log; exit 1; }
 	vvp -n $(BUILD)/gate/$*/gate.vvp > $(BUILD)/gate/$*/run.log 2>&1; status=$$?; \

@@ -252,17 +252,17 @@ Gate-level check
 ----------------
 
 ``make gate-engine_seq`` compiles the final netlist of ``hbf_engine_seq``
-(``6_final.v``) with ``dv/gate/engine_seq.sv`` and the platform's ASAP7 cell
-models (RVT, typical corner) under Icarus. The flip-flop models are UDPs
-with no initial value, and nothing initializes them, so every register
-starts at X. The testbench holds ``rst_n`` low for 16 cycles, drives the
-timebase schedule and idle values on every other input, and checks at each of
-the next 300 cycles that every control output (``cmd_valid``,
-``cmd_first``, ``cmd_last``, ``release_valid``, ``release_buf``,
-``eng_ctx``, ``eng_busy``) is 0 or 1. The command payload is qualified by
-``cmd_valid`` and is not checked. The test passes. With ``rst_n`` held high
-from the start, the same testbench reports unknown control outputs at every
-cycle and fails.
+(``6_final.v``) with ``dv/gate/hbf_gate_engine_seq.sv`` and the platform's
+ASAP7 cell models (RVT, typical corner) under Icarus. The flip-flop models
+are UDPs with no initial value, and nothing initializes them, so every
+register starts at X. The testbench holds ``rst_n`` low for 16 cycles,
+drives the timebase schedule and idle values on every other input, and
+checks at each of the next 300 cycles that every control output
+(``cmd_valid``, ``cmd_first``, ``cmd_last``, ``release_valid``,
+``release_buf``, ``eng_ctx``, ``eng_busy``) is 0 or 1. The command payload
+is qualified by ``cmd_valid`` and is not checked. The test passes. With
+``rst_n`` held high from the start, the same testbench reports unknown
+control outputs at every cycle and fails.
 
 The synthesized netlist of the whole block has not run a top-level test,
 because the whole block has not been synthesized.

@@ -72,8 +72,9 @@ module hbf_gate_engine_seq;
 
   // the command payload is qualified by cmd_valid, so only control outputs
   // must be known
-  wire [8:0] control = {release_valid, release_buf, cmd_valid, cmd_first, cmd_last, eng_ctx,
-                        eng_busy};
+  wire [8:0] control = {
+    release_valid, release_buf, cmd_valid, cmd_first, cmd_last, eng_ctx, eng_busy
+  };
 
   initial begin
     clk = 1'b0;
