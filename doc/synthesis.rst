@@ -239,6 +239,9 @@ synthesis of each unit alone at the reduced size.
      - past 40,000 cells, because each port's FIFO storage is 18,500 cells
        of flip-flops. It also has the frame clocks, which ``syn/unit.sdc``
        does not describe
+   * - ``hbf_out``
+     - 92,984 (``u_intake`` 53,600, ``u_xfer`` 39,077)
+     - past 40,000 cells
    * - ``hbf_ctl``
      - 175,833
      - past 40,000 cells
