@@ -307,11 +307,11 @@ Not built
        many hours. Units are synthesized alone with ``make synth-unit-NAME``
        instead (see "Synthesis timing").
    * - ``make pnr``
-     - lays out ``hbf_engine_seq`` only, clean at both corners.
-       ``hbf_sum`` at the reduced size (15,152 cells) and ``hbf_apod``
-       (32,368 cells and 16 macros) are under 40,000 cells but were not
-       laid out for lack of time. ``hbf_ingress``, ``hbf_out`` and
-       ``hbf_ctl`` are past 40,000 cells even at the reduced size, and the reduced sizes of
-       the remaining units have not been measured. The synthesized netlist
-       of the whole block has not run a top-level test, because the whole
-       block has not been synthesized (see the synthesis page, "Layout")
+     - lays out ``hbf_engine_seq`` only, clean at both corners. ``hbf_sum`` at
+       the reduced size (15,152 cells) and ``hbf_apod`` (32,368 cells and 16
+       macros) are under 40,000 cells but were not laid out for lack of time.
+       ``hbf_ingress``, ``hbf_out`` and ``hbf_ctl`` are past 40,000 cells even
+       at the reduced size, and the reduced sizes of the remaining units have
+       not been measured. The synthesized netlist of the whole block has not
+       run a top-level test, because the whole block has not been synthesized
+       (see the synthesis page, "Layout")
