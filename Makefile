@@ -95,6 +95,14 @@ random-long: $(TOP_DIR)/hbf_tb_top
 test:
 	bash scripts/run_tests.sh $(BUILD)
 
+# line, branch and cover-point coverage of the unit tests and of the
+# reduced-size top-level tests of dv/coverage/top_tests.txt
+.PHONY: coverage
+
+coverage:
+	VERILATOR="$(VERILATOR)" VFLAGS='$(VFLAGS)' REDUCED_DEFS='$(REDUCED_DEFS)' SEED=$(SEED) \
+		bash scripts/coverage.sh $(BUILD)/coverage
+
 # outside CI: more seeds, and every top-level test at full size
 REGRESS_SEEDS ?= 1 2 3 4
 
