@@ -86,6 +86,16 @@ Missed targets
        until the testbench's own watchdog, where planted faults now stop
        at 300 s.
      - ``taskset -c 0,1 bash .ci/run``
+   * - Cover points of the verification plan, hit by ``make coverage``
+     - missed. 33 of 40 points are hit (seed 1). Missed:
+       ``c_afe_reset_short_every_port`` and ``c_afe_reset_long_every_port``
+       (``afe_reset`` and ``resets`` fail at the reduced size),
+       ``c_reset_aw_no_data``, ``c_reset_w_partial`` and
+       ``c_reset_ar_no_data`` (``resets``), ``c_reads_across_frame``
+       (``compound_inflight``) and ``c_compound_3`` (``mixed64`` and the
+       random tests other than ``random_2``). The line and branch targets
+       are met (99.7% and 99.5%).
+     - ``make coverage``
 
 At fs/8 every band meets its target (whole lines 56.7 to 62.0 dB for points
 and 51.5 to 56.8 dB for speckle), with the interpolator part at 72 dB or
@@ -287,8 +297,6 @@ Not built
 
    * - Feature or check
      - State
-   * - ``make coverage``
-     - not written
    * - ``make formal``
      - the context allocator of ``hbf_ctl`` has no proof. The proofs of the
        AFE FIFO, the output unit's address guard and the order of the sum

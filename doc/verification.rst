@@ -564,6 +564,254 @@ now and then in mid-traffic and requires 5,000 results.
 
 The context allocator of ``hbf_ctl`` has no proof yet.
 
+Coverage
+--------
+
+``make coverage`` (``scripts/coverage.sh``) builds every unit testbench and
+the reduced-size top-level testbench with Verilator's ``--coverage-line`` and
+``--coverage-user``, with the cover modules of ``dv/coverage`` bound into the
+units that they observe. It runs every unit test and the top-level tests of
+``dv/coverage/top_tests.txt`` at seed 1 and merges the data of the runs that
+passed with ``verilator_coverage``. A run that fails adds nothing and fails
+the target. Lines and branches are Verilator's line and branch points, counted
+per source line of ``rtl/`` and taken as covered when any instance of the
+module reaches them in any run. Testbench code is not counted. The target
+fails when a build or a run fails, when the line or branch figure of a unit
+folder or of the whole is below 90%, or when a cover point is not hit. It
+prints the runs, one table of figures and the cover points with the runs that
+hit each.
+
+The top-level tests are the 18 that pass at the reduced size on this tree:
+``smoke``, ``element``, ``lines8_10``, ``skew_40``, ``focal_40``,
+``focal_10``, ``clock_stop``, ``rejoin_40``, ``core_reset_dead``,
+``desc_ring``, ``ring_wrap``, ``all_stop``, ``rate_change``, ``table_swap``,
+``dropout_40``, ``fnum05_plane``, ``random_2`` and ``span_limit``. Each took
+15 to 140 s with coverage on the shared development machine.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.tsv`` holds one rule a line: a file pattern, the
+kinds of point it applies to, a regular expression for the source text of the
+point's lines and the reason. The script drops every matching point and
+writes the dropped points with their counts to ``excluded.txt`` in its build
+folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Excluded
+     - Reason
+   * - bound checkers (``rtl/*/*_chk.sv``)
+     - assertion code, not design logic
+   * - ``if``, ``else`` and ``case`` arms of a function that end in a
+       ``return``
+     - Verilator 5.052 never increments their count. In a small test of a
+       clamping function the arm ending in ``return`` read zero, while the
+       same function written with an assignment counted the ten calls that
+       took the arm. Every such arm in
+       the design reads zero in every run, among them the page decode of
+       ``hbf_ctl_regs`` that ``unit-ctl`` uses on every access. The
+       saturation of ``hbf_interp`` and ``hbf_iq_mixer`` and the clamps of
+       the window index in ``hbf_apod`` are written this way, so coverage
+       cannot show whether they are reached
+   * - ``cheapest_kind`` of the RAM wrappers and ``build_seed_table`` of
+       ``hbf_apod``
+     - constant functions that set a localparam, which Verilator evaluates
+       while it elaborates, so their lines never count at run time
+   * - the ``default`` arms of the state machines of ``hbf_geom``,
+       ``hbf_geom_line``, ``hbf_ctl_span`` and ``hbf_sum_merge``, and of the
+       word-kind case of ``hbf_out_intake``
+     - the case lists every value of its enum, and a reset state register
+       holds no other value
+   * - the ``default`` arms of ``hbf_iq_cos_rom``
+     - the table index never exceeds a quarter turn (1,024), and every block
+       below it lists all of its 128 entries
+
+Results
+~~~~~~~
+
+One ``make coverage`` at seed 1 on this tree, with every build and run
+passing (17 builds, 16 unit tests and 18 top-level tests).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28
+
+   * - Unit folder
+     - Lines
+     - Branches
+   * - ``apod``
+     - 74 of 74 (100%)
+     - 83 of 83 (100%)
+   * - ``ctl``
+     - 1,095 of 1,098 (99.7%)
+     - 1,301 of 1,305 (99.7%)
+   * - ``dly``
+     - 231 of 231 (100%)
+     - 258 of 258 (100%)
+   * - ``engine``
+     - 271 of 272 (99.6%)
+     - 333 of 336 (99.1%)
+   * - ``geom``
+     - 821 of 827 (99.3%)
+     - 985 of 1,000 (98.5%)
+   * - ``ingress``
+     - 199 of 199 (100%)
+     - 248 of 249 (99.6%)
+   * - ``interp``
+     - 43 of 43 (100%)
+     - 48 of 48 (100%)
+   * - ``iq``
+     - 1,201 of 1,203 (99.8%)
+     - 1,235 of 1,238 (99.8%)
+   * - ``lib``
+     - 26 of 26 (100%)
+     - 34 of 34 (100%)
+   * - ``out``
+     - 462 of 462 (100%)
+     - 541 of 542 (99.8%)
+   * - ``store``
+     - 80 of 80 (100%)
+     - 99 of 99 (100%)
+   * - ``sum``
+     - 204 of 204 (100%)
+     - 236 of 236 (100%)
+   * - ``top``
+     - 7 of 7 (100%)
+     - 12 of 12 (100%)
+   * - ``xbar``
+     - 25 of 25 (100%)
+     - 32 of 32 (100%)
+   * - total
+     - 4,739 of 4,751 (99.7%)
+     - 5,445 of 5,472 (99.5%)
+
+Without the exclusions the totals are 98.4% of lines and 98.2% of branches.
+The points that no run reaches are a steering angle beyond a quarter turn in
+``hbf_geom_cordic``, events of zero samples in ``hbf_geom`` and
+``hbf_engine_seq``, the clamps of a line count above ``MAX_LINES``
+(``hbf_geom``, ``hbf_engine_seq``) and of a tap count above 64 (``hbf_iq``),
+waits on ``port_take`` in the focal and transmit jobs of ``hbf_geom``, a
+full job queue in ``hbf_out_intake``, the end of the delay-span walk on a
+failure in its regular and half-depth steps (``hbf_ctl_span``), three
+clamps and the zero-line case of ``hbf_geom_line``, and one boundary of the
+gather window in ``hbf_ingress_align``.
+
+Cover points
+~~~~~~~~~~~~
+
+Each point is a ``cover property`` in a module of ``dv/coverage`` bound into
+the unit named in its first part. An event is counted when its context is
+triggered and not skipped, and "consecutive" means the event before it that
+ran.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Point
+     - Reached when
+     - Hit by
+   * - ``hbf_cov_store.c_window_wrap``
+     - a window that starts in the last bank word and ends in word 0 is read
+       with status OK
+     - ``ring_wrap``, 16 other top-level tests, ``unit-store``, ``unit-xbar``
+   * - ``hbf_cov_dly_lane.c_zero_distance``
+     - a tracker state holds a receive distance of zero (an image point on
+       an element)
+     - ``element``, 10 other top-level tests, ``unit-dly``, ``unit-geom``,
+       ``unit-seed_load``
+   * - ``hbf_cov_apod.c_one_element``
+     - the aperture is held at its minimum of one element
+     - every top-level test but ``span_limit``, ``unit-apod``,
+       ``unit-engine``
+   * - ``hbf_cov_seq.c_clock_stop_mid_event``
+     - an unmasked port is lost while the newest event has no data end yet
+     - ``clock_stop``, ``all_stop``, ``rejoin_40``, ``dropout_40``,
+       ``unit-ctl``
+   * - ``hbf_cov_seq.c_all_stop_mid_event``
+     - every port is lost (data end) in the same state
+     - ``all_stop``, ``unit-ctl``
+   * - ``hbf_cov_out_xfer.c_read_waits_for_write``
+     - a compounding read waits for the write response of its block
+     - ``unit-out``
+   * - ``hbf_cov_out.c_reads_across_frame``
+     - a frame's first event is triggered while compounding reads are
+       outstanding
+     - missed
+   * - ``hbf_cov_seq.c_rate_and_lines_change``
+     - sample rate and line count both differ from the consecutive event
+     - ``rate_change``, ``table_swap``, ``dropout_40``, ``random_2``,
+       ``unit-ctl``
+   * - ``hbf_cov_seq.c_rate_step``
+     - the sample rate differs by more than 4 MS/s from the consecutive event
+     - the same
+   * - ``hbf_cov_seq.c_rate_10``, ``c_rate_40``
+     - an event at 10 MS/s, and one at 40 MS/s
+     - ``rate_change``, ``lines8_10``, ``focal_10``, ``dropout_40``; most
+       top-level tests
+   * - ``hbf_cov_seq.c_one_line``, ``c_most_lines``
+     - an event of one line, and one of ``MAX_LINES`` lines
+     - 9 top-level tests and ``unit-ctl``; ``lines8_10``, ``focal_10``,
+       ``rate_change``
+   * - ``hbf_cov_geom.c_probe_linear``, ``c_probe_convex``,
+       ``c_probe_phased``
+     - an event prepared for each probe kind
+     - ``random_2`` and ``unit-geom`` for all three
+   * - ``hbf_cov_geom.c_probe_every_change``
+     - each probe kind has followed each other kind
+     - ``random_2``
+   * - ``hbf_cov_seq.c_tx_focused``, ``c_tx_plane``, ``c_tx_diverging``
+     - an event of each transmit mode
+     - ``random_2`` and ``unit-ctl`` for all three
+   * - ``hbf_cov_seq.c_tx_every_change``
+     - each transmit mode has followed each other mode
+     - ``unit-ctl``
+   * - ``hbf_cov_seq.c_rf_iq_alternate``, ``c_decim_change``
+     - RF after I/Q or I/Q after RF, and a decimation change between two I/Q
+       events
+     - ``random_2``, ``unit-ctl``
+   * - ``hbf_cov_seq.c_compound_2``, ``c_compound_3``
+     - the last angle of a compound set of 2, and of 3
+     - ``random_2``; the set of 3 is missed
+   * - ``hbf_cov_seq.c_skipped_trigger``
+     - a trigger is skipped
+     - ``unit-ctl``
+   * - ``hbf_cov_seq.c_swap_running``
+     - a table swap takes effect at a trigger after the first since reset
+     - ``table_swap``, ``random_2``, ``unit-ctl``
+   * - ``hbf_cov_out.c_read_error``, ``c_write_error``
+     - an error response on the read data channel, and on the write response
+       channel
+     - ``random_2``, ``unit-out``
+   * - ``hbf_cov_out.c_reads_full``, ``c_writes_full``
+     - 16 reads, and 16 writes, outstanding at the AXI4 port
+     - ``unit-out``; ``lines8_10``, ``focal_10``, ``rate_change``,
+       ``unit-out``
+   * - ``hbf_cov_ingress.c_afe_reset_short_every_port``,
+       ``c_afe_reset_long_every_port``
+     - every port has had an AFE reset of at most 4 frame cycles, and one of
+       at least 32, after the first marked row since the core reset
+     - missed
+   * - ``hbf_cov_out.c_reset_aw_no_data``, ``c_reset_w_partial``,
+       ``c_reset_b_due``, ``c_reset_ar_no_data``, ``c_reset_r_partial``
+     - a core reset with a write address accepted and no data beat, a write
+       burst partly sent, a write response due, a read address accepted and
+       no data beat, a read burst partly returned
+     - ``c_reset_b_due`` by ``core_reset_dead`` and ``unit-out``,
+       ``c_reset_r_partial`` by ``unit-out``; the other three are missed
+   * - ``hbf_cov_check.c_span_at_limit``, ``c_span_refused``
+     - a table accepted with a delay span of exactly 2,048 rows, and one
+       refused by the delay-span rule
+     - ``span_limit``, ``unit-ctl``
+
+The seven missed points belong to tests that fail at the reduced size
+(``resets``, ``afe_reset``, ``compound_inflight``, ``mixed64`` and the
+random tests other than ``random_2``), and they are listed in
+``doc/known_issues.rst``.
+
 Not run
 -------
 

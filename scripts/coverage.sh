@@ -25,7 +25,7 @@ for tool in "$verilator" verilator_coverage awk make; do
   command -v "$tool" >/dev/null || fail "$tool is not installed"
 done
 [ -s dv/coverage/top_tests.txt ] || fail "dv/coverage/top_tests.txt is missing or empty"
-[ -f dv/coverage/exclusions.txt ] || fail "dv/coverage/exclusions.txt is missing"
+[ -f dv/coverage/exclusions.tsv ] || fail "dv/coverage/exclusions.tsv is missing"
 
 # source files of a file list, nested lists included
 list_sources() {
@@ -59,13 +59,14 @@ cover_files() {
 stale() {
   local binary=$1
   shift
-  [ ! -x "$binary" ] || [ -n "$(find "$@" Makefile -newer "$binary" -type f ! -name '*.txt' -print -quit)" ]
+  [ ! -x "$binary" ] || [ Makefile -nt "$binary" ] || [ -n "$(find "$@" -newer "$binary" -type f \
+    \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' -o -name '*.h' \) -print -quit)" ]
 }
 
 build_unit() {
   local unit=$1 dir=$build/unit/$1
   mkdir -p "$dir"
-  stale "$dir/hbf_tb_unit" rtl "dv/unit/$unit" dv/coverage && {
+  stale "$dir/hbf_tb_unit" rtl "dv/unit/$unit" dv/tests/cases dv/coverage && {
     rm -f "$dir/hbf_tb_unit"
     timeout "$build_timeout" "$verilator" --binary "${vflags[@]}" "${cov_flags[@]}" -Irtl/pkg \
       -f "dv/unit/$unit/tb.f" $(cover_files "dv/unit/$unit/tb.f") --top-module "hbf_tb_$unit" \
@@ -166,7 +167,7 @@ datafiles=("$build"/data/*.dat)
 verilator_coverage --write "$build/merged.dat" "${datafiles[@]}" || fail "verilator_coverage could not merge"
 
 : >"$build/excluded.txt"
-awk -v q="'" -v excl=dv/coverage/exclusions.txt -v dropped="$build/excluded.txt" '
+awk -v q="'" -v excl=dv/coverage/exclusions.tsv -v dropped="$build/excluded.txt" '
   function glob_regex(glob) {
     gsub(/\./, "\\.", glob)
     gsub(/\*/, "[^/]*", glob)
@@ -180,42 +181,51 @@ awk -v q="'" -v excl=dv/coverage/exclusions.txt -v dropped="$build/excluded.txt"
     }
     return ""
   }
-  function source_line(file, number,   line, i) {
-    if (!(file in loaded)) {
-      loaded[file] = 1
-      i = 0
-      while ((getline line < file) > 0) text[file, ++i] = line
-      close(file)
+  function load(file,   line, i) {
+    if (file in loaded) return
+    loaded[file] = 1
+    while ((getline line < file) > 0) text[file, ++i] = line
+    close(file)
+  }
+  # the point line and every line of its statement ranges, such as 27-30,38
+  function any_line(file, key, pattern,   ranges, n, i, ends, first, last, line) {
+    load(file)
+    if (text[file, field(key, "l")] ~ pattern) return 1
+    n = split(field(key, "S"), ranges, ",")
+    for (i = 1; i <= n; i++) {
+      split(ranges[i], ends, "-")
+      first = ends[1] + 0
+      last = (ends[2] == "") ? first : ends[2] + 0
+      for (line = first; line <= last; line++) {
+        if (text[file, line] ~ pattern) return 1
+      }
     }
-    return text[file, number]
+    return 0
   }
   BEGIN {
     while ((getline rule < excl) > 0) {
       if (rule ~ /^[ \t]*(#|$)/) continue
-      split(rule, part, "|")
-      if (part[3] !~ /[a-z]/) {
-        print "coverage: exclusion without a reason: " rule > "/dev/stderr"
+      if (split(rule, part, "\t") != 4 || part[4] !~ /[a-z]/) {
+        print "coverage: an exclusion needs four columns and a reason: " rule > "/dev/stderr"
         exit 2
       }
-      gsub(/^ +| +$/, "", part[1])
-      gsub(/^ +| +$/, "", part[2])
       rules++
       file_re[rules] = glob_regex(part[1])
-      text_re[rules] = part[2]
+      kind_re[rules] = part[2]
+      text_re[rules] = part[3]
     }
   }
   /^C / {
-    key = $0
-    key = substr(key, index(key, q) + 1)
+    key = substr($0, index($0, q) + 1)
     key = substr(key, 1, length(key) - length($NF) - 2)
     file = field(key, "f")
-    type = field(key, "page")
-    if (type ~ /^v_user/) { print; next }
+    if (field(key, "page") ~ /^v_user/) { print; next }
     if (file !~ /^rtl\//) next
     for (r = 1; r <= rules; r++) {
       if (file !~ file_re[r]) continue
-      if (text_re[r] != "" && source_line(file, field(key, "l")) !~ text_re[r]) continue
-      print file ":" field(key, "l") " " field(key, "o") >> dropped
+      if (kind_re[r] != "" && field(key, "o") !~ kind_re[r]) continue
+      if (text_re[r] != "" && !any_line(file, key, text_re[r])) continue
+      print file ":" field(key, "l") " " field(key, "o") " " $NF >> dropped
       next
     }
     print
