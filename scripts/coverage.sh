@@ -278,7 +278,7 @@ awk '
   END {
     if (NR == 0) { print "  no line data"; exit 1 }
     row("total", tlh, tla, tbh, tba)
-    exit low > 0
+    exit low
   }
 '
 low=$?
@@ -315,9 +315,11 @@ done | awk -v q="'" '
     }
   }
 ' | sort -k2 | tee "$build/cover_points.txt"
-[ -s "$build/cover_points.txt" ] || echo "  no cover point was compiled"
-! grep -q "^  MISS" "$build/cover_points.txt" && [ -s "$build/cover_points.txt" ]
-missed=$?
+missed=$(grep -c "^  MISS" "$build/cover_points.txt")
+if [ ! -s "$build/cover_points.txt" ]; then
+  echo "  no cover point was compiled"
+  missed=1
+fi
 
 echo
 echo "units built and run in $unit_time s, everything in $run_time s"
