@@ -87,14 +87,17 @@ Missed targets
        at 300 s.
      - ``taskset -c 0,1 bash .ci/run``
    * - Cover points of the verification plan, hit by ``make coverage``
-     - missed. 33 of 40 points are hit (seed 1). Missed:
+     - missed. 33 of the first 40 points are hit (seed 1). Missed:
        ``c_afe_reset_short_every_port`` and ``c_afe_reset_long_every_port``
        (``afe_reset`` and ``resets`` fail at the reduced size),
        ``c_reset_aw_no_data``, ``c_reset_w_partial`` and
        ``c_reset_ar_no_data`` (``resets``), ``c_reads_across_frame``
        (``compound_inflight``) and ``c_compound_3`` (``mixed64`` and the
-       random tests other than ``random_2``). The line and branch targets
-       are met (99.7% and 99.5%).
+       random tests other than ``random_2``). Of the 18 points added for
+       the arms that end in a ``return``, 14 are hit by the top-level tests
+       and ``c_interp_above``, ``c_interp_below``, ``c_mix_above`` and
+       ``c_mix_below`` are not; the unit tests have not been run with these
+       points. The line and branch targets are met (99.7% and 99.5%).
      - ``make coverage``
 
 At fs/8 every band meets its target (whole lines 56.7 to 62.0 dB for points

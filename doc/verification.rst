@@ -605,17 +605,15 @@ folder.
      - Reason
    * - bound checkers (``rtl/*/*_chk.sv``)
      - assertion code, not design logic
-   * - ``if``, ``else`` and ``case`` arms of a function that end in a
-       ``return``
+   * - the arms of a function that end in a ``return``: ``saturate`` of
+       ``hbf_interp``, ``sat_mix`` of ``hbf_iq_mixer``, ``window_index`` of
+       ``hbf_apod``, ``later_end`` of ``hbf_engine``, and ``window_mapped``
+       and ``reg_mapped`` of ``hbf_ctl_regs``
      - Verilator 5.052 never increments their count. In a small test of a
        clamping function the arm ending in ``return`` read zero, while the
        same function written with an assignment counted the ten calls that
-       took the arm. Every such arm in
-       the design reads zero in every run, among them the page decode of
-       ``hbf_ctl_regs`` that ``unit-ctl`` uses on every access. The
-       saturation of ``hbf_interp`` and ``hbf_iq_mixer`` and the clamps of
-       the window index in ``hbf_apod`` are written this way, so coverage
-       cannot show whether they are reached
+       took the arm. Each of these arms is counted instead by a cover point
+       on its condition (below), which fails the target like any other
    * - ``cheapest_kind`` of the RAM wrappers and ``build_seed_table`` of
        ``hbf_apod``
      - constant functions that set a localparam, which Verilator evaluates
@@ -632,8 +630,14 @@ folder.
 Results
 ~~~~~~~
 
-One ``make coverage`` at seed 1 on this tree, with every build and run
-passing (17 builds, 16 unit tests and 18 top-level tests).
+One complete ``make coverage`` at seed 1, with every build and run passing
+(17 builds, 16 unit tests and 18 top-level tests). The RTL and the points
+dropped by the exclusions are those of this tree. With every binary already
+built the 34 runs and the report took 684 s on the shared development
+machine at a load average of about 28 on its 8 cores. From an empty build
+folder the reduced-size top-level testbench took 1,266 s to build with
+coverage, and the unit builds, one at a time beside it, took over 45
+minutes.
 
 .. list-table::
    :header-rows: 1
@@ -802,15 +806,50 @@ ran.
        no data beat, a read burst partly returned
      - ``c_reset_b_due`` by ``core_reset_dead`` and ``unit-out``,
        ``c_reset_r_partial`` by ``unit-out``; the other three are missed
+   * - ``hbf_cov_interp.c_interp_above``, ``c_interp_below``
+     - a scaled lane sum of the interpolator above 32,767 or below -32,768
+       (the arms of ``saturate``)
+     - missed in the top-level tests; the unit tests have not been run
+       with this point
+   * - ``hbf_cov_iq.c_mix_above``, ``c_mix_below``
+     - a rounded mixer product beyond the 18-bit range (the arms of
+       ``sat_mix``)
+     - missed in the top-level tests; the unit tests have not been run
+       with this point
+   * - ``hbf_cov_apod.c_window_index_below``, ``c_window_index_above``
+     - a centred window index below 0, and above 255 (the clamps of
+       ``window_index``)
+     - every top-level test but ``span_limit``
+   * - ``hbf_cov_engine.c_later_end_second``
+     - ``later_end`` takes its second operand
+     - every top-level test
+   * - ``hbf_cov_regs.c_page_interp``, ``c_page_window``,
+       ``c_page_offset``, ``c_page_probe``, ``c_page_iq``,
+       ``c_page_element``, ``c_page_event``, ``c_page_other``
+     - an AXI4-Lite access to each page that ``window_mapped`` decodes, and
+       to any other page
+     - every top-level test
+   * - ``hbf_cov_regs.c_reg_mapped``, ``c_reg_unmapped``
+     - an access to a mapped and to an unmapped address of the register page
+     - every top-level test; ``smoke`` for the unmapped address
    * - ``hbf_cov_check.c_span_at_limit``, ``c_span_refused``
      - a table accepted with a delay span of exactly 2,048 rows, and one
        refused by the delay-span rule
      - ``span_limit``, ``unit-ctl``
 
-The seven missed points belong to tests that fail at the reduced size
-(``resets``, ``afe_reset``, ``compound_inflight``, ``mixed64`` and the
-random tests other than ``random_2``), and they are listed in
-``doc/known_issues.rst``.
+The hits above come from two runs. The first 40 points were measured by a
+complete ``make coverage`` (17 builds, 34 runs, all passing). The 18 points
+of ``hbf_cov_interp``, ``hbf_cov_iq``, ``hbf_cov_engine``, ``hbf_cov_regs``
+and the window-index points of ``hbf_cov_apod`` were added later and have
+been measured only in the 18 top-level tests of a second run from an empty
+build folder. That run was stopped because its last unit build
+(``hbf_tb_xbar``) made no progress for 25 minutes, so its unit tests did not
+run and it printed no summary.
+
+The seven points missed in the complete run belong to tests that fail at the
+reduced size (``resets``, ``afe_reset``, ``compound_inflight``, ``mixed64``
+and the random tests other than ``random_2``). These and the four
+saturation points are listed in ``doc/known_issues.rst``.
 
 Not run
 -------

@@ -305,6 +305,7 @@ done | awk -v q="'" '
     key = substr(key, 1, length(key) - length(count) - 2)
     page = field(key, "page")
     sub(/^v_user\//, "", page)
+    sub(/__[A-Za-z0-9_]+$/, "", page)
     point = page "." field(key, "o")
     points[point] += count
     if (count > 0 && index(" " tests[point] " ", " " test " ") == 0) tests[point] = tests[point] " " test
