@@ -20,8 +20,9 @@ Failing tests
    * - ``top-accuracy``
      - The image is bit-exact with the model, and 35 of the 36 depth bands
        meet the output-accuracy target. The first 256 samples of the convex
-       focused speckle case at fs/4 and 10 MS/s reach 38.7 dB against 40 dB
-       (see "Missed targets").
+       focused speckle case at fs/4 and 10 MS/s reach 39.2 dB against 40 dB
+       (see "Missed targets"). ``make -C dv/model accuracy`` gives the same
+       figures from the model alone.
    * - ``top-mixed64``
      - Three triggers are skipped by the trigger rule (seed 1), so the
        DRAM image differs from the model's in those frames,
@@ -54,11 +55,26 @@ Missed targets
      - Best figure
      - Measured by
    * - Output error at least 40 dB below output RMS up to fs/4
-     - 35 of 36 depth bands met. Whole lines reach 43.7 to 44.8 dB (points)
-       and 38.7 to 43.6 dB (speckle). The first 256 samples of the convex
-       focused speckle case at 10 MS/s reach 38.7 dB, with the interpolator
-       part at 39.7 dB and the delay step at 46.4 dB.
+     - 35 of 36 depth bands met. Whole lines reach 44.5 to 45.5 dB (points)
+       and 39.2 to 43.8 dB (speckle). The first 256 samples of the convex
+       focused speckle case at 10 MS/s reach 39.2 dB, with the interpolator
+       part at 40.4 dB and the delay step at 46.4 dB. Table 1 has the error of
+       a least-squares 8-tap table fitted to the fs/4 pulse alone (lane page,
+       "Accuracy limit at fs/4"), so a least-squares table cannot close the
+       gap.
      - ``make top-accuracy``
+   * - The same target in the deeper cases of ``top-accuracy +long``
+     - not run at the top level. In the model alone 5 of 180 depth bands
+       miss. At fs/4 the first 256 samples of the convex focused and convex
+       plane speckle cases at 10 MS/s reach 37.1 dB (interpolator part
+       38.4 dB, delay step 42.9 dB) and 38.9 dB (interpolator part 40.4 dB).
+       At fs/8 samples 1,536 to 1,791 of the linear plane speckle case at
+       40 MS/s reach 49.1 dB (delay step 49.4 dB). The first 256 samples of
+       the convex focused point case at 40 MS/s reach 22.9 dB at fs/8 and
+       21.8 dB at fs/4, all of it in the fixed-point part: the bit-true
+       output of lines 0 and 7 is near zero at depths 56 to 64, where the
+       double-precision output is about 6,000. That case is not diagnosed.
+     - ``make -C dv/model accuracy-long``
    * - Lanes idle no more than 64 cycles per event beyond the sample-period
        slack, over a 64-event mixed sequence
      - missed. At full size (seed 1) 58 event changes were measured:
@@ -87,13 +103,14 @@ Missed targets
        at 300 s.
      - ``taskset -c 0,1 bash .ci/run``
 
-At fs/8 every band meets its target (whole lines 56.7 to 62.0 dB for points
-and 51.5 to 56.8 dB for speckle), with the interpolator part at 72 dB or
+At fs/8 every band meets its target (whole lines 56.8 to 62.2 dB for points
+and 51.5 to 56.7 dB for speckle), with the interpolator part at 76.7 dB or
 more, so the 1/128-sample delay step sets the figure. At fs/4 the
-interpolator part of table 1 (39.7 to 45.3 dB) and the delay step (45.4 to
+interpolator part of table 1 (40.4 to 46.3 dB) and the delay step (45.4 to
 55.7 dB) are of similar size. The miss is in speckle near the surface, where
-the aperture holds few elements and the rounding errors of neighbouring
-channels do not average out.
+the aperture holds few elements. There the echoes of the channels partly
+cancel in the sum while their interpolation errors do not, and the
+interpolator part is 40.4 dB below the output against 44.3 dB per channel.
 
 Known defects
 -------------

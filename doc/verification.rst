@@ -44,8 +44,9 @@ The output error is split into three parts that add up to it:
        output roundings and saturation)
 
 The test pulse is a Gaussian-modulated cosine with a fractional bandwidth of
-60% at -6 dB, the pulse of the lane page. ``make -C dv/model accuracy`` prints
-the figures of the top-level accuracy cases from the model alone.
+60% at -6 dB, the pulse of the lane page. ``make -C dv/model accuracy`` runs
+the top-level accuracy cases in the model alone, without RTL simulation, and
+``accuracy-long`` the cases of ``+long``.
 
 Top-level testbench
 -------------------

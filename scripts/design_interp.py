@@ -1,18 +1,11 @@
 #!/usr/bin/env python3
 """Design the two default 17-row tables of the 8-tap fractional-delay interpolator.
 
-Row r delays the window by 3 + r/16 samples. Rows 0 and 16 are impulses, and
-rows 1 to 15 are weighted least-squares fits rounded to signed Q1.14. The
-weighting is the power spectrum of a Gaussian pulse of 60% fractional
-bandwidth at -6 dB, summed over the centre frequencies of the table's band in
-steps of fs/128. Table 0 is designed for fs/32 to fs/8 and table 1 for
-17 fs/128 to fs/4. The weight of each centre is adjusted until the smallest
-margin to the interpolator's share of the output-accuracy targets is
-maximised. Each lane blends rows p and p + 1 by the sub-phase, so the error is
-measured on the blended, quantized filters at all 128 delay fractions, and it
-is printed for both tables at every centre from fs/32 to fs/4. The tables are
-written one coefficient per line, 272 values, table 0 and then table 1, each
-in row * 8 + tap order (TBL_INTERP word set * 256 + row * 8 + tap).
+Rows 0 and 16 are the impulses for delays of 3 and 4 samples. Rows 1 to 15
+are fitted jointly, by weighted least squares over the 128 filters that the
+sub-phase blend forms from them, and rounded to signed Q1.14. The tables are
+written one coefficient per line, table 0 and then table 1, each in
+row * 8 + tap order (TBL_INTERP word set * 256 + row * 8 + tap).
 """
 
 import argparse
@@ -20,27 +13,32 @@ import pathlib
 import sys
 
 import numpy as np
-from scipy import linalg
 
 TAPS = 8
 PHASES = 16
 ROWS = PHASES + 1
 SUBPHASES = 8
+FRACTIONS = PHASES * SUBPHASES
 CENTRE = 3
 FRAC_BITS = 14
 BANDWIDTH = 0.60
 STEP = 1 / 128
 CENTRES = np.arange(4, 33) * STEP
-CHANGEOVER = 1 / 8
 GRID = np.linspace(0.0, 0.5, 513)
 ITERATIONS = 20
+
+# software selects table 0 up to the changeover and table 1 above it
+CHANGEOVER = 3 / 16
+
+# design bands of the two tables
+BANDS = ((4 * STEP, 1 / 8), (25 * STEP, 1 / 4))
 
 # error target in dB below the signal for a pulse centred up to each edge
 TARGETS = ((1 / 8, 50.0), (1 / 4, 40.0))
 
 # the interpolator's share of each target: what the worst delay-step error of
-# the model's accuracy cases (52.2 dB at fs/8, 46.4 dB at fs/4) leaves of it
-BUDGETS = ((1 / 8, 54.0), (1 / 4, 41.1))
+# the top-level accuracy cases (51.9 dB at fs/8, 45.4 dB at fs/4) leaves of it
+BUDGETS = ((1 / 8, 54.5), (1 / 4, 41.5))
 
 
 def pulse_power(centre):
@@ -57,23 +55,41 @@ def target_db(centre, limits=TARGETS):
     return limits[-1][1]
 
 
-def design_row(delay, weight):
-    w = 2 * np.pi * GRID
-    root = np.sqrt(weight)
-    basis = np.exp(-1j * np.outer(w, np.arange(TAPS))) * root[:, None]
-    wanted = np.exp(-1j * w * delay) * root
-    matrix = np.vstack([basis.real, basis.imag])
-    vector = np.concatenate([wanted.real, wanted.imag])
-    coef, *_ = linalg.lstsq(matrix, vector)
-    return coef
+def blend_maps():
+    """Taps of each blended filter as a map of the free rows plus a constant."""
+    free = (PHASES - 1) * TAPS
+    maps = np.zeros((FRACTIONS, TAPS, free))
+    constants = np.zeros((FRACTIONS, TAPS))
+    for fraction in range(FRACTIONS):
+        phase, sub = divmod(fraction, SUBPHASES)
+        for row, share in ((phase, (SUBPHASES - sub) / SUBPHASES), (phase + 1, sub / SUBPHASES)):
+            if row == 0:
+                constants[fraction, CENTRE] += share
+            elif row == PHASES:
+                constants[fraction, CENTRE + 1] += share
+            else:
+                maps[fraction, :, (row - 1) * TAPS:row * TAPS] += share * np.eye(TAPS)
+    return maps, constants
+
+
+BLEND_MAPS, BLEND_CONSTANTS = blend_maps()
 
 
 def design_table(weight):
+    # normal equations of the weighted error energy summed over all fractions
+    w = 2 * np.pi * GRID
+    taps = np.arange(TAPS)
+    delays = CENTRE + np.arange(FRACTIONS) / FRACTIONS
+    gram = np.cos(np.subtract.outer(taps, taps)[:, :, None] * w) @ weight
+    wanted = np.cos(w * (taps[None, :, None] - delays[:, None, None])) @ weight
+    matrix = np.einsum("kti,tu,kuj->ij", BLEND_MAPS, gram, BLEND_MAPS, optimize=True)
+    vector = np.einsum("kti,kt->i", BLEND_MAPS, wanted - BLEND_CONSTANTS @ gram, optimize=True)
+    rows = np.linalg.solve(matrix, vector)
+
     table = np.zeros((ROWS, TAPS))
     table[0, CENTRE] = 1.0
     table[PHASES, CENTRE + 1] = 1.0
-    for row in range(1, PHASES):
-        table[row] = design_row(CENTRE + row / PHASES, weight)
+    table[1:PHASES] = rows.reshape(PHASES - 1, TAPS)
     return np.round(table * (1 << FRAC_BITS)).astype(np.int64)
 
 
@@ -89,15 +105,16 @@ def blended(fixed):
 def pulse_errors(fixed, centre):
     """Relative error energy of the pulse at each of the 128 fractions."""
     w = 2 * np.pi * GRID
-    delays = CENTRE + np.arange(PHASES * SUBPHASES) / (PHASES * SUBPHASES)
+    delays = CENTRE + np.arange(FRACTIONS) / FRACTIONS
     response = blended(fixed) @ np.exp(-1j * np.outer(np.arange(TAPS), w))
     ideal = np.exp(-1j * np.outer(delays, w))
     return (np.abs(response - ideal) ** 2) @ pulse_power(centre)
 
 
 def figures(fixed, centres):
-    mean = np.array([10 * np.log10(pulse_errors(fixed, c).mean()) for c in centres])
-    worst = np.array([10 * np.log10(pulse_errors(fixed, c).max()) for c in centres])
+    errors = [pulse_errors(fixed, c) for c in centres]
+    mean = np.array([10 * np.log10(e.mean()) for e in errors])
+    worst = np.array([10 * np.log10(e.max()) for e in errors])
     return mean, worst
 
 
@@ -124,9 +141,10 @@ def main():
                         default=root / "dv" / "tests" / "cases" / "interp_coefs.txt")
     args = parser.parse_args()
 
-    low = CENTRES <= CHANGEOVER + 1e-12
-    bands = (CENTRES[low], CENTRES[~low])
-    tables = [design_band(centres) for centres in bands]
+    tables = []
+    for low, high in BANDS:
+        inside = (CENTRES >= low - 1e-12) & (CENTRES <= high + 1e-12)
+        tables.append(design_band(CENTRES[inside]))
     for fixed in tables:
         if np.abs(fixed).max() >= 1 << 15:
             sys.exit("coefficient out of Q1.14 range")
@@ -138,7 +156,7 @@ def main():
             for value in fixed.flatten():
                 out.write(f"{int(value)}\n")
 
-    # the status checks each centre with the table of its band
+    # the status checks each centre with the table software selects for it
     results = [figures(fixed, CENTRES) for fixed in tables]
     status = 0
     print("centre      table 0 mean  worst     table 1 mean  worst     target")

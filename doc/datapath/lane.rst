@@ -416,15 +416,21 @@ Default tables
 The default tables are written by ``scripts/design_interp.py`` to
 ``dv/tests/cases/interp_coefs.txt``, one value per line (272 values), set 0
 and then set 1, each in the order ``r * 8 + t``. In both sets rows 0 and 16
-are the impulses for the delays of 3 and 4 samples, and every other row ``r``
-is a weighted least-squares fit of the delay ``3 + r / 16`` with its
-coefficients rounded to Q1.14.
+are the impulses for the delays of 3 and 4 samples. Rows 1 to 15 are fitted
+jointly, by weighted least squares, to the 128 filters that the blend forms
+from them, each against the delay ``3 + f / 128`` of its own fraction, and
+their coefficients are then rounded to Q1.14. A row fitted alone to the delay
+``3 + r / 16`` leaves the blend error of the fractions between rows, which is
+the larger part of the set 0 error at fs/8 (-73.0 dB mean against -78.6 dB
+with the joint fit).
 
 Software is expected to select set 0 for an event whose centre frequency is
-at most fs/8 and set 1 above fs/8. This is a convention only, because an
-event carries no centre frequency that the block could use. Set 0 is designed
-for centres from fs/32 to fs/8 and set 1 for centres from 17 fs/128 to fs/4,
-so the two bands meet at the changeover.
+at most 3 fs/16 and set 1 above 3 fs/16. This is a convention only, because
+an event carries no centre frequency that the block could use. Set 0 is
+designed for centres from fs/32 to fs/8 and set 1 for centres from
+25 fs/128 to fs/4. Set 0 still meets the fs/4 target with 13 dB to spare at
+3 fs/16, and a set 1 designed from 17 fs/128 up, for a changeover at fs/8,
+would lose 0.7 dB at fs/4.
 
 The weighting is the power spectrum of the test pulse, summed over the
 centre frequencies of the set's band in steps of fs/128. The test pulse is a
@@ -433,16 +439,18 @@ is typical of the conventional probes the scanner drives. The weight of each
 centre frequency is adjusted by the script until the smallest margin of the
 interpolation error to the interpolator's share of the output-accuracy
 targets is maximised. The share is what the largest error of the
-1/128-sample delay step in the model's accuracy cases (52.2 dB below the
-output at fs/8 and 46.4 dB at fs/4) leaves of each target, which is 54.0 dB
-up to fs/8 and 41.1 dB above.
+1/128-sample delay step in the cases of ``top-accuracy`` (51.9 dB below the
+output at fs/8 and 45.4 dB at fs/4) leaves of each target, which is 54.5 dB
+up to fs/8 and 41.5 dB above. Because the share is constant within each
+design band, it sets the reported margin but not the tables.
 
 The error figure is the energy of the difference between the test pulse
 filtered by the blended, quantized filter and the same pulse ideally delayed,
 relative to the pulse energy, averaged over the 128 delay fractions (mean) or
 taken at the worst fraction. The script prints it for both sets at every
-centre from fs/32 to fs/4 in steps of fs/128, and fails when the set of a
-centre's band misses the target there. The design points are below.
+centre from fs/32 to fs/4 in steps of fs/128, and fails when the set that
+software selects for a centre misses the target there. The design points are
+below.
 
 .. list-table::
    :header-rows: 1
@@ -454,70 +462,92 @@ centre's band misses the target there. The design points are below.
      - Set 1 worst
      - Target
    * - fs/32
-     - -74.7 dB
-     - -70.9 dB
-     - -26.4 dB
-     - -23.4 dB
+     - -79.8 dB
+     - -75.5 dB
+     - -19.1 dB
+     - -16.1 dB
      - -50 dB
    * - fs/16
-     - -79.3 dB
-     - -74.9 dB
-     - -29.7 dB
-     - -26.8 dB
+     - -85.6 dB
+     - -79.9 dB
+     - -21.7 dB
+     - -18.7 dB
      - -50 dB
    * - 3 fs/32
-     - -78.0 dB
-     - -73.6 dB
-     - -35.6 dB
-     - -32.7 dB
+     - -82.9 dB
+     - -75.3 dB
+     - -26.0 dB
+     - -23.0 dB
      - -50 dB
    * - fs/8
-     - -73.0 dB
-     - -69.0 dB
-     - -42.5 dB
-     - -39.5 dB
+     - -78.6 dB
+     - -71.3 dB
+     - -31.8 dB
+     - -28.8 dB
      - -50 dB
    * - 17 fs/128
-     - -71.8 dB
-     - -68.0 dB
-     - -43.7 dB
-     - -40.6 dB
+     - -77.4 dB
+     - -70.2 dB
+     - -33.4 dB
+     - -30.4 dB
      - -40 dB
    * - 5 fs/32
-     - -66.1 dB
-     - -62.7 dB
-     - -46.0 dB
-     - -42.6 dB
+     - -69.1 dB
+     - -65.7 dB
+     - -38.1 dB
+     - -35.1 dB
      - -40 dB
    * - 3 fs/16
-     - -52.6 dB
-     - -49.4 dB
-     - -48.2 dB
-     - -45.0 dB
+     - -53.0 dB
+     - -49.7 dB
+     - -43.6 dB
+     - -40.5 dB
+     - -40 dB
+   * - 25 fs/128
+     - -49.6 dB
+     - -46.4 dB
+     - -44.7 dB
+     - -41.7 dB
      - -40 dB
    * - 7 fs/32
      - -40.8 dB
-     - -37.8 dB
-     - -49.2 dB
-     - -46.2 dB
+     - -37.7 dB
+     - -47.5 dB
+     - -44.4 dB
      - -40 dB
    * - fs/4
-     - -31.6 dB
+     - -31.5 dB
      - -28.6 dB
-     - -43.7 dB
-     - -40.8 dB
+     - -44.5 dB
+     - -41.5 dB
      - -40 dB
 
-Only the set whose band contains the centre counts against the target. Set 1
-has at least 2.6 dB of margin to the interpolator's share everywhere in its
-band, with the least at 17 fs/128 and fs/4. Set 0 has the smaller error up to
-25 fs/128, and both sets meet the target between fs/8 and 3 fs/16, so
-software can keep set 0 in that range.
+Only the set that software selects for a centre counts against the target.
+Set 1 has at least 3.0 dB of margin to the interpolator's share everywhere
+in its band, with the least at fs/4.
 
-A single table weighted over the whole band from fs/32 to fs/4 reaches only
--54.7 dB at fs/8 and -41.2 dB at fs/4, and a table weighted for the fs/4
-pulse alone reaches -44.4 dB there but only -31.6 dB at fs/8. With a pulse of
-70% bandwidth the fs/4 figure of such a table drops to -38.8 dB.
+Accuracy limit at fs/4
+~~~~~~~~~~~~~~~~~~~~~~
+
+The fs/4 figure of set 1 is what a least-squares 8-tap table reaches for the
+test pulse. A table fitted to the fs/4 pulse alone gets the same -44.5 dB
+mean and -41.5 dB at the worst fraction, while a single table for the whole
+band from fs/32 to fs/4 gets only -54.8 dB at fs/8 and -41.3 dB at fs/4. Of
+the -44.5 dB, the error common to all fractions is -45.4 dB. It acts as one
+filter on the beamformed line, so it keeps its ratio to the output. The
+rest, -51.6 dB, changes with the fraction and therefore from channel to
+channel. The rounding of the coefficients to Q1.14 contributes -88 dB. With a
+pulse of 70% bandwidth the fs/4 figure of set 1 drops to -38.9 dB.
+
+In speckle the echoes of the channels partly cancel in the sum, but their
+interpolation errors do not cancel in the same way. In the first 256 samples
+of the convex focused speckle case of ``top-accuracy`` at 10 MS/s (f-number
+1.5, Hann window) the weighted sum of the channel powers is 3.2 dB above the
+output power, and the interpolator part is 40.4 dB below the output against
+44.3 dB per channel. With the 1/128-sample delay step at 46.4 dB that band
+reaches 39.2 dB and misses the 40 dB target. Because set 1 already has the
+per-channel error of a table fitted to the fs/4 pulse alone, a least-squares
+table cannot close the gap.
 
 Weighting and product
 ---------------------

@@ -1219,7 +1219,7 @@ static int load_default_table(void)
   if (!file)
     return 0;
   for (count = 0; count < 256; count++)
-    write_register(HBF_TBL_WINDOW(count), (unsigned)lround(32768.0 * (0.5 + 0.5 * cos(HBF_PI * count / 256.0))));
+    write_register(HBF_TBL_WINDOW(count), (unsigned)lround(32768.0 * (0.5 + 0.5 * cos(HBF_PI * (count - 128) / 128.0))));
   count = 0;
   while (count < 2 * 17 * 8 && fgets(text, sizeof(text), file)) {
     long value;
