@@ -298,7 +298,7 @@ who had no part in it.
        which no event field carries.
      - medium
      - The block uses the table named by ``interp_set`` and nothing else.
-       The changeover (now at 3 fs/16) is a software convention.
+       The changeover between the tables (3 fs/16) is a software convention.
      - ``unit-engine``
    * - T4
      - The rule for table writes while events run could never be met and did
