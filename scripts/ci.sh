@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# lint, elab, tests and planted faults, each counted; ends with the pass/fail line
+# lint, elab, formal, tests and planted faults, each counted; ends with the pass/fail line
 set -uo pipefail
 build=$(realpath -m "${1:-build}")
 mkdir -p "$build/logs"
 export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 start=$SECONDS
 
-# lint and elab are single-threaded, so they run beside the test builds
+# lint, elab and formal run beside the test builds
 stage() {
   local name=$1 began=$SECONDS
   shift
@@ -22,6 +22,8 @@ stage lint make --no-print-directory lint BUILD="$build" &
 lint_job=$!
 stage elab make --no-print-directory elab BUILD="$build" &
 elab_job=$!
+stage formal make --no-print-directory formal BUILD="$build" &
+formal_job=$!
 
 # the planted faults start once the unit tests have run, beside the
 # top-level build and tests, and reuse the units' objects through ccache
@@ -40,11 +42,11 @@ wait "$test_job"
 test_time=$((SECONDS - start))
 echo "== test"
 cat "$build/logs/test.log"
-wait "$lint_job" "$elab_job"
+wait "$lint_job" "$elab_job" "$formal_job"
 
 passed=0
 failed=0
-for name in lint elab; do
+for name in lint elab formal; do
   if [ "$(cat "$build/logs/$name.verdict" 2>/dev/null)" = PASS ]; then
     echo "PASS $name"
     passed=$((passed + 1))
@@ -76,7 +78,7 @@ echo "longest jobs:"
 grep -E "^(build-|unit-|top-|model-check)" "$build/logs/times.txt" 2>/dev/null | grep -v waited | sort -k4,4nr | head -8 | sed 's/^/    /'
 echo "stages:"
 {
-  cat "$build"/logs/lint.time "$build"/logs/elab.time 2>/dev/null
+  cat "$build"/logs/lint.time "$build"/logs/elab.time "$build"/logs/formal.time 2>/dev/null
   grep waited "$build/logs/times.txt" 2>/dev/null
   grep -E "^(unit|top|builds) [a-z ]*took" "$build/logs/times.txt" 2>/dev/null
   echo "test stage took $test_time s"
