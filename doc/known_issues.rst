@@ -93,11 +93,11 @@ Missed targets
        ``c_reset_aw_no_data``, ``c_reset_w_partial`` and
        ``c_reset_ar_no_data`` (``resets``), ``c_reads_across_frame``
        (``compound_inflight``) and ``c_compound_3`` (``mixed64`` and the
-       random tests other than ``random_2``). Of the 18 points added for
-       the arms that end in a ``return``, 14 are hit by the top-level tests
-       and ``c_interp_above``, ``c_interp_below``, ``c_mix_above`` and
-       ``c_mix_below`` are not; the unit tests have not been run with these
-       points. The line and branch targets are met (99.7% and 99.5%).
+       random tests other than ``random_2``). Of the 17 points added for
+       the arms that end in a ``return``, 16 are hit and ``c_mix_below``
+       (a mixer product below the 18-bit range) is not, in the top-level
+       tests and in ``unit-iq``. The line and branch targets are met (99.7%
+       and 99.5%).
      - ``make coverage``
 
 At fs/8 every band meets its target (whole lines 56.7 to 62.0 dB for points

@@ -809,13 +809,11 @@ ran.
    * - ``hbf_cov_interp.c_interp_above``, ``c_interp_below``
      - a scaled lane sum of the interpolator above 32,767 or below -32,768
        (the arms of ``saturate``)
-     - missed in the top-level tests; the unit tests have not been run
-       with this point
+     - ``unit-interp``
    * - ``hbf_cov_iq.c_mix_above``, ``c_mix_below``
-     - a rounded mixer product beyond the 18-bit range (the arms of
-       ``sat_mix``)
-     - missed in the top-level tests; the unit tests have not been run
-       with this point
+     - a rounded mixer product above, and below, the 18-bit range (the arms
+       of ``sat_mix``)
+     - ``unit-iq`` for ``c_mix_above``; ``c_mix_below`` is missed
    * - ``hbf_cov_apod.c_window_index_below``, ``c_window_index_above``
      - a centred window index below 0, and above 255 (the clamps of
        ``window_index``)
@@ -838,18 +836,19 @@ ran.
      - ``span_limit``, ``unit-ctl``
 
 The hits above come from two runs. The first 40 points were measured by a
-complete ``make coverage`` (17 builds, 34 runs, all passing). The 18 points
+complete ``make coverage`` (17 builds, 34 runs, all passing). The 17 points
 of ``hbf_cov_interp``, ``hbf_cov_iq``, ``hbf_cov_engine``, ``hbf_cov_regs``
 and the window-index points of ``hbf_cov_apod`` were added later and have
-been measured only in the 18 top-level tests of a second run from an empty
-build folder. That run was stopped because its last unit build
-(``hbf_tb_xbar``) made no progress for 25 minutes, so its unit tests did not
-run and it printed no summary.
+been measured in the 18 top-level tests of a second run from an empty build
+folder, and in ``unit-interp``, ``unit-iq``, ``unit-apod`` and
+``unit-engine`` run by hand from the binaries of that run. The run was
+stopped because its last unit build (``hbf_tb_xbar``) made no progress for
+25 minutes, so it ran no unit test itself and printed no summary.
 
 The seven points missed in the complete run belong to tests that fail at the
 reduced size (``resets``, ``afe_reset``, ``compound_inflight``, ``mixed64``
-and the random tests other than ``random_2``). These and the four
-saturation points are listed in ``doc/known_issues.rst``.
+and the random tests other than ``random_2``). They and ``c_mix_below`` are
+listed in ``doc/known_issues.rst``.
 
 Not run
 -------
