@@ -586,7 +586,7 @@ The top-level tests are the 18 that pass at the reduced size on this tree:
 ``focal_10``, ``clock_stop``, ``rejoin_40``, ``core_reset_dead``,
 ``desc_ring``, ``ring_wrap``, ``all_stop``, ``rate_change``, ``table_swap``,
 ``dropout_40``, ``fnum05_plane``, ``random_2`` and ``span_limit``. Each took
-15 to 140 s with coverage on the shared development machine.
+10 to 191 s with coverage on the shared development machine.
 
 Exclusions
 ~~~~~~~~~~
