@@ -114,8 +114,18 @@ move the integer part by two samples in one step. The sample is ready when
 
 ``first_bound``, ``entry_step``, ``focal_sample`` and ``focal_jump`` come from
 the slot's line setup (``line_setup_t``) in ``hbf_dly_if.setup[c mod 2][s]``,
-in rows and depth samples. ``first_bound`` must be at least the largest
-``I + 5`` of the lanes that can have a nonzero weight at ``n = 0``.
+in rows and depth samples.
+
+The bound holds only if every lane that gets a nonzero weight after a
+stretch of frames without one is a neighbour of a lane the reference
+already covers. ``first_bound`` must therefore be at least the largest
+``I + 5`` at ``n = 0`` of the lanes within 1.5 elements of the aperture
+centre, with the centre first clamped to the range of elements that have a
+channel (``0`` to ``min(E, CHANNELS) - 1``). Without the clamp a line whose
+aperture centre lies off the array, such as a convex line steered outward
+near an array end, has no element near its centre. Its first weighted lane
+is then the end element, reached only once the aperture has grown to it,
+and the bound falls short by the delay of that element at ``n = 0``.
 
 **Credits.** The engine has ``SUM_CREDITS`` credits after reset, takes one at
 every frame start and gets one back for every cycle with ``prod.credit``
