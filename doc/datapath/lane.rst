@@ -109,23 +109,22 @@ the frame and ``R_n`` its depth. The bound for depth ``n`` is
 The term ``n - R_n`` allows the delay to grow by one sample per depth step,
 and the extra row covers the rounding of the delay to 1/128 sample, which can
 move the integer part by two samples in one step. The sample is ready when
-``row_diff(ring.committed_row, B + bound) >= 0``, or at once when
-``ctx_run[c].end_valid`` is set.
+``row_diff(ring.committed_row, B + bound) >= 0``, or when
+``ctx_run[c].end_valid`` is set and
+``row_diff(ring.committed_row, ctx_run[c].end_row) >= 0``. The end row is
+set at the next trigger, which can come up to a batch before the rows in
+front of it are committed, so a known data end alone does not make a window
+ready. Once those rows are in, every window either lies in written rows or
+reaches the end row and is blocked as the data end.
 
 ``first_bound``, ``entry_step``, ``focal_sample`` and ``focal_jump`` come from
 the slot's line setup (``line_setup_t``) in ``hbf_dly_if.setup[c mod 2][s]``,
 in rows and depth samples.
 
-The bound holds only if every lane that gets a nonzero weight after a
-stretch of frames without one is a neighbour of a lane the reference
-already covers. ``first_bound`` must therefore be at least the largest
-``I + 5`` at ``n = 0`` of the lanes within 1.5 elements of the aperture
-centre, with the centre first clamped to the range of elements that have a
-channel (``0`` to ``min(E, CHANNELS) - 1``). Without the clamp a line whose
-aperture centre lies off the array, such as a convex line steered outward
-near an array end, has no element near its centre. Its first weighted lane
-is then the end element, reached only once the aperture has grown to it,
-and the bound falls short by the delay of that element at ``n = 0``.
+``first_bound`` must be at least the largest ``I + 5`` at ``n = 0`` of the
+lanes near the aperture centre, with the centre clamped to the elements that
+have a channel, as the "Line setup" section of the delay computation page
+defines it.
 
 **Credits.** The engine has ``SUM_CREDITS`` credits after reset, takes one at
 every frame start and gets one back for every cycle with ``prod.credit``
@@ -600,8 +599,10 @@ Every test is self-checking and runs with a fixed seed (``+seed=N``).
        end that cuts two lines, a focal jump, a skipped event, an event without
        lines for the engine and a reused context), with rows arriving more
        slowly than the engine can use them so that readiness decides most
-       starts, windows reported overwritten, late credits, credit stalls and
-       a reset in mid-event, and that ``SUM_CREDITS`` covers the measured
+       starts, data ends known seven rows before the rows in front of them
+       are committed (the engine meets the end of event 1 at the front edge
+       of the ring), windows reported overwritten, late credits, credit
+       stalls and a reset in mid-event, and that ``SUM_CREDITS`` covers the measured
        credit loop at one frame per boundary. A third pass gives the skipped
        event its setups and lets event 4 find its rows written, so the engine
        reaches event 4 in buffer 0 while the release of that buffer is still

@@ -101,6 +101,7 @@ module hbf_engine_seq
   logic skipped;
   row_t base;
   logic data_end_known;
+  row_t end_row;
   logic buffer;
   logic runnable;
   logic [SLOT_W:0] slot_count;
@@ -111,6 +112,7 @@ module hbf_engine_seq
   assign skipped = ctl.ctx_run[ctx].skipped;
   assign base = ctl.ctx_run[ctx].base;
   assign data_end_known = ctl.ctx_run[ctx].end_valid;
+  assign end_row = ctl.ctx_run[ctx].end_row;
   assign buffer = ctx[0];
   assign runnable = ctl.ctx_allocated[ctx] && (ctl.ctx_run[ctx].triggered || skipped)
       && !finished[ctx];
@@ -197,7 +199,11 @@ module hbf_engine_seq
     target_3 <= base + row_t'(bound_2);
     seeds_ok_3 <= seeds_ok_2;
 
-    ready_4 <= data_end_known || (row_diff(committed_row, target_3) >= 0);
+    // The end row is known at the next trigger, up to a batch before the rows
+    // in front of it are committed, so a known end makes every window ready
+    // only once those rows are in.
+    ready_4 <= (data_end_known && row_diff(committed_row, end_row) >= 0)
+        || (row_diff(committed_row, target_3) >= 0);
     seeds_ok_4 <= seeds_ok_3;
   end
 

@@ -15,6 +15,7 @@ module hbf_tb_engine;
   localparam int unsigned NEVER = 32'h7fff_ffff;
   localparam int unsigned CREDIT_W = $clog2(SUM_CREDITS + 1);
   localparam int unsigned RESET_AFTER = 8000;
+  localparam int unsigned END_BATCH = 7;
 
   logic clk;
   logic rst_n;
@@ -351,7 +352,10 @@ module hbf_tb_engine;
     end
   end
 
-  // context run state, as the control unit would drive it
+  // Context run state, as the control unit would drive it. The data end is
+  // known at the next trigger, while the rows before it can still wait for
+  // their batch, so end_valid comes END_BATCH rows before the end row is
+  // committed.
   int release_count;
   int lines_done[EVENTS];
   bit event_left[EVENTS];
@@ -381,7 +385,7 @@ module hbf_tb_engine;
           ctl_bus.ctx_run[c].triggered = 1'b1;
           ctl_bus.ctx_run[c].base = row_t'(events[k].base);
         end
-        if (events[k].end_known && row >= events[k].end_row) begin
+        if (events[k].end_known && row + END_BATCH >= events[k].end_row) begin
           ctl_bus.ctx_run[c].end_valid = 1'b1;
           ctl_bus.ctx_run[c].end_row   = row_t'(events[k].end_row);
         end
@@ -570,11 +574,13 @@ module hbf_tb_engine;
     end
   end
 
-  // credits come back late, with occasional long stalls
+  // Credits come back late, with occasional long stalls. The stalls keep
+  // clear of the data end of event 1, so that the engine meets that end at
+  // the front edge of the ring.
   always @(negedge clk) begin
     prod_bus.credit[0] = 1'b0;
     if (rst_n) begin
-      stall = ((cycles / 3000) % 4 == 3);
+      stall = ((cycles / 3000) % 4 == 1);
       if (credit_due.size() > 0 && credit_due[0] <= cycles) begin
         void'(credit_due.pop_front());
         prod_bus.credit[0] = 1'b1;
