@@ -30,8 +30,14 @@ Failing tests
        skips come from the first-seed preparation of ``hbf_geom`` (see
        "Missed targets"): the 32-line events at 10 MS/s wait for seeds while
        they run, and the short events after them have not started on every
-       engine when the next trigger comes. The nine early starts are not
-       diagnosed.
+       engine when the next trigger comes. The nine early starts are
+       events whose data end was known before the ring reached their first
+       bound, which lets an engine start at once. Triggers 6 and 13 (convex
+       lines with first bounds of 97 to 461 rows, because their aperture
+       centres lie far from the line origins) are followed by the next
+       trigger only 66 rows later, and the testbench's monitor compares
+       with the first bound alone, so it counts the eight engines of
+       trigger 6 and the one of trigger 13 as early.
 
 Surviving planted faults
 ------------------------
@@ -124,13 +130,29 @@ Known defects
      - ``n_low`` and ``n_high`` use the half-width before its limit, so the
        depth at which the limited aperture of a steered linear line reaches
        an array end is not a checkpoint
-   * - readiness bound at the reduced size
-     - in ``top-random_1`` at the reduced size (seed 1, first event, phased
-       probe, diverging wave, f-number 0.97) engine 0 starts depths 72 to 74
-       before their rows are in the ring: at 30,989 ns channel 28 asks for
-       rows 109 to 116 while the committed row is 107, and the line headers
-       carry the unwritten flag. Not diagnosed. The nine early starts of
-       ``top-mixed64`` at full size may be the same fault
+   * - element count in the first bound at the reduced size
+     - ``hbf_geom`` compares the element index with the probe's element
+       count in ``ITEM_W`` bits, which is 6 at the reduced size, so counts
+       of 64 and 128 read as 0. No element then counts as near the aperture
+       centre, and ``first_bound`` holds only the transmit distance. In
+       ``top-random_1`` at the reduced size (seed 1, trigger 0, phased,
+       diverging) it reads 6 where the lanes need 28, the first weighted
+       frame (depth 20) ends at row 36 against a bound of 30, and lines 5 to
+       7 are flagged unwritten. With the compare made 8 bits wide in a
+       scratch copy, ``random_1``, ``random_3``, ``random_4`` and
+       ``random_5`` pass at the reduced size (seed 1)
+   * - first bound of a line whose aperture centre lies off the array
+     - when no element lies within 1.5 elements of the aperture centre, the
+       delay page takes ``q(0) = 0`` for ``first_bound``. The first weighted
+       lane is then the end element, once the aperture has grown to it,
+       and the readiness bound falls short by that element's delay at
+       depth 0. In ``top-mixed64`` at the reduced size (seed 1, with the
+       8-bit compare above) trigger 48 (convex, diverging, centre at -4.16
+       elements) has ``first_bound`` -86, and at depth 270 element 0 enters
+       with a window end of 251 against a bound of 197. The ring was ahead
+       there, so nothing was flagged. The lane page states what
+       ``first_bound`` must cover, and ``hbf_geom`` and the delay page do not
+       follow it yet
    * - reset handshake of an AFE FIFO
      - an AFE domain reset alone drops its ready level for ``SYNC_STAGES +
        1`` frame edges and then runs again without waiting for the core's
@@ -223,7 +245,8 @@ DRAM image and finds it bit-exact with the model. These results were taken
 before the testbench's context labels, the paced triggers of the random
 tests, the output unit's newest-write guard and the registered engine
 commands were merged. The tests rerun at the reduced size since then are
-named in the README.
+named in the README. Rerun on this tree, ``compound_inflight`` passes at
+seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -254,25 +277,32 @@ named in the README.
        no timing, so it cannot predict the flag.
    * - ``random_1``, ``random_3``, ``random_4``, ``random_5``
      - line headers carry the unwritten flag (word 3 reads 0x8, for example
-       at 0x100040000c in ``random_1``) where the model expects none. In
-       ``random_1`` (seed 1) engine 0 starts depths 72 to 74 of the first
-       event (phased probe, diverging wave, f-number 0.97) before their rows
-       are in the ring: at 30,989 ns channel 28 asks for rows 109 to 116
-       while the committed row is 107. The readiness bound is short by at
-       least 10 rows there. ``random_4`` also reads 7 from register 0x0050
-       where the model expects 8. Not diagnosed further.
+       at 0x10004a000c in ``random_1``, lines 5 to 7 of trigger 0) where the
+       model expects none. The engines start lines too early because the
+       first bound at the reduced size omits every element (see "Known
+       defects", element count in the first bound). With that compare made
+       8 bits wide in a scratch copy, all four pass at seed 1.
    * - ``resets``
-     - lines of triggers 2 and 6 are flagged where the model expects none,
-       and header words of a later line are never written. Not diagnosed.
-   * - ``compound_inflight``
-     - the angle mask of the frame's lines reads 0x1 instead of 0xf, the
-       same fault as at full size (see "Failing tests")
+     - the test expects the model to flag the lines of triggers 2 and 6,
+       whose port resets come 300 rows into them, and the model does not.
+       Trigger 8 is skipped (``SKIP_COUNT`` 1, ``DROP_COUNT`` 1, its frame
+       never written). The test fires its triggers 441 rows apart, while an
+       engine needs about 4,160 cycles of frames for one line of 512 samples
+       at 40 MS/s against 3,675 cycles of rows, so the engines start every
+       event later than the one before until a trigger finds the previous
+       event not yet started (see "engine rate against rows").
    * - ``mixed64``
-     - engines 0 and 1 start trigger 23 at slot 2, and the delays of
-       trigger 19, line 1, depth 0 equal those of trigger 23 (channel 16
-       shows 1,669/128 where the model expects 219/128). Trigger 19 and 23
-       share context 3 and its seed buffer. At full size the same test
-       reports trigger 23 starting at slot 1.
+     - lines of triggers 0 and 5 (0x100008000c, 0x100140000c to
+       0x10014e000c) carry the unwritten flag, from the element count in the
+       first bound. With the 8-bit compare in a scratch copy the flags are
+       gone, and trigger 4 is skipped instead (``SKIP_COUNT`` 1): trigger 1
+       (phased, line origin at element 15.5, aperture centre at 31.5) has a
+       first bound of 87 rows, while the test fires trigger 2 66 rows after
+       it, so every later event starts late. The idle monitor also counts
+       57 early starts, most of them phased lines whose first bound in the
+       model includes elements 32 and 33, which have no channel at the
+       reduced size. The earlier report of trigger 23 at slot 2 does not
+       show on this tree.
 
 The delay-span rule of the checker is the full-size limit of 2,048 samples
 at both sizes, so at the reduced size it accepts events whose windows the
