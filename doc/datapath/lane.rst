@@ -109,13 +109,22 @@ the frame and ``R_n`` its depth. The bound for depth ``n`` is
 The term ``n - R_n`` allows the delay to grow by one sample per depth step,
 and the extra row covers the rounding of the delay to 1/128 sample, which can
 move the integer part by two samples in one step. The sample is ready when
-``row_diff(ring.committed_row, B + bound) >= 0``, or at once when
-``ctx_run[c].end_valid`` is set.
+``row_diff(ring.committed_row, B + bound) >= 0``, or when
+``ctx_run[c].end_valid`` is set and
+``row_diff(ring.committed_row, ctx_run[c].end_row) >= 0``. The end row is
+set at the next trigger, which can come up to a batch before the rows in
+front of it are committed, so a known data end alone does not make a window
+ready. Once those rows are in, every window either lies in written rows or
+reaches the end row and is blocked as the data end.
 
 ``first_bound``, ``entry_step``, ``focal_sample`` and ``focal_jump`` come from
 the slot's line setup (``line_setup_t``) in ``hbf_dly_if.setup[c mod 2][s]``,
-in rows and depth samples. ``first_bound`` must be at least the largest
-``I + 5`` of the lanes that can have a nonzero weight at ``n = 0``.
+in rows and depth samples.
+
+``first_bound`` must be at least the largest ``I + 5`` at ``n = 0`` of the
+lanes near the aperture centre, with the centre clamped to the elements that
+have a channel, as the "Line setup" section of the delay computation page
+defines it.
 
 **Credits.** The engine has ``SUM_CREDITS`` credits after reset, takes one at
 every frame start and gets one back for every cycle with ``prod.credit``
@@ -620,8 +629,10 @@ Every test is self-checking and runs with a fixed seed (``+seed=N``).
        end that cuts two lines, a focal jump, a skipped event, an event without
        lines for the engine and a reused context), with rows arriving more
        slowly than the engine can use them so that readiness decides most
-       starts, windows reported overwritten, late credits, credit stalls and
-       a reset in mid-event, and that ``SUM_CREDITS`` covers the measured
+       starts, data ends known seven rows before the rows in front of them
+       are committed (the engine meets the end of event 1 at the front edge
+       of the ring), windows reported overwritten, late credits, credit
+       stalls and a reset in mid-event, and that ``SUM_CREDITS`` covers the measured
        credit loop at one frame per boundary. A third pass gives the skipped
        event its setups and lets event 4 find its rows written, so the engine
        reaches event 4 in buffer 0 while the release of that buffer is still
