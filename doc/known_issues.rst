@@ -148,11 +148,6 @@ Known defects
      - Verilator 5.052 gives every word of an unpacked array the same random
        value under ``+verilator+rand+reset+2``, so no testbench sees RAM
        words that differ from each other before they are written
-   * - coverage of skipped triggers
-     - the top-level tests pace their triggers by free contexts, because the
-       model cannot predict a skip that depends on timing, so skipped
-       triggers are covered by ``unit-ctl`` only. The testbench's context
-       probe is written for exactly 4 contexts
    * - delays past a probe's last element
      - the top-level delay monitor skips channels at and past the probe's
        element count, whose delays come from table words the tests never
@@ -212,18 +207,17 @@ Reduced size
 ------------
 
 The top level runs at the reduced size (two groups and engines, 32 channels,
-rings of 1,008 rows) with frames of 8 cycles. Of the 38 top-level tests, 20
-pass there at seed 1: ``smoke``, ``element``, ``lines8_10``, ``skew_40``,
-``skew_10``, ``focal_40``, ``focal_10``, ``clock_stop``, ``rejoin_40``,
-``rejoin_10``, ``core_reset_dead``, ``desc_ring``, ``ring_wrap``,
-``all_stop``, ``rate_change``, ``table_swap``, ``dropout_40``,
-``fnum05_plane``, ``random_2`` and ``span_limit``. Every one of them except
+rings of 1,008 rows) with frames of 8 cycles. Every test of
+``dv/tests/top_tests.txt`` was run there at seed 1 with ``make top-NAME
+SIZE=reduced`` on this tree, and 21 of the 39 pass: ``smoke``, ``element``,
+``lines8_10``, ``skew_40``, ``skew_10``, ``focal_40``, ``focal_10``,
+``clock_stop``, ``rejoin_40``, ``rejoin_10``, ``core_reset_dead``,
+``desc_ring``, ``ring_wrap``, ``all_stop``, ``compound_inflight``,
+``rate_change``, ``table_swap``, ``random_2``, ``fnum05_plane``,
+``dropout_40`` and ``span_limit``. Every one of them except
 ``span_limit``, which checks only the configuration checker, compares the
-DRAM image and finds it bit-exact with the model. These results were taken
-before the testbench's context labels, the paced triggers of the random
-tests, the output unit's newest-write guard and the registered engine
-commands were merged. The tests rerun at the reduced size since then are
-named in the README.
+DRAM image on the point grid with noise and finds it bit-exact with the
+model. No test met a trigger that the trigger rule forbids.
 
 .. list-table::
    :header-rows: 1
@@ -236,43 +230,42 @@ named in the README.
      - not expressible: their events need eight engines, 32 lines or the
        full array, and the checker refuses them at two engines with the rate
        or line rule, so no context waits for a trigger
-   * - ``span_limit``, ``ring_span``
-     - their point is the full-size ring, so they run at full size only.
-       ``ring_span`` finds no transmit angle that reaches 2,048 rows over
-       32 channels (658 at most)
+   * - ``ring_span``
+     - its point is the full-size ring. At 32 channels no transmit angle
+       reaches 2,048 rows (658 at most)
    * - ``fnum4``, ``afe_reset``
      - one line of the last event has the overrun flag in its header (word
        3 reads 0x4, and the frame descriptor flags it) where the model
-       expects none. At one line-sample per frame an engine needs about
-       1,000 rows for the 1,024 samples of each event, while the events read
-       only 583 (``fnum4``) or about 800 rows (``afe_reset``) and the tests
-       fire their triggers at that spacing. The engines therefore start each event later than the one
-       before (in ``fnum4`` 467 rows after the second marked row and 835
-       after the third), until a window is read 1,017 rows behind the
-       newest row (engine 0, depth 0 of the third event, 73,571 ns, seed 1).
-       The full-size ring of 4,080 rows hides the same lag. The model has
-       no timing, so it cannot predict the flag.
-   * - ``random_1``, ``random_3``, ``random_4``, ``random_5``
-     - line headers carry the unwritten flag (word 3 reads 0x8, for example
-       at 0x100040000c in ``random_1``) where the model expects none. In
-       ``random_1`` (seed 1) engine 0 starts depths 72 to 74 of the first
-       event (phased probe, diverging wave, f-number 0.97) before their rows
-       are in the ring: at 30,989 ns channel 28 asks for rows 109 to 116
-       while the committed row is 107. The readiness bound is short by at
-       least 10 rows there. ``random_4`` also reads 7 from register 0x0050
-       where the model expects 8. Not diagnosed further.
-   * - ``resets``
-     - lines of triggers 2 and 6 are flagged where the model expects none,
-       and header words of a later line are never written. Not diagnosed.
-   * - ``compound_inflight``
-     - the angle mask of the frame's lines reads 0x1 instead of 0xf, the
-       same fault as at full size (see "Failing tests")
+       expects none, and its overwritten windows leave wrong sample words.
+       At one line-sample per frame an engine needs about 1,000 rows for
+       the 1,024 samples of each event, while the events read only 583
+       (``fnum4``) or about 800 rows (``afe_reset``) and the tests fire
+       their triggers at that spacing, so the engines start each event later
+       than the one before until a window is read more than 1,008 rows
+       behind the newest row (see "engine rate against rows"). The model has
+       no timing, so it cannot predict the flag
+   * - ``random_1``, ``random_3``, ``random_4``, ``random_5``, ``skip``
+     - line headers carry the unwritten flag (word 3 reads 0x8) where the
+       model expects none: in ``random_1`` lines 37 to 39 of slots 0 and 1
+       (0x10004a000c), in ``random_3`` 0x101080000c, whose sample words also
+       differ (0x10108000f4 reads 0 against 0x1b), in ``random_4``
+       0x1000c0000c, in ``random_5`` 0x1000c0000c (0x18 against 0x10), and
+       in ``skip`` lines 67 to 71 of the phased compound set in slot 2
+       (0x102086000c), whose sample words also differ. See "readiness bound
+       at the reduced size". In ``skip`` every one of its 40 triggers meets
+       the trigger rule (2 skipped with a context, 5 with none)
    * - ``mixed64``
-     - engines 0 and 1 start trigger 23 at slot 2, and the delays of
-       trigger 19, line 1, depth 0 equal those of trigger 23 (channel 16
-       shows 1,669/128 where the model expects 219/128). Trigger 19 and 23
-       share context 3 and its seed buffer. At full size the same test
-       reports trigger 23 starting at slot 1.
+     - the idle monitor finds 95 of 126 engine event starts before the
+       committed row reached the first bound of the line, 90 image words
+       differ (unwritten flags), and only 13 of 63 event changes can be
+       measured. No trigger is skipped
+   * - ``resets``
+     - trigger 8 is skipped with a context, as the trigger rule requires,
+       because neither engine has started trigger 7 when it comes 441 rows
+       later. One line per engine of 512 samples takes about 4,100 cycles,
+       while 441 rows last about 3,675, so the engines fall behind (see
+       "engine rate against rows"). The image is bit-exact once the model
+       runs the skip, and the test fails on the skip itself
 
 The delay-span rule of the checker is the full-size limit of 2,048 samples
 at both sizes, so at the reduced size it accepts events whose windows the

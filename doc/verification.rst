@@ -47,6 +47,11 @@ The test pulse is a Gaussian-modulated cosine with a fractional bandwidth of
 60% at -6 dB, the pulse of the lane page. ``make -C dv/model accuracy`` prints
 the figures of the top-level accuracy cases from the model alone.
 
+Unless a test sets its own scene, every top-level test runs on the point grid
+of the model (points every 5 mm from 5 to 150 mm deep, 2,000 codes peak) with
+noise of 3 codes rms, seeded by the test's seed, so that no image is all
+zeros.
+
 Top-level testbench
 -------------------
 
@@ -73,6 +78,11 @@ Top-level testbench
        model's bit-true delay in 1/128 sample, and every delay of a lane with
        a nonzero weight with the double-precision delay within 1/16 sample,
        and reports the largest, mean and mean magnitude error
+   * - context probe
+     - bound into ``hbf_ctl_if`` for any number of contexts; keeps the
+       context and engine state of the last 64 cycles, judges every trigger
+       against the trigger rule (see "Skipped triggers") and tells the model
+       whether it was bound, skipped with a context or skipped with none
 
 Top-level tests
 ---------------
@@ -186,6 +196,14 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
    * - ``ring_span``
      - an event whose span equals the ring's delay span (2,048 rows at full
        size), three times back to back, with no overrun
+   * - ``skip``
+     - triggers faster than the contexts free (below): a table of a compound
+       set of three angles, a focused event, a compound set of two angles on
+       the phased probe and a frame of four short events, each trigger a few
+       rows after the rows of the event before, first at 200 cycles of DRAM
+       latency and then at 1,500 with write-ready low 60% and responses
+       throttled 40%; fails unless triggers are skipped both with a context
+       and with none
 
 Event-switch idle cycles
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -219,33 +237,63 @@ run state of its context holds (``ctx_run[c].trigger_count`` on
 the last core reset. A trigger that is skipped because no context can be
 allocated binds none, so it moves no context's label.
 
+Skipped triggers
+~~~~~~~~~~~~~~~~
+
+The context probe judges every trigger at the clock edge at which
+``evt.start`` is sampled, from the state the block shows at that edge, and
+reads the outcome in the next cycle. A context waits when it is allocated and
+neither triggered nor skipped. The newest triggered context is the one bound
+last, and an engine has started it once it has shown it in ``eng_ctx`` with
+``eng_busy`` set or moved ``eng_ctx`` away from it, both counted up to and
+including that edge. A context can be allocated when the next context in
+cyclic order is free, ``prep_done`` has been seen for its previous
+allocation, and the staged entry is ready. The staging register is not
+visible at the ports, so the entry counts as staged from the 19th cycle after
+the last allocation and as not staged before the 14th, and a trigger between
+the two, or one that meets a ``prep_done`` in the same cycle, may find a
+context or not. The probe reports how many triggers met such a state.
+
+A trigger must be bound when a context waits or can be allocated and the
+newest triggered context has been started by every engine or is free. It must
+be bound and skipped when one waits or can be allocated and the newest has
+not been started by every engine. It must find no context when none waits
+and none can be allocated. The probe also checks that the bound context holds
+the trigger's count and its marked row.
+
+The testbench gives the model every skip it saw, with or without a context,
+so that the model consumes the same entries, applies the frame rules to the
+same events and predicts the descriptors and the image exactly. Only ``skip``
+expects skipped triggers. Every other test spaces its triggers so that none
+should be skipped, and a skip there is an error, but the model still runs
+it, so that the rest of the image is compared as usual.
+
 Random tests
 ~~~~~~~~~~~~
 
 ``random_N`` runs seed ``N``. Each test draws two tables of 3 to 6 events with
-``randomize()`` on scalar fields only (probe, transmit mode, sample rate, lines
-per engine and lines, depth, f-number, I/Q or RF, decimation, taps, filter
-set, centre frequency, speed of sound, directivity cutoff, line placement,
-steering and focal depth), within the checker's limits, and groups some of
-them into compound sets of 2 or 3 angles. The testbench settings are drawn
-the same way: the AXI4-Lite gaps (0 to 6 cycles), the DRAM latency (20 to
-250 cycles), the ready and valid throttling of every DRAM channel with runs
-of 1 to 4 low cycles, a limit
-for the frame-clock skews (up to 3.6 ns) and a phase step of the ADC clock
-against the core clock (0 to 3 ns). Per-port values, the skew of each frame
-clock, are filled in ``post_randomize`` from the drawn limit. The skews are
-applied once before the first trigger, and the other settings are redrawn
-after each table. The first compounding angle gets a read error response on
-one block of one of its lines, and about one other event in eight gets a read
-or write error response. A planned error hits the block from the planned
-angle's access on, and every later access of it, because the DRAM model
-counts the writes of the block since the frame's first trigger and an
-earlier angle's access is never failed. Each trigger is given once a context waits and the previous event has
-started on every engine, because the model cannot know a skip that depends
-on the block's timing. Each table runs twice, the second is swapped in
-after the first has drained, and every image word, descriptor and line flag
-is compared with the model. ``make random-long`` runs eight seeds with six
-tables each and is not part of CI.
+``randomize()`` on scalar fields only (probe, transmit mode, sample rate,
+lines per engine and lines, depth, f-number, I/Q or RF, decimation, taps,
+filter set, centre frequency, speed of sound, directivity cutoff, line
+placement, steering and focal depth), within the checker's limits, and groups
+some of them into compound sets of 2 or 3 angles. The testbench settings are
+drawn the same way: the AXI4-Lite gaps (0 to 6 cycles), the DRAM latency (20
+to 250 cycles), the ready and valid throttling of every DRAM channel with runs
+of 1 to 4 low cycles, a limit for the frame-clock skews (up to 3.6 ns) and a
+phase step of the ADC clock against the core clock (0 to 3 ns). Per-port
+values, the skew of each frame clock, are filled in ``post_randomize`` from
+the drawn limit. The skews are applied once before the first trigger, and the
+other settings are redrawn after each table. The first compounding angle gets
+a read error response on one block of one of its lines, and about one other
+event in eight gets a read or write error response. A planned error hits the
+block from the planned angle's access on, and every later access of it,
+because the DRAM model counts the writes of the block since the frame's first
+trigger and an earlier angle's access is never failed. Each trigger is given
+once a context waits and the previous event has started on every engine, so
+that no trigger is skipped. Each table runs twice, the second is swapped in
+after the first has drained, and every image word, descriptor and line flag is
+compared with the model. ``make random-long`` runs eight seeds with six tables
+each and is not part of CI.
 
 Cover points
 ~~~~~~~~~~~~

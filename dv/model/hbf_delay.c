@@ -414,8 +414,9 @@ void hbf_setup_bounds(const struct hbf_fixed_event *fixed, int line_index, int64
     *focal_jump = (hbf_distance_root(vx * vx + vz * vz) >> 8) + 2;
   }
 
-  /* largest receive distance at depth 0 over the aperture and one element each side */
-  for (e = 0; e < fixed->element_count && e < HBF_MAX_ELEMENTS; e++) {
+  /* largest receive distance at depth 0 over the aperture and one element
+   * each side, among the elements that have a lane */
+  for (e = 0; e < fixed->element_count && e < fixed->channels && e < HBF_MAX_ELEMENTS; e++) {
     int64_t offset = (int64_t)e * 65536 - line->ap_center0;
     struct hbf_track track;
 

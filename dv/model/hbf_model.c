@@ -282,6 +282,13 @@ unsigned hbf_model_line_flags(int trigger_number, int line)
   return trigger ? trigger->line_flags[line] : 0;
 }
 
+unsigned hbf_model_line_flags_open(int trigger_number, int line)
+{
+  struct hbf_trigger *trigger = computed(trigger_number, line);
+
+  return trigger ? trigger->line_flag_uncertain[line] : 0;
+}
+
 int hbf_model_line_sample(int trigger_number, int line, int sample, int *i_value, int *q_value)
 {
   struct hbf_trigger *trigger = computed(trigger_number, line);

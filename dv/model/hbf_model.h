@@ -202,6 +202,9 @@ int hbf_model_irq(void);
 int hbf_model_line_length(int trigger_number, int line);
 unsigned hbf_model_line_flags(int trigger_number, int line);
 
+/* the flags of a line that the model leaves open, which read 0 above */
+unsigned hbf_model_line_flags_open(int trigger_number, int line);
+
 /* one output sample before compounding: 24-bit RF in *i_value for an RF
  * event, or 16-bit I and Q. returns 0 if the sample is past the line end */
 int hbf_model_line_sample(int trigger_number, int line, int sample, int *i_value, int *q_value);

@@ -1062,6 +1062,29 @@ static void check_errors(void)
   expect(hbf_model_descriptors_written() == 3, "incomplete frame still has a descriptor", hbf_model_descriptors_written(), 3);
   expect(memory_word(desc_base + 128) == 3u && (memory_word(desc_base + 136) & 2u), "incomplete flag and frame number",
          memory_word(desc_base + 136), 2);
+
+  /* frame 4: an event consumed with no context never reaches the output, so
+   * the next event of entry 2 ends the frame, which is not incomplete */
+  hbf_model_trigger_start(11);
+  hbf_model_trigger(11, 1000, 0, 0);
+  hbf_model_trigger_start(12);
+  hbf_model_trigger(12, 1000, 0, 0);
+  hbf_model_trigger_start(13);
+  hbf_model_trigger(13, 1000, 0, HBF_TRIG_NO_CONTEXT);
+  hbf_model_trigger_start(14);
+  hbf_model_trigger(14, 1000, 0, 0);
+  expect(hbf_model_descriptors_written() == 4, "frame with a consumed event has a descriptor", hbf_model_descriptors_written(), 4);
+  expect(memory_word(desc_base + 192) == 4u && memory_word(desc_base + 196) == (3u | 2u << 8 | 8u << 16),
+         "consumed event not counted", memory_word(desc_base + 196), 3u | 2u << 8 | 8u << 16);
+  expect((memory_word(desc_base + 200) & 2u) == 0, "consumed event leaves the frame complete", memory_word(desc_base + 200), 0);
+  expect(memory_word(desc_base + 212) == (14u | 2u << 16), "last event of the frame", memory_word(desc_base + 212), 14u | 2u << 16);
+  {
+    unsigned value;
+    unsigned mask;
+
+    hbf_model_reg_read(HBF_SKIP_COUNT, &value, &mask);
+    expect(value == 3, "skips counted with and without a context", (int)value, 3);
+  }
 }
 
 /* reduced build: 32 channels, two engines, short rings */

@@ -76,6 +76,11 @@
     init_plusargs();
     hbf_model_init(GROUPS, ENGINES, BANK_WORDS);
     reset_contexts(0);
+
+    // Point targets and a little noise, so that no image is all zeros. The
+    // accuracy test sets its own scenes.
+    hbf_model_scene_level(2000, 3);
+    hbf_model_scene(SCENE_POINTS, seed);
     rst_n = 1'b0;
     for (int p = 0; p < PORTS; p++) u_adc.set_skew(p, 1.2 * real'(p % 4));
     repeat (4) @(posedge adc_clk);
@@ -156,16 +161,27 @@
     if (number > 0) report(number - 1);
   endtask
 
-  function automatic void report(int number);
+  // The context probe tells whether the trigger was bound, skipped or found
+  // no context, and the model runs it the same way.
+  task automatic report(int number);
     int data_end = -1;
+    int unsigned flags = triggers[number].flags;
+    int waited = 0;
     if (triggers[number].reported) return;
+    while (!trigger_outcome.exists(number) && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!trigger_outcome.exists(number)) fail($sformatf("trigger %0d: its start was never seen", number));
+    else if (trigger_outcome[number] == OUTCOME_SKIPPED) flags |= TRIG_SKIPPED;
+    else if (trigger_outcome[number] == OUTCOME_NO_CONTEXT) flags |= TRIG_NO_CONTEXT;
     if (number + 1 < triggers.size())
       data_end = int'(triggers[number+1].mark - triggers[number].mark);
     else if (triggers[number].lost_row >= 0) data_end = triggers[number].lost_row;
     if (data_end >= hbf_model_event_rows(number)) data_end = -1;
-    hbf_model_trigger(number, data_end, triggers[number].missing, triggers[number].flags);
+    hbf_model_trigger(number, data_end, triggers[number].missing, flags);
     triggers[number].reported = 1'b1;
-  endfunction
+  endtask
 
   // every ADC edge of the event has passed and the port has been quiet
   task automatic drain(int quiet_cycles = 4000);
@@ -266,6 +282,8 @@
   task automatic finish_test();
     report_delays();
     report_traffic();
+    $display("triggers: %0d, %0d skipped, %0d met a state the rule leaves open by a cycle",
+             trigger_outcome.size(), skips_seen, rule_open);
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED");

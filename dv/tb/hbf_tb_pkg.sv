@@ -88,6 +88,10 @@ package hbf_tb_pkg;
     int trigger_number,
     int line
   );
+  import "DPI-C" function int unsigned hbf_model_line_flags_open(
+    int trigger_number,
+    int line
+  );
   import "DPI-C" function int hbf_model_delay_fixed(
     int trigger_number,
     int line,
@@ -129,6 +133,14 @@ package hbf_tb_pkg;
   localparam int SCENE_LINE_POINTS = 3;
   localparam int unsigned TRIG_SKIPPED = 32'h1;
   localparam int unsigned TRIG_NO_CONTEXT = 32'h4;
+  localparam realtime CLK_PERIOD_NS = 3.0;
+
+  // what a trigger did, as the context probe saw it
+  typedef enum int {
+    OUTCOME_BOUND,
+    OUTCOME_SKIPPED,
+    OUTCOME_NO_CONTEXT
+  } outcome_e;
 
   // The model binds an event to a trigger when it is first asked about it,
   // so samples before the first trigger are driven from a planned mark edge
@@ -148,6 +160,12 @@ package hbf_tb_pkg;
   // of count 0, the first trigger after the last core reset.
   int context_trigger[CONTEXTS];
   int trigger_base;
+
+  // trigger outcomes by trigger number, and the triggers the rule left open
+  // by a cycle
+  outcome_e trigger_outcome[int];
+  int skips_seen;
+  int rule_open;
 
   // checks
   int errors;
@@ -171,6 +189,11 @@ package hbf_tb_pkg;
 
   function automatic void bind_context(int context_index, int unsigned trigger_count);
     context_trigger[context_index] = trigger_base + int'(trigger_count);
+  endfunction
+
+  function automatic void note_outcome(int number, outcome_e outcome);
+    trigger_outcome[number] = outcome;
+    if (outcome != OUTCOME_BOUND) skips_seen++;
   endfunction
 
   function automatic int latest_trigger(longint adc_edge);

@@ -19,9 +19,10 @@ package hbf_tb_seq_pkg;
     row_t row;
   } commit_t;
 
-  // marked rows in trigger order, and the cycle each was seen
+  // marked rows in trigger order, and the cycle and time each was seen
   row_t start_row[$];
   longint start_cycle[$];
+  realtime start_time[$];
 
   // the most advanced committed row of any ring interface, by cycle
   commit_t commits[$];
@@ -32,7 +33,6 @@ package hbf_tb_seq_pkg;
   int idle_worst[int];
   int idle_engines[int];
   int idle_early;
-
 
   // one event of a sequence, in the units of the event table
   typedef struct {
@@ -156,9 +156,10 @@ package hbf_tb_seq_pkg;
     return int'($signed(ROW_W'(a - b)));
   endfunction
 
-  function automatic void note_start(row_t row, longint cycle);
+  function automatic void note_start(row_t row, longint cycle, realtime stamp);
     start_row.push_back(row);
     start_cycle.push_back(cycle);
+    start_time.push_back(stamp);
   endfunction
 
   function automatic void note_commit(row_t row, longint cycle);

@@ -11,7 +11,7 @@ module hbf_tb_seq_probe
 
   always @(posedge clk) begin
     cycle++;
-    if (rst_n && start) hbf_tb_seq_pkg::note_start(start_row, cycle);
+    if (rst_n && start) hbf_tb_seq_pkg::note_start(start_row, cycle, $realtime);
   end
 
 endmodule

@@ -165,22 +165,38 @@
   endtask
 
   // The model keeps line results for four later triggers only, so a check
-  // made later would see no flags at all.
+  // made later would see no flags at all. A line that may end before a port
+  // loss reaches its context can go either way, so an expected flag may
+  // also be one that the model leaves open.
   function automatic void expect_lines(int number, int valid);
+    if (trigger_outcome.exists(number) && trigger_outcome[number] != OUTCOME_BOUND) begin
+      fail($sformatf("trigger %0d: skipped, so its lines never ran", number));
+      return;
+    end
     check(hbf_model_event_lines(number) == 0 || hbf_model_line_length(number, 0) > 0, $sformatf(
           "trigger %0d: line results no longer kept by the model", number));
     for (int line = 0; line < hbf_model_event_lines(number); line++) begin
       int unsigned flags = hbf_model_line_flags(number, line);
+      int unsigned open = hbf_model_line_flags_open(number, line);
       if (valid)
         check(flags == 0, $sformatf("trigger %0d line %0d: model flags 0x%0h", number, line, flags));
-      else check(flags != 0, $sformatf("trigger %0d line %0d: model expects no flag", number, line));
+      else
+        check(flags != 0 || open != 0, $sformatf(
+              "trigger %0d line %0d: model expects no flag", number, line));
     end
   endfunction
+
+  // Only the skip test expects skipped triggers. Every other test spaces its
+  // triggers so that none should be skipped, and a skip there is an error
+  // even where the rule allows it.
+  bit skips_expected;
 
   task automatic check_counters();
     int unsigned value;
     reg_read(addr_of("SKIP_COUNT"), value);
-    check(value == 0, $sformatf("%0d triggers skipped", value));
+    if (skips_expected) check(value > 0 && value == skips_seen, $sformatf(
+          "SKIP_COUNT %0d, the context probe saw %0d skips", value, skips_seen));
+    else check(value == 0, $sformatf("%0d triggers skipped", value));
     reg_read(addr_of("DROP_COUNT"), value);
     check(value == hbf_model_frames_dropped(), $sformatf(
           "DROP_COUNT %0d, model %0d", value, hbf_model_frames_dropped()));

@@ -3,6 +3,7 @@
   localparam int UNITS_PER_MM = 8000;
   localparam int unsigned CHECK_SPAN_ADDR = 32'h0078;
   localparam int unsigned READ_ERROR_FLAG = 32'h10;
+  localparam int SKIP_ENTRIES = 10;
 
   // elements of the prepared probes, and how many of them have a channel
   function automatic int probe_elements(int probe);
@@ -810,6 +811,110 @@
     expect_lines(2, 1);
   endtask
 
+  // one event of the skip table, lines across the middle of the array
+  function automatic event_plan_t skip_plan(int probe, int tx_mode, int lines, int fs_khz,
+                                            int samples);
+    event_plan_t plan = '{default: 0};
+    int usable = connected_elements(probe);
+    plan.probe = probe;
+    plan.tx_mode = tx_mode;
+    plan.lines = lines;
+    plan.samples = samples;
+    plan.fs_khz = fs_khz;
+    plan.sound_mps = 1540;
+    plan.fnum = 48;
+    plan.dir_cos = 16384;
+    plan.decim = 1;
+    plan.iq_taps = 1;
+    plan.rf_shift = 12;
+    plan.iq_shift = 17;
+    plan.centre_khz = fs_khz / 8;
+    plan.nco_step = nco_for(plan.centre_khz, fs_khz);
+    plan.angles = 1;
+    plan.frame_first = 1;
+    plan.frame_last = 1;
+    if (probe == int'(PROBE_PHASED)) begin
+      plan.line_pos0 = (usable - 1) * 128;
+      plan.steer0 = steer_units(-200);
+      plan.steer_step = (lines > 1) ? steer_units(400 / (lines - 1)) : 0;
+    end else begin
+      plan.line_pos0 = sized_element(24) * 256;
+      plan.line_pos_step = (lines > 1) ? (sized_element(80) * 256) / (lines - 1) : 0;
+    end
+    plan.tx_origin_x = element_x(probe, real'(usable - 1) / 2.0);
+    plan.tx_source_x = plan.tx_origin_x;
+    if (tx_mode == int'(TX_FOCUSED)) plan.tx_source_z = 20 * UNITS_PER_MM;
+    return plan;
+  endfunction
+
+  // Four frames: a compound set of three angles, a single focused event, a
+  // compound set of two angles on the phased probe and four short events of
+  // one line per engine. The compound sets have four lines per engine and
+  // keep the output unit busy, and the short events follow each other faster
+  // than the first seeds of the next are ready.
+  function automatic void skip_table(output event_plan_t plans[64]);
+    event_plan_t first;
+    first = skip_plan(int'(PROBE_LINEAR), int'(TX_PLANE), 4 * ENGINES, 10000, 48);
+    for (int angle = 0; angle < 3; angle++) begin
+      plans[angle] = compound_angle(first, angle, 3);
+      plans[angle].frame_first = angle == 0;
+      plans[angle].frame_last = angle == 2;
+    end
+    plans[3] = skip_plan(int'(PROBE_LINEAR), int'(TX_FOCUSED), ENGINES, 40000, 96);
+    plans[3].line_base = 32;
+    first = skip_plan(int'(PROBE_PHASED), int'(TX_PLANE), 4 * ENGINES, 10000, 32);
+    for (int angle = 0; angle < 2; angle++) begin
+      plans[4+angle] = compound_angle(first, angle, 2);
+      plans[4+angle].frame_first = angle == 0;
+      plans[4+angle].frame_last = angle == 1;
+      plans[4+angle].line_base = 64;
+    end
+    for (int entry = 6; entry < SKIP_ENTRIES; entry++) begin
+      plans[entry] = skip_plan(int'(PROBE_LINEAR), int'(TX_FOCUSED), ENGINES, 40000, 16);
+      plans[entry].frame_first = entry == 6;
+      plans[entry].frame_last = entry == SKIP_ENTRIES - 1;
+      plans[entry].line_base = 96 + 8 * (entry - 6);
+    end
+  endfunction
+
+  // Triggers follow the rows of the event before by a few rows, and never
+  // by less than 32, whether or not a context waits. The first half runs at
+  // 200 cycles of DRAM latency and the second at 1,500 cycles with
+  // write-ready and response throttling, where contexts stay allocated in
+  // the output unit. The context probe judges every trigger against the rule
+  // and the model runs the skips it saw.
+  task automatic test_skip();
+    event_plan_t plans[64];
+    int per_phase = 2 * SKIP_ENTRIES;
+    int outcomes[3] = '{0, 0, 0};
+    watchdog_cycles = 4_000_000;
+    skips_expected = 1'b1;
+    prepare(40);
+    skip_table(plans);
+    for (int entry = 0; entry < SKIP_ENTRIES; entry++) begin
+      write_plan(entry, plans[entry]);
+      $display("skip: entry %0d %s", entry, plan_text(plans[entry]));
+    end
+    start_sequence(SKIP_ENTRIES);
+    dly_check_enable = 1'b1;
+    for (int phase = 0; phase < 2; phase++) begin
+      u_dram.latency_cycles = phase ? 1500 : 200;
+      u_dram.wready_low_pct = phase ? 60 : 0;
+      u_dram.bvalid_low_pct = phase ? 40 : 0;
+      for (int i = 0; i < per_phase; i++) begin
+        int number = triggers.size();
+        fire_plan(plans[number%SKIP_ENTRIES], 8);
+        if (number > 0 && trigger_outcome[number-1] == OUTCOME_BOUND) expect_lines(number - 1, 1);
+      end
+    end
+    settle();
+    foreach (trigger_outcome[t]) outcomes[int'(trigger_outcome[t])]++;
+    $display("skip: %0d triggers bound, %0d skipped with a context, %0d found no context",
+             outcomes[0], outcomes[1], outcomes[2]);
+    check(outcomes[1] > 0, "skip: no trigger was skipped with a context");
+    check(outcomes[2] > 0, "skip: no trigger found every context allocated");
+  endtask
+
   // random_N runs seed N whatever +seed says, so that CI runs several seeds
   task automatic run_seq_test(string name, output bit found);
     found = 1'b1;
@@ -822,6 +927,7 @@
     end
     case (name)
       "mixed64": test_mixed64();
+      "skip": test_skip();
       "random": test_random();
       "resets": test_resets();
       "fnum05_plane": test_fnum05_plane();

@@ -3,7 +3,6 @@ module hbf_tb_top;
   import hbf_pkg::*;
   import hbf_tb_pkg::*;
 
-  localparam realtime CLK_PERIOD_NS = 3.0;
   localparam int unsigned SYNC_STAGES = 2;
 
   logic clk;
