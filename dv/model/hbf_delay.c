@@ -401,6 +401,8 @@ void hbf_setup_bounds(const struct hbf_fixed_event *fixed, int line_index, int64
   const struct hbf_fixed_line *line = &fixed->line[line_index];
   int64_t pitch = (fixed->pitch * fixed->scale + ((int64_t)1 << 23)) >> 24;
   int64_t largest = 0;
+  int64_t centre = line->ap_center0;
+  int elements = fixed->element_count;
   struct hbf_track source;
   int e;
 
@@ -414,10 +416,19 @@ void hbf_setup_bounds(const struct hbf_fixed_event *fixed, int line_index, int64
     *focal_jump = (hbf_distance_root(vx * vx + vz * vz) >> 8) + 2;
   }
 
-  /* largest receive distance at depth 0 over the aperture and one element
-   * each side, among the elements that have a lane */
-  for (e = 0; e < fixed->element_count && e < fixed->channels && e < HBF_MAX_ELEMENTS; e++) {
-    int64_t offset = (int64_t)e * 65536 - line->ap_center0;
+  /* largest receive distance at depth 0 over the elements that have a lane
+   * within 1.5 elements of the aperture centre, clamped to the array, so
+   * that a centre off the array still counts its nearest elements */
+  if (elements > fixed->channels)
+    elements = fixed->channels;
+  if (elements > HBF_MAX_ELEMENTS)
+    elements = HBF_MAX_ELEMENTS;
+  if (centre > (int64_t)(elements - 1) * 65536)
+    centre = (int64_t)(elements - 1) * 65536;
+  if (centre < 0)
+    centre = 0;
+  for (e = 0; e < elements; e++) {
+    int64_t offset = (int64_t)e * 65536 - centre;
     struct hbf_track track;
 
     if (offset < -3 * 32768 || offset > 3 * 32768)
@@ -426,7 +437,8 @@ void hbf_setup_bounds(const struct hbf_fixed_event *fixed, int line_index, int64
     if (track.distance > largest)
       largest = track.distance;
   }
-  /* with no element near the centre the distance counts as zero */
+
+  /* transmit distance at depth 0 */
   hbf_seed(line, 0, fixed->sx, fixed->sz, 0, 0, &source);
   *first_bound = (hbf_applied_delay(fixed, hbf_transmit(fixed, line, 0, &source), largest) >> HBF_FRAC_BITS) + 5;
 }

@@ -616,14 +616,26 @@ static void check_point_on_element(void)
   expect(walk_mismatches(0, 0, 1, 2048) == 0, "tracker walk from zero distance", 0, 0);
 }
 
-/* first bound of a line whose aperture holds no element counts q(0) as zero */
+/* largest applied delay at depth 0 over a range of channels, in samples */
+static int largest_start(int trigger, int line, int first, int last)
+{
+  int largest = INT32_MIN;
+  int channel;
+
+  for (channel = first; channel <= last; channel++)
+    if (hbf_model_delay_fixed(trigger, line, channel, 0) > largest)
+      largest = hbf_model_delay_fixed(trigger, line, channel, 0);
+  return largest >> 7;
+}
+
+/* the first bound takes the elements within 1.5 of the aperture centre,
+ * clamped to the array, so a line off the array counts its two end elements */
 static void check_first_bound_outside(void)
 {
   hbf_event_t event = base_event();
-  int largest = 0;
-  int channel;
   int bound;
   int inside;
+  int centre;
 
   setup_block(4);
   event.lines = 2;
@@ -636,16 +648,34 @@ static void check_first_bound_outside(void)
   expect(run_sequence(&event, 1) == 1, "outside event accepted", 0, 1);
   hbf_model_trigger_start(0);
 
-  /* plane wave at zero angle, so T(0) = 0 on the probe face */
   bound = hbf_model_line_setup(0, 0, HBF_SETUP_FIRST_BOUND);
-  expect(bound == ((8 * 37) >> 7) + 5, "first bound with no element in the aperture", bound, ((8 * 37) >> 7) + 5);
+  expect(bound == largest_start(0, 0, 0, 1) + 5, "first bound of a line off the array", bound, largest_start(0, 0, 0, 1) + 5);
 
   /* a line inside the array counts its farthest aperture element */
-  for (channel = 59; channel <= 61; channel++)
-    if (hbf_model_delay_fixed(0, 1, channel, 0) > largest)
-      largest = hbf_model_delay_fixed(0, 1, channel, 0);
   inside = hbf_model_line_setup(0, 1, HBF_SETUP_FIRST_BOUND);
-  expect(largest > 128 * 7 && inside == (largest >> 7) + 5, "first bound inside the array", inside, (largest >> 7) + 5);
+  expect(inside > 7 && inside == largest_start(0, 1, 59, 61) + 5, "first bound inside the array", inside,
+         largest_start(0, 1, 59, 61) + 5);
+
+  /* reduced size, convex probe, diverging wave, one line whose centre lies
+   * more than four elements before element 0 */
+  hbf_model_init(2, 2, 64);
+  load_tables(17);
+  load_probe(1, HBF_KIND_CONVEX, 128, 400e-6, 50e-3);
+  event = base_event();
+  event.probe = 1;
+  event.lines = 1;
+  event.samples = 512;
+  event.line_pos0 = -1066;
+  event.line_pos_step = 0;
+  event.tx_mode = HBF_TX_DIVERGING;
+  event.tx_source_z = position_code(-5e-3);
+  expect(run_sequence(&event, 1) == 1, "convex event off the array accepted", 0, 1);
+  hbf_model_trigger_start(0);
+  centre = hbf_model_line_setup(0, 0, HBF_SETUP_AP_CENTER0);
+  expect(centre < -4 * 65536, "aperture centre before element 0", centre, -4 * 65536);
+  bound = hbf_model_line_setup(0, 0, HBF_SETUP_FIRST_BOUND);
+  expect(bound == largest_start(0, 0, 0, 1) + 5, "first bound of a convex line off the array", bound,
+         largest_start(0, 0, 0, 1) + 5);
 }
 
 static const uint64_t fb_base = 0x10000000u;
