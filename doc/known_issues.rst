@@ -11,6 +11,13 @@ faults of the second table are handled the same way by
 Failing tests
 -------------
 
+Every top-level test now runs on the point grid of the model with noise
+instead of all-zero samples. At full size only ``smoke``, ``skip``,
+``accuracy``, ``delay_sweep`` and ``geometry_sweep`` have been rerun on it
+(seed 1), and the others are still to be rerun. ``delay_sweep`` passed but took 1,826 s on
+the shared machine, because the model evaluates the echo of its deep events
+row by row.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76
@@ -255,9 +262,9 @@ model. No test met a trigger that the trigger rule forbids.
        at the reduced size". In ``skip`` every one of its 40 triggers meets
        the trigger rule (2 skipped with a context, 5 with none)
    * - ``mixed64``
-     - the idle monitor finds 95 of 126 engine event starts before the
+     - the idle monitor finds 91 of 126 engine event starts before the
        committed row reached the first bound of the line, 90 image words
-       differ (unwritten flags), and only 13 of 63 event changes can be
+       differ (unwritten flags), and only 16 of 63 event changes can be
        measured. No trigger is skipped
    * - ``resets``
      - trigger 8 is skipped with a context, as the trigger rule requires,
