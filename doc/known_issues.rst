@@ -12,9 +12,13 @@ Failing tests
 -------------
 
 Every top-level test now runs on the point grid of the model with noise
-instead of all-zero samples. At full size only ``smoke``, ``skip``,
-``accuracy``, ``delay_sweep`` and ``geometry_sweep`` have been rerun on it
-(seed 1), and the others are still to be rerun. ``delay_sweep`` passed but took 1,826 s on
+instead of all-zero samples. At full size (seed 1) ``smoke``, ``element``,
+``lines8_10``, ``skew_40``, ``skew_10``, ``focal_40``, ``clock_stop``,
+``rejoin_40``, ``rejoin_10``, ``core_reset_dead``, ``desc_ring``,
+``all_stop``, ``table_swap``, ``fnum05_plane``, ``span_limit``, ``skip``,
+``delay_sweep`` and ``geometry_sweep`` pass on it, and ``accuracy`` fails
+only on its listed depth band with a bit-exact image. The other 20 tests
+have not been rerun on it at full size. ``delay_sweep`` passed but took 1,826 s on
 the shared machine, because the model evaluates the echo of its deep events
 row by row.
 
