@@ -11,6 +11,17 @@ faults of the second table are handled the same way by
 Failing tests
 -------------
 
+Every top-level test now runs on the point grid of the model with noise
+instead of all-zero samples. At full size (seed 1) ``smoke``, ``element``,
+``lines8_10``, ``skew_40``, ``skew_10``, ``focal_40``, ``clock_stop``,
+``rejoin_40``, ``rejoin_10``, ``core_reset_dead``, ``desc_ring``,
+``all_stop``, ``table_swap``, ``fnum05_plane``, ``span_limit``, ``skip``,
+``delay_sweep`` and ``geometry_sweep`` pass on it, and ``accuracy`` fails
+only on its listed depth band with a bit-exact image. The other 20 tests
+have not been rerun on it at full size. ``delay_sweep`` passed but took 1,826 s on
+the shared machine, because the model evaluates the echo of its deep events
+row by row.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76
@@ -200,11 +211,6 @@ Known defects
      - Verilator 5.052 gives every word of an unpacked array the same random
        value under ``+verilator+rand+reset+2``, so no testbench sees RAM
        words that differ from each other before they are written
-   * - coverage of skipped triggers
-     - the top-level tests pace their triggers by free contexts, because the
-       model cannot predict a skip that depends on timing, so skipped
-       triggers are covered by ``unit-ctl`` only. The testbench's context
-       probe is written for exactly 4 contexts
    * - delays past a probe's last element
      - the top-level delay monitor skips channels at and past the probe's
        element count, whose delays come from table words the tests never
@@ -264,19 +270,17 @@ Reduced size
 ------------
 
 The top level runs at the reduced size (two groups and engines, 32 channels,
-rings of 1,008 rows) with frames of 8 cycles. Of the 38 top-level tests, 20
-pass there at seed 1: ``smoke``, ``element``, ``lines8_10``, ``skew_40``,
-``skew_10``, ``focal_40``, ``focal_10``, ``clock_stop``, ``rejoin_40``,
-``rejoin_10``, ``core_reset_dead``, ``desc_ring``, ``ring_wrap``,
-``all_stop``, ``rate_change``, ``table_swap``, ``dropout_40``,
-``fnum05_plane``, ``random_2`` and ``span_limit``. Every one of them except
+rings of 1,008 rows) with frames of 8 cycles. Every test of
+``dv/tests/top_tests.txt`` was run there at seed 1 with ``make top-NAME
+SIZE=reduced`` on this tree, and 21 of the 39 pass: ``smoke``, ``element``,
+``lines8_10``, ``skew_40``, ``skew_10``, ``focal_40``, ``focal_10``,
+``clock_stop``, ``rejoin_40``, ``rejoin_10``, ``core_reset_dead``,
+``desc_ring``, ``ring_wrap``, ``all_stop``, ``compound_inflight``,
+``rate_change``, ``table_swap``, ``random_2``, ``fnum05_plane``,
+``dropout_40`` and ``span_limit``. Every one of them except
 ``span_limit``, which checks only the configuration checker, compares the
-DRAM image and finds it bit-exact with the model. These results were taken
-before the testbench's context labels, the paced triggers of the random
-tests, the output unit's newest-write guard and the registered engine
-commands were merged. The tests rerun at the reduced size since then are
-named in the README. Rerun on this tree, ``compound_inflight`` passes at
-seed 1.
+DRAM image on the point grid with noise and finds it bit-exact with the
+model. No test met a trigger that the trigger rule forbids.
 
 .. list-table::
    :header-rows: 1
@@ -289,38 +293,29 @@ seed 1.
      - not expressible: their events need eight engines, 32 lines or the
        full array, and the checker refuses them at two engines with the rate
        or line rule, so no context waits for a trigger
-   * - ``span_limit``, ``ring_span``
-     - their point is the full-size ring, so they run at full size only.
-       ``ring_span`` finds no transmit angle that reaches 2,048 rows over
-       32 channels (658 at most)
+   * - ``ring_span``
+     - its point is the full-size ring. At 32 channels no transmit angle
+       reaches 2,048 rows (658 at most)
    * - ``fnum4``, ``afe_reset``
      - one line of the last event has the overrun flag in its header (word
        3 reads 0x4, and the frame descriptor flags it) where the model
-       expects none. At one line-sample per frame an engine needs about
-       1,000 rows for the 1,024 samples of each event, while the events read
-       only 583 (``fnum4``) or about 800 rows (``afe_reset``) and the tests
-       fire their triggers at that spacing. The engines therefore start each event later than the one
-       before (in ``fnum4`` 467 rows after the second marked row and 835
-       after the third), until a window is read 1,017 rows behind the
-       newest row (engine 0, depth 0 of the third event, 73,571 ns, seed 1).
-       The full-size ring of 4,080 rows hides the same lag. The model has
-       no timing, so it cannot predict the flag.
-   * - ``random_1``, ``random_3``, ``random_4``, ``random_5``
+       expects none, and its overwritten windows leave wrong sample words.
+       At one line-sample per frame an engine needs about 1,000 rows for
+       the 1,024 samples of each event, while the events read only 583
+       (``fnum4``) or about 800 rows (``afe_reset``) and the tests fire
+       their triggers at that spacing, so the engines start each event later
+       than the one before until a window is read more than 1,008 rows
+       behind the newest row (see "engine rate against rows"). The model has
+       no timing, so it cannot predict the flag
+   * - ``random_1``, ``random_3``, ``random_4``, ``random_5``, ``skip``
      - line headers carry the unwritten flag (word 3 reads 0x8, for example
        at 0x10004a000c in ``random_1``, lines 5 to 7 of trigger 0) where the
        model expects none. The engines start lines too early because the
        first bound at the reduced size omits every element (see "Known
        defects", element count in the first bound). With that compare made
-       8 bits wide in a scratch copy, all four pass at seed 1.
-   * - ``resets``
-     - the test expects the model to flag the lines of triggers 2 and 6,
-       whose port resets come 300 rows into them, and the model does not.
-       Trigger 8 is skipped (``SKIP_COUNT`` 1, ``DROP_COUNT`` 1, its frame
-       never written). The test fires its triggers 441 rows apart, while an
-       engine needs about 4,160 cycles of frames for one line of 512 samples
-       at 40 MS/s against 3,675 cycles of rows, so the engines start every
-       event later than the one before until a trigger finds the previous
-       event not yet started (see "engine rate against rows").
+       8 bits wide in a scratch copy, the four random tests pass at seed 1.
+       ``skip`` shows the same flags on lines 67 to 71 of its phased compound
+       set (0x102086000c).
    * - ``mixed64``
      - lines of triggers 0 and 5 (0x100008000c, 0x100140000c to
        0x10014e000c) carry the unwritten flag, from the element count in the
@@ -333,6 +328,13 @@ seed 1.
        model includes elements 32 and 33, which have no channel at the
        reduced size. The earlier report of trigger 23 at slot 2 does not
        show on this tree.
+   * - ``resets``
+     - trigger 8 is skipped with a context, as the trigger rule requires,
+       because neither engine has started trigger 7 when it comes 441 rows
+       later. One line per engine of 512 samples takes about 4,100 cycles,
+       while 441 rows last about 3,675, so the engines fall behind (see
+       "engine rate against rows"). The image is bit-exact once the model
+       runs the skip, and the test fails on the skip itself
 
 The delay-span rule of the checker is the full-size limit of 2,048 samples
 at both sizes, so at the reduced size it accepts events whose windows the
