@@ -1314,7 +1314,7 @@ static void check_accuracy(int long_run)
       double whole[6];
       int band;
 
-      /* software takes set 1 for centres above fs/8 */
+      /* software takes set 1 for centres above 3 fs/16 */
       event.interp_set = divisor == 4;
       setup_block(4);
       expect(load_default_table(), "default interpolator tables read", 0, 1);

@@ -384,7 +384,7 @@
     if (long_run) watchdog_cycles = 20_000_000;
     else watchdog_cycles = 4_000_000;
     // Each case has a second entry with interpolator set 1, which software
-    // selects for centres above fs/8. The sequence runs the set-0 entries
+    // selects for centres above 3 fs/16. The sequence runs the set-0 entries
     // with the fs/8 pulses and the set-1 entries with the fs/4 pulses.
     prepare();
     for (int entry = 0; entry < 2 * cases; entry++) begin
