@@ -79,7 +79,8 @@ The scale factor, in 2^-34 u per 1/8 um, is
 
    scale = floor(fs_khz * 2^32 / (125 * sound_mps))
 
-It is formed by a restoring division (one quotient bit per cycle). A position
+It is formed by a restoring division that produces two quotient bits per
+cycle. A position
 ``v`` from a table or from the event parameters is scaled to 2^-10 u by
 
 .. code-block:: text
@@ -550,6 +551,125 @@ sent reaches ``hbf_dly`` at most four cycles after the engine left, well
 before its release, which follows the leave by ``GROUPS + DLY_LAT + 2``
 cycles.
 
+Preparation
+-----------
+
+The first seeds of an event are formed in a chain of stages, and every stage
+works on a later line while the next stage finishes the one before it. The
+event constants start in the cycle of ``prep_start``. The line constants are
+formed in two stages, so that a line's direction is being computed while the
+divisions of the line before it run. The seed jobs of block 0 then follow in
+line order and are the slowest stage, so the line constants of line ``l + 1``
+are ready before the job of line ``l`` ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Stage (module)
+     - Work
+     - Cycles
+   * - event constants (``hbf_geom_event``)
+     - ``scale``, the transmit sine and cosine, ``ap_half_step``,
+       ``entry_step``, the scaled source ``(Sx, Sz)``, ``Cz`` and pitch, and
+       the base item, which is sent into the even seed pipeline
+     - starts with ``prep_start`` (cycle 0): ``scale`` at cycle 26, the scaled
+       points at 29, the base item at 30, every event constant at 33
+   * - ray (``hbf_geom_ray``)
+     - element index and fraction, two element reads, the origin, for a
+       convex probe the vectoring, the rotation, ``S2`` and ``N2``
+     - line 0 starts at cycle 29, then one line every 19 cycles (linear,
+       phased) or 42 cycles (convex), and it waits while the hand-over
+       register to the next stage is full
+   * - focal (``hbf_geom_focal``)
+     - ``focal_sample``, ``ap_center0`` and ``ap_center_step`` from two
+       divisions that run side by side, then the write into the line RAM
+     - 43 cycles for a line with a focal division, 31 with the aperture
+       division only, 5 with neither (a phased line that is not focused
+       inward). Two line writes are at least 24 cycles apart.
+   * - seed jobs
+     - block 0 of each line: table reads, items, rows, setup and done
+     - 68 cycles per job, 69 for block 0 of a line whose focal crossing lies
+       inside the event, plus one cycle for every table read of the ray stage
+       and for the base item that falls in the job
+
+The hand-over register holds one line between the ray and focal stages, and
+the line RAM holds every line of the event, so no stage waits for the seed
+jobs. The minimum spacing of line writes exists because the configuration
+checker runs its own copy of the line-constant stages (``hbf_geom_line``) and
+starts a 34-bit division (19 cycles) at every line write.
+
+The CORDIC is unrolled into 14 stages of two iterations each. It accepts one
+rotation or vectoring per cycle and returns it 15 cycles later, and it is
+shared by the event constants (in cycle 0 only) and the ray stage. Every
+division is restoring with two quotient bits per cycle, and takes
+``ceil(W / 2) + 2`` cycles from start to quotient for a ``W``-bit numerator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Division
+     - Numerator bits
+     - Cycles
+   * - ``scale``
+     - 48
+     - 26
+   * - ``ap_half_step``
+     - 52
+     - 28
+   * - aperture (``ap_center_step`` or the convex center offset)
+     - 50
+     - 27
+   * - ``focal_sample``
+     - 72
+     - 38
+
+The ray stage reads the two elements through the even element table port in
+two cycles, which the seed jobs lose, and the event constants take the port
+for one cycle before the base item so that the item finds a free slot in the
+pipeline. The cycles of the first line of a focused linear event whose first
+line crosses the focus are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - ``prep_start``; division of ``scale``, rotation of ``tx_angle`` and
+       the first product of ``ap_half_step`` start
+   * - 29
+     - scaled points ready, ray stage starts line 0
+   * - 44
+     - direction of line 0 out of the CORDIC
+   * - 48
+     - focal stage takes line 0
+   * - 90
+     - line 0 written into the line RAM
+   * - 91
+     - seed job of line 0 reads the line RAM
+   * - 160
+     - transmit item of line 0 enters the even seed pipeline
+   * - 205, 206
+     - ``setup_valid`` and ``done_valid`` of line 0
+   * - 207
+     - ``prep_done`` (one line)
+
+A convex line spends 23 cycles more in the ray stage, for the vectoring.
+
+For an event of ``L`` lines, ``prep_done`` follows ``prep_start`` by at most
+
+.. code-block:: text
+
+   250 + 71 * (L - 1 + R)
+
+cycles, for every probe kind and transmit mode, where ``R`` is the number of
+seed jobs of the other buffer that write at least one row between
+``prep_start`` and ``prep_done``. Those are re-seeds of the running event,
+which have priority. The bound allows 71 cycles per further line, a job of
+69 cycles and the ray stage's two table reads. At 32 lines and no re-seed it
+is 2,451 cycles.
+
 Reset
 -----
 
@@ -578,11 +698,15 @@ Latency and throughput
    * - seeds
      - two lanes per cycle, so a block of a line takes ``8 * GROUPS + 2``
        cycles, and the first seed leaves about 45 cycles after its item
-   * - line constants
-     - about 250 cycles per line (one iterative CORDIC and one restoring
-       divider of 72 cycles)
    * - event constants
-     - about 250 cycles before the first line
+     - 33 cycles from ``prep_start``, the scaled points after 29
+   * - line constants
+     - 19 cycles per line (linear, phased) or 42 (convex) in the ray stage,
+       at most 43 in the focal stage, a line written 90 cycles after
+       ``prep_start`` (113 convex)
+   * - first seeds of an event
+     - at most ``250 + 71 * (L - 1 + R)`` cycles from ``prep_start`` to
+       ``prep_done`` (see `Preparation`_)
 
 A cycle holds two search steps. The first step's subtract and both possible
 subtracts of the second (one for each outcome of the first) are formed side by
@@ -688,7 +812,10 @@ seed 1.
        and the lane delays of engine 0 for linear (focused, plane,
        diverging), phased and convex events, with re-seeds, 32 lines at
        10 MS/s, a focal crossing inside a line and a reset in the middle of
-       an event with a table write in the first cycle after it.
+       an event with a table write in the first cycle after it. Focused
+       events of 1, 8 and 32 lines on each probe kind, with the cycles from
+       ``prep_start`` to ``prep_done`` of every event checked against the
+       bound of `Preparation`_.
      - 1,304 seed rows, 120 line setups, 163 transmit seeds and 1,579,312
        lane delays bit-exact.
    * - ``make unit-seed_load``
@@ -696,6 +823,8 @@ seed 1.
        16, 32, 8 and 8 lines, each prepared while the one before it runs. The
        engines skip the fifth as soon as its preparation begins, so its seeds
        arrive after their releases, and the seventh then runs in its buffer.
+       The preparation time of every event is checked against the bound of
+       `Preparation`_, with the re-seeds of the running event counted.
      - 4,632,576 lane delays, 1,568 seed rows and 164 transmit seeds
        bit-exact, 32 rows of the skipped event after the release of engine 0
        and no setup or done sent to an engine after it left. No frame waited
