@@ -566,22 +566,22 @@ are ready before the job of line ``l`` ends.
    :header-rows: 1
    :widths: 20 40 40
 
-   * - Stage (module)
+   * - Stage
      - Work
      - Cycles
-   * - event constants (``hbf_geom_event``)
+   * - event constants
      - ``scale``, the transmit sine and cosine, ``ap_half_step``,
        ``entry_step``, the scaled source ``(Sx, Sz)``, ``Cz`` and pitch, and
        the base item, which is sent into the even seed pipeline
      - starts with ``prep_start`` (cycle 0): ``scale`` at cycle 26, the scaled
        points at 29, the base item at 30, every event constant at 33
-   * - ray (``hbf_geom_ray``)
+   * - ray
      - element index and fraction, two element reads, the origin, for a
        convex probe the vectoring, the rotation, ``S2`` and ``N2``
      - line 0 starts at cycle 29, then one line every 19 cycles (linear,
        phased) or 42 cycles (convex), and it waits while the hand-over
        register to the next stage is full
-   * - focal (``hbf_geom_focal``)
+   * - focal
      - ``focal_sample``, ``ap_center0`` and ``ap_center_step`` from two
        divisions that run side by side, then the write into the line RAM
      - 43 cycles for a line with a focal division, 31 with the aperture
@@ -595,9 +595,10 @@ are ready before the job of line ``l`` ends.
 
 The hand-over register holds one line between the ray and focal stages, and
 the line RAM holds every line of the event, so no stage waits for the seed
-jobs. The minimum spacing of line writes exists because the configuration
-checker runs its own copy of the line-constant stages (``hbf_geom_line``) and
-starts a 34-bit division (19 cycles) at every line write.
+jobs. The event constants and both line-constant stages sit in
+``hbf_geom_line``. The minimum spacing of line writes exists because the
+configuration checker runs its own copy of that module and starts a 34-bit
+division (19 cycles) at every line write.
 
 The CORDIC is unrolled into 14 stages of two iterations each. It accepts one
 rotation or vectoring per cycle and returns it 15 cycles later, and it is
