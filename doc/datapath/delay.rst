@@ -626,10 +626,12 @@ division is restoring with two quotient bits per cycle, and takes
      - 38
 
 The ray stage reads the two elements through the even element table port in
-two cycles, which the seed jobs lose, and the event constants take the port
-for one cycle before the base item so that the item finds a free slot in the
-pipeline. The cycles of the first line of a focused linear event whose first
-line crosses the focus are:
+the second and third cycle of a line (cycles 30 and 31 for line 0), and the
+seed jobs lose those cycles. The event constants take the port in cycle 29,
+the cycle before the base item, so that the item finds a free slot in the
+pipeline. The two never take the port in the same cycle. As an example, the
+first line of a focused linear event whose first line crosses the focus
+passes these cycles. The bounds below are the rule.
 
 .. list-table::
    :header-rows: 1
@@ -658,25 +660,42 @@ line crosses the focus are:
 
 A convex line spends 23 cycles more in the ray stage, for the vectoring.
 
-For an event of ``L`` lines, ``prep_done`` follows ``prep_start`` by at most
+For every probe kind and transmit mode, ``setup_valid`` of line ``l`` follows
+``prep_start`` by at most ``250 + 71 (l + R)`` cycles, and for an event of
+``L`` lines ``prep_done`` follows it by at most
 
 .. code-block:: text
 
    250 + 71 * (L - 1 + R)
 
-cycles, for every probe kind and transmit mode, where ``R`` is the number of
-seed jobs of the other buffer that write at least one row between
-``prep_start`` and ``prep_done``. Those are re-seeds of the running event,
-which have priority. The bound allows 71 cycles per further line, a job of
-69 cycles and the ray stage's two table reads. At 32 lines and no re-seed it
-is 2,451 cycles.
+cycles. ``R`` is the number of seed jobs of the other buffer that write at
+least one row between ``prep_start`` and that point. Those are re-seeds of
+the running event, which have priority. The bound allows 71 cycles per
+further line, a job of 69 cycles and the ray stage's two table reads. At 32
+lines and no re-seed it is 2,451 cycles.
+
+An event that every engine has left before its ``prep_start`` (a skipped
+event) is not prepared. ``hbf_geom`` pulses ``prep_done`` in the cycle after
+``prep_start`` and issues no job for it.
+
+The preparation of event ``k + 1`` starts only after every engine has left
+event ``k - 1``, and an engine's first command of event ``k + 1`` needs the
+block 0 of its slot 0 line, which is line ``ENGINES - 1`` for the last engine.
+With the 32-cycle guard, the lanes therefore stay within 64 idle cycles at the
+change to event ``k + 1`` only when every engine is due for it at least
+``33 + 250 + 71 (ENGINES - 1) - 64`` cycles (716 at full size, without
+re-seeds) after the last engine has left event ``k - 1``. A shorter event
+``k`` is a limit of the two seed buffers.
 
 Reset
 -----
 
 A reset clears every status flag of ``hbf_dly`` (``setup_valid``,
 ``seed_valid``) and sets every ``loaded_block`` to ``{1, 127}``. It stops the
-preparation and the re-seeds of ``hbf_geom`` and returns its probe table to
+preparation and the re-seeds of ``hbf_geom``, clears the valid bit of every
+preparation stage (event constants, ray stage, hand-over register, focal
+stage, CORDIC stages, dividers, seed pipelines and job queue) and returns its
+probe table to
 kind linear, 2 elements, pitch 1 and radius 0, so the probe table must be
 written again after a reset. The element table, the tracker state and the
 seed rows are RAMs and keep their contents, which are not used before new
@@ -703,8 +722,8 @@ Latency and throughput
      - 33 cycles from ``prep_start``, the scaled points after 29
    * - line constants
      - 19 cycles per line (linear, phased) or 42 (convex) in the ray stage,
-       at most 43 in the focal stage, a line written 90 cycles after
-       ``prep_start`` (113 convex)
+       at most 43 in the focal stage, line 0 written at most 90 cycles
+       (113 convex) after ``prep_start``
    * - first seeds of an event
      - at most ``250 + 71 * (L - 1 + R)`` cycles from ``prep_start`` to
        ``prep_done`` (see `Preparation`_)
