@@ -153,6 +153,12 @@ Known defects
        model cannot predict a skip that depends on timing, so skipped
        triggers are covered by ``unit-ctl`` only. The testbench's context
        probe is written for exactly 4 contexts
+   * - event-switch target after a short event
+     - the preparation of event ``k + 1`` starts only after every engine
+       has left event ``k - 1``, because there are two seed buffers. When
+       the engines are due for event ``k + 1`` less than 716 cycles (full
+       size, no re-seeds) after the last engine has left event ``k - 1``,
+       lanes can idle more than 64 cycles at the change to ``k + 1``
    * - delays past a probe's last element
      - the top-level delay monitor skips channels at and past the probe's
        element count, whose delays come from table words the tests never

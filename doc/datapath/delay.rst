@@ -833,11 +833,15 @@ seed 1.
        diverging), phased and convex events, with re-seeds, 32 lines at
        10 MS/s, a focal crossing inside a line and a reset in the middle of
        an event with a table write in the first cycle after it. Focused
-       events of 1, 8 and 32 lines on each probe kind, with the cycles from
-       ``prep_start`` to ``prep_done`` of every event checked against the
-       bound of `Preparation`_.
-     - 1,304 seed rows, 120 line setups, 163 transmit seeds and 1,579,312
-       lane delays bit-exact.
+       events of 1, 8 and 32 lines on each probe kind, and core resets 60
+       and 100 cycles into a preparation, each followed by a new event. The
+       setup time of every line and the preparation time of every event
+       are checked against the bounds of `Preparation`_.
+     - 2,832 seed rows, 287 line setups, 354 transmit seeds and 2,500,912
+       lane delays bit-exact. All 21 preparations within their bound. 1, 8
+       and 32 lines take 207, 700 and 2,394 cycles (linear and phased) and
+       217, 711 and 2,413 cycles (convex) from ``prep_start`` to
+       ``prep_done``.
    * - ``make unit-seed_load``
      - ``hbf_geom`` with all eight ``hbf_dly`` over seven events of 8, 32, 4,
        16, 32, 8 and 8 lines, each prepared while the one before it runs. The
@@ -848,7 +852,9 @@ seed 1.
      - 4,632,576 lane delays, 1,568 seed rows and 164 transmit seeds
        bit-exact, 32 rows of the skipped event after the release of engine 0
        and no setup or done sent to an engine after it left. No frame waited
-       for re-seeds.
+       for re-seeds. All 7 preparations within their bound. The 32-line
+       events took 2,372 cycles without re-seeds and 3,351 cycles beside 16
+       re-seed jobs (bound 3,587).
 
 The sweep runs with ``./hbf_tb_dly +sweep`` in ``build/unit/dly`` after
 ``make unit-dly``. Only the full size (``GROUPS = 8``) is simulated. The

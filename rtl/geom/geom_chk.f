@@ -1,2 +1,3 @@
 rtl/geom/hbf_geom_chk.sv
+rtl/geom/hbf_geom_issue_chk.sv
 rtl/geom/hbf_geom_bind.sv

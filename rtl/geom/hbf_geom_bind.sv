@@ -4,14 +4,20 @@ bind hbf_geom hbf_geom_chk u_geom_chk (
     .prep_valid (ctl.prep_valid),
     .prep_start (ctl.prep_start),
     .prep_done  (ctl.prep_done),
+    .line_start (line_start),
+    .line_busy  (line_busy),
+    .line_write (line_write),
+    .setup_valid(seed.setup_valid),
+    .done_valid (seed.done_valid)
+);
+
+bind hbf_geom_issue hbf_geom_issue_chk u_issue_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
     .job_push   (job_push),
     .job_pop    (job_pop),
     .job_full   (job_full),
     .job_empty  (job_write_ptr == job_read_ptr),
-    .line_start (line_start),
-    .line_busy  (line_busy),
     .base_inject(base_inject),
-    .issue_valid(issue_valid),
-    .setup_valid(seed.setup_valid),
-    .done_valid (seed.done_valid)
+    .issue_valid(issue_valid)
 );

@@ -4,19 +4,17 @@ module hbf_geom_chk (
     input logic prep_valid,
     input logic prep_start,
     input logic prep_done,
-    input logic job_push,
-    input logic job_pop,
-    input logic job_full,
-    input logic job_empty,
     input logic line_start,
     input logic line_busy,
-    input logic base_inject,
-    input logic issue_valid,
+    input logic line_write,
     input logic setup_valid,
     input logic done_valid
 );
 
+  localparam int unsigned WRITE_GAP = 24;
+
   logic preparing;
+  int unsigned since_write;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -25,6 +23,16 @@ module hbf_geom_chk (
       preparing <= 1'b1;
     end else if (prep_done) begin
       preparing <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_write <= WRITE_GAP;
+    end else if (line_write) begin
+      since_write <= 1;
+    end else if (since_write < WRITE_GAP) begin
+      since_write <= since_write + 1;
     end
   end
 
@@ -40,21 +48,14 @@ module hbf_geom_chk (
   assert property (@(posedge clk) disable iff (!rst_n) prep_start |-> !preparing)
   else $error("hbf_geom: preparation started twice");
 
-  a_job_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> !job_full)
-  else $error("hbf_geom: job queue overflow");
-
-  a_job_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) job_pop |-> !job_empty)
-  else $error("hbf_geom: transmit seed without a job");
-
   a_line_idle_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) line_start |-> !line_busy)
   else $error("hbf_geom: line constants restarted while busy");
 
-  a_item_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) base_inject |-> !issue_valid)
-  else $error("hbf_geom: two items in one cycle");
+  // the checker's copy of the line unit divides once per line write
+  a_line_write_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) line_write |-> since_write >= WRITE_GAP)
+  else $error("hbf_geom: line writes closer than %0d cycles", WRITE_GAP);
 
   a_setup_alone :
   assert property (@(posedge clk) disable iff (!rst_n) setup_valid |-> !done_valid)

@@ -28,73 +28,60 @@ module hbf_geom_line (
   import hbf_pkg::*;
   import hbf_geom_pkg::*;
 
-  localparam int unsigned NUM_W = 72;
+  localparam int unsigned SCALE_NUM_W = 48;
+  localparam int unsigned HALF_NUM_W = 52;
+  localparam int unsigned APERTURE_NUM_W = 50;
+  localparam int unsigned FOCAL_NUM_W = 72;
   localparam int unsigned DEN_W = 50;
   localparam int unsigned PRODUCT_W = 64;
   localparam int unsigned POS_ACC_W = 24;
-  localparam int unsigned MUL_LAT = 2;
   localparam int unsigned MUL_A_W = 36;
   localparam int unsigned MUL_B_W = 34;
-  localparam int unsigned MULTIPLIERS = 5;
+  localparam int unsigned MULTIPLIERS = 4;
+  localparam int unsigned WRITE_GAP = 24;
+  localparam int unsigned GAP_W = $clog2(WRITE_GAP + 1);
 
-  typedef enum logic [5:0] {
-    S_IDLE,
-    S_SCALE,
-    S_SCALE_WAIT,
-    S_POINT_MUL,
-    S_POINT_ROUND,
-    S_TX_ANGLE,
-    S_TX_ANGLE_WAIT,
-    S_HALF_MUL,
-    S_HALF_MUL2,
-    S_HALF_DIV,
-    S_HALF_WAIT,
-    S_BASE,
-    S_BASE_INJECT,
-    S_LINE,
-    S_READ_FIRST,
-    S_READ_SECOND,
-    S_READ_DONE,
-    S_ELEMENT_MUL,
-    S_ELEMENT_ROUND,
-    S_INTERP_MUL,
-    S_INTERP,
-    S_VECTOR_WAIT,
-    S_ROTATE,
-    S_ROTATE_WAIT,
-    S_NORM_MUL,
-    S_NORM,
-    S_FOCAL_MUL,
-    S_FOCAL_SUM,
-    S_FOCAL_WAIT,
-    S_APERTURE_MUL,
-    S_APERTURE_MUL2,
-    S_APERTURE_WAIT,
-    S_WRITE
-  } state_e;
+  function automatic logic signed [COORD_W-1:0] round_position(
+      input logic signed [PRODUCT_W-1:0] value);
+    return COORD_W'((value + (PRODUCT_W'(1) <<< 23)) >>> 24);
+  endfunction
 
-  state_e state;
+  function automatic logic [DEN_W-1:0] magnitude(input logic signed [25:0] value);
+    return (value < 0) ? -DEN_W'(value) : DEN_W'(value);
+  endfunction
 
-  // divider and cordic shared by every step
-  logic div_start;
-  logic [NUM_W-1:0] div_numerator;
-  logic [DEN_W-1:0] div_denominator;
-  logic div_done;
-  logic [NUM_W-1:0] quotient;
+  // one multiplier bank for the event constants and the ray stage, one for
+  // the focal stage
+  logic signed [MUL_A_W-1:0] ray_a[MULTIPLIERS];
+  logic signed [MUL_B_W-1:0] ray_b[MULTIPLIERS];
+  logic signed [MUL_A_W+MUL_B_W-1:0] ray_product[MULTIPLIERS];
+  logic signed [MUL_A_W-1:0] focal_a[MULTIPLIERS];
+  logic signed [MUL_B_W-1:0] focal_b[MULTIPLIERS];
+  logic signed [MUL_A_W+MUL_B_W-1:0] focal_product[MULTIPLIERS];
 
-  hbf_geom_div #(
-      .NUM_W(NUM_W),
-      .DEN_W(DEN_W)
-  ) u_div (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (div_start),
-      .numerator  (div_numerator),
-      .denominator(div_denominator),
-      .done       (div_done),
-      .quotient   (quotient)
-  );
+  for (genvar k = 0; k < MULTIPLIERS; k++) begin : g_mul
+    hbf_geom_mul #(
+        .A_W(MUL_A_W),
+        .B_W(MUL_B_W)
+    ) u_ray_mul (
+        .clk    (clk),
+        .a      (ray_a[k]),
+        .b      (ray_b[k]),
+        .product(ray_product[k])
+    );
 
+    hbf_geom_mul #(
+        .A_W(MUL_A_W),
+        .B_W(MUL_B_W)
+    ) u_focal_mul (
+        .clk    (clk),
+        .a      (focal_a[k]),
+        .b      (focal_b[k]),
+        .product(focal_product[k])
+    );
+  end
+
+  // cordic shared by the transmit angle and the ray stage
   logic cordic_start;
   logic cordic_vectoring;
   logic signed [31:0] cordic_angle;
@@ -119,288 +106,290 @@ module hbf_geom_line (
       .cosine   (cordic_cosine)
   );
 
-  // event state
-  logic [LINE_W:0] line_count;
-  logic [LINE_W:0] line;
-  logic signed [POS_ACC_W-1:0] position;
-  logic signed [POS_ACC_W-1:0] steer;
+  // event constants
+  logic event_active;
+  logic tx_pending;
+  logic [3:0] half_pipe;
+  logic [1:0] point_pipe;
+  logic points_ready;
+  logic base_take;
+  logic scale_done;
+  logic [SCALE_NUM_W-1:0] scale_quotient;
+  logic [SCALE_NUM_W-SCALE_W-1:0] scale_high_unused;
+  logic half_done;
+  logic [HALF_NUM_W-1:0] half_quotient;
+  logic [27:0] sound_scaled;
   logic signed [COORD_W-1:0] source_x;
   logic signed [COORD_W-1:0] source_z;
   logic signed [COORD_W-1:0] center_z;
   logic signed [COORD_W-1:0] pitch_scaled;
-  logic signed [PRODUCT_W-1:0] product[MULTIPLIERS];
-  logic signed [MUL_A_W-1:0] mul_a[MULTIPLIERS];
-  logic signed [MUL_B_W-1:0] mul_b[MULTIPLIERS];
-  logic signed [MUL_A_W+MUL_B_W-1:0] mul_product[MULTIPLIERS];
-  logic [1:0] mul_count;
-  logic mul_state;
-  logic mul_last;
+  logic [LINE_W:0] line_count;
+  logic [LINE_W:0] lines_written;
 
-  for (genvar k = 0; k < MULTIPLIERS; k++) begin : g_mul
-    hbf_geom_mul #(
-        .A_W(MUL_A_W),
-        .B_W(MUL_B_W)
-    ) u_mul (
-        .clk    (clk),
-        .a      (mul_a[k]),
-        .b      (mul_b[k]),
-        .product(mul_product[k])
-    );
+  hbf_geom_div #(
+      .NUM_W(SCALE_NUM_W),
+      .DEN_W(DEN_W)
+  ) u_scale_div (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start),
+      .numerator  ({cfg.fs_khz, 32'h0}),
+      .denominator(DEN_W'(cfg.sound_mps) * DEN_W'(125)),
+      .done       (scale_done),
+      .quotient   (scale_quotient)
+  );
+
+  hbf_geom_div #(
+      .NUM_W(HALF_NUM_W),
+      .DEN_W(DEN_W)
+  ) u_half_div (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (half_pipe[3]),
+      .numerator  ((HALF_NUM_W'(cfg.sound_mps) * HALF_NUM_W'(64000)) << 24),
+      .denominator(DEN_W'(48'(ray_product[0]))),
+      .done       (half_done),
+      .quotient   (half_quotient)
+  );
+
+  assign busy = event_active || (lines_written != line_count);
+  assign scale_high_unused = scale_quotient[SCALE_NUM_W-1:SCALE_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_active <= 1'b0;
+      tx_pending <= 1'b0;
+      half_pipe <= '0;
+      point_pipe <= '0;
+      points_ready <= 1'b0;
+      base_take <= 1'b0;
+      base_inject <= 1'b0;
+      const_valid <= 1'b0;
+      line_count <= '0;
+    end else begin
+      half_pipe   <= {half_pipe[2:0], start};
+      point_pipe  <= {point_pipe[0], scale_done && event_active};
+      base_take   <= point_pipe[1];
+      base_inject <= base_take;
+      const_valid <= half_done && event_active;
+      if (start) begin
+        event_active <= 1'b1;
+        tx_pending <= 1'b1;
+        points_ready <= 1'b0;
+        line_count <= (cfg.lines > 6'(MAX_LINES)) ? (LINE_W + 1)'(MAX_LINES) :
+            (LINE_W + 1)'(cfg.lines);
+      end else begin
+        if (cordic_done && tx_pending) tx_pending <= 1'b0;
+        if (point_pipe[1]) points_ready <= 1'b1;
+        if (half_done) event_active <= 1'b0;
+      end
+    end
   end
-  logic [47:0] denominator;
-  logic [27:0] sound_scaled;
 
-  // line state
+  always_ff @(posedge clk) begin
+    if (start) begin
+      sound_scaled <= 28'(cfg.sound_mps) * 28'd4000;
+    end
+    if (cordic_done && tx_pending) begin
+      tx_sine   <= cordic_sine;
+      tx_cosine <= cordic_cosine;
+    end
+    if (scale_done) begin
+      scale <= scale_quotient[31:0];
+    end
+    if (point_pipe[1]) begin
+      source_x <= round_position(PRODUCT_W'(ray_product[0]));
+      source_z <= round_position(PRODUCT_W'(ray_product[1]));
+      center_z <= round_position(PRODUCT_W'(ray_product[2]));
+      pitch_scaled <= round_position(PRODUCT_W'(ray_product[3]));
+    end
+    if (base_take) begin
+      entry_step <= ((pitch_scaled >>> 14) + 2 > 255) ? 8'd255 : 8'((pitch_scaled >>> 14) + 2);
+      base_item <= '0;
+      base_item.kind <= ITEM_BASE;
+      base_item.origin_x <= source_x;
+      base_item.origin_z <= source_z;
+      base_item.point_x <= cfg.tx_origin_x;
+      base_item.scale <= scale;
+    end
+    if (half_done) begin
+      half_step <= (half_quotient > HALF_NUM_W'(24'hffffff)) ? 24'hffffff : half_quotient[23:0];
+    end
+  end
+
+  // ray stage: origin, direction and norm of one line at a time
+  typedef enum logic [3:0] {
+    R_IDLE,
+    R_INDEX,
+    R_READ_FIRST,
+    R_READ_SECOND,
+    R_ELEMENT_MUL,
+    R_ELEMENT_WAIT,
+    R_ELEMENT_ROUND,
+    R_INTERP_MUL,
+    R_INTERP_WAIT,
+    R_INTERP,
+    R_VECTOR_WAIT,
+    R_ROTATE_WAIT,
+    R_NORM_MUL,
+    R_NORM_WAIT,
+    R_NORM
+  } ray_e;
+
+  ray_e ray_state;
+  logic [LINE_W:0] ray_line;
+  logic signed [POS_ACC_W-1:0] position;
+  logic signed [POS_ACC_W-1:0] steer;
   logic [6:0] element;
   logic signed [POS_ACC_W-1:0] fraction;
   pos_t first_x;
   pos_t first_z;
-  pos_t second_x;
-  pos_t second_z;
   logic signed [COORD_W-1:0] element_x[2];
   logic signed [COORD_W-1:0] element_z[2];
-  logic signed [PRODUCT_W-1:0] focal_sum;
+  logic signed [COORD_W-1:0] origin_x;
+  logic signed [COORD_W-1:0] origin_z;
+  logic signed [DIR_W-1:0] dir_x;
+  logic signed [DIR_W-1:0] dir_z;
+  logic signed [PRODUCT_W-1:0] interp_x;
+  logic signed [PRODUCT_W-1:0] interp_z;
+  logic signed [PRODUCT_W-1:0] norm;
 
-  function automatic logic signed [COORD_W-1:0] round_position(
-      input logic signed [PRODUCT_W-1:0] value);
-    return COORD_W'((value + (PRODUCT_W'(1) <<< 23)) >>> 24);
-  endfunction
+  // hand-over register to the focal stage
+  logic hand_valid;
+  logic hand_take;
+  logic [LINE_W-1:0] hand_line;
+  logic signed [POS_ACC_W-1:0] hand_position;
+  logic signed [POS_ACC_W-1:0] hand_steer;
+  logic signed [COORD_W-1:0] hand_origin_x;
+  logic signed [COORD_W-1:0] hand_origin_z;
+  logic signed [DIR_W-1:0] hand_dir_x;
+  logic signed [DIR_W-1:0] hand_dir_z;
+  logic [S2_W-1:0] hand_s2;
+  logic signed [PRODUCT_W-1:0] hand_norm;
+  logic hand_give;
 
-  function automatic logic [DEN_W-1:0] magnitude(input logic signed [25:0] value);
-    return (value < 0) ? -DEN_W'(value) : DEN_W'(value);
-  endfunction
-
-  assign busy = (state != S_IDLE);
-  assign base_inject = (state == S_BASE_INJECT);
-  assign line_write = (state == S_WRITE);
+  assign port_take = base_take || (ray_state == R_READ_FIRST) || (ray_state == R_READ_SECOND);
   assign port_addr = {cfg.probe, element};
-  assign line_index = LINE_W'(line);
+  assign interp_x = PRODUCT_W'(ray_product[0]);
+  assign interp_z = PRODUCT_W'(ray_product[1]);
+  assign norm = PRODUCT_W'(ray_product[0]) + PRODUCT_W'(ray_product[1]);
+  assign hand_give = (ray_state == R_NORM) && !hand_valid;
 
   always_comb begin
-    div_start = 1'b0;
-    div_numerator = '0;
-    div_denominator = '0;
     cordic_start = 1'b0;
     cordic_vectoring = 1'b0;
     cordic_angle = '0;
     cordic_x = '0;
     cordic_y = '0;
-    port_take = 1'b0;
-    case (state)
-      S_SCALE: begin
-        div_start = 1'b1;
-        div_numerator = NUM_W'({cfg.fs_khz, 32'h0});
-        div_denominator = DEN_W'(cfg.sound_mps) * DEN_W'(125);
-      end
-      S_TX_ANGLE: begin
-        cordic_start = 1'b1;
-        cordic_angle = 32'($signed(cfg.tx_angle)) <<< 15;
-      end
-      S_HALF_DIV: begin
-        div_start = 1'b1;
-        div_numerator = (NUM_W'(cfg.sound_mps) * NUM_W'(64000)) << 24;
-        div_denominator = DEN_W'(denominator);
-      end
-      S_BASE, S_READ_FIRST, S_READ_SECOND: port_take = 1'b1;
-      S_INTERP: begin
-        if (kind == PROBE_CONVEX) begin
-          cordic_start = 1'b1;
+    if (start) begin
+      cordic_start = 1'b1;
+      cordic_angle = 32'($signed(cfg.tx_angle)) <<< 15;
+    end else begin
+      case (ray_state)
+        R_INDEX: begin
+          cordic_start = (kind != PROBE_CONVEX);
+          cordic_angle = 32'(steer) <<< 15;
+        end
+        R_INTERP: begin
+          cordic_start = (kind == PROBE_CONVEX);
           cordic_vectoring = 1'b1;
-          cordic_x = (52'(element_z[0]) + 52'((product[1] + 128) >>> 8) - 52'(center_z)) <<< 16;
-          cordic_y = (52'(element_x[0]) + 52'((product[0] + 128) >>> 8)) <<< 16;
+          cordic_x = (52'(element_z[0]) + 52'((interp_z + 128) >>> 8) - 52'(center_z)) <<< 16;
+          cordic_y = (52'(element_x[0]) + 52'((interp_x + 128) >>> 8)) <<< 16;
         end
-      end
-      S_ROTATE: begin
-        cordic_start = 1'b1;
-        cordic_angle = (32'(steer) <<< 15) + (kind == PROBE_CONVEX ? cordic_angle_out : 32'sd0);
-      end
-      S_FOCAL_SUM: begin
-        if (cfg.tx_mode == TX_FOCUSED && focal_sum < 0) begin
-          div_start = 1'b1;
-          div_numerator = (NUM_W'(-focal_sum) << 11) + NUM_W'(product[2] + product[3]) - 1'b1;
-          div_denominator = DEN_W'(product[2] + product[3]);
+        R_VECTOR_WAIT: begin
+          cordic_start = cordic_done;
+          cordic_angle = (32'(steer) <<< 15) + cordic_angle_out;
         end
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < MULTIPLIERS; k++) begin
+      ray_a[k] = '0;
+      ray_b[k] = '0;
+    end
+    if (start) begin
+      ray_a[0] = MUL_A_W'({1'b0, cfg.fnum});
+      ray_b[0] = MUL_B_W'({1'b0, pitch});
+    end else if (half_pipe[1]) begin
+      ray_a[0] = MUL_A_W'({1'b0, 48'(ray_product[0])});
+      ray_b[0] = MUL_B_W'({1'b0, cfg.fs_khz});
+    end else if (scale_done && event_active) begin
+      ray_a[0] = MUL_A_W'(cfg.tx_source_x);
+      ray_a[1] = MUL_A_W'(cfg.tx_source_z);
+      ray_a[2] = -MUL_A_W'({1'b0, radius});
+      ray_a[3] = MUL_A_W'({1'b0, pitch});
+      for (int k = 0; k < MULTIPLIERS; k++) ray_b[k] = MUL_B_W'({1'b0, scale_quotient[31:0]});
+    end
+    case (ray_state)
+      R_ELEMENT_MUL: begin
+        ray_a[0] = MUL_A_W'(first_x);
+        ray_a[1] = MUL_A_W'(first_z);
+        ray_a[2] = MUL_A_W'(port_x);
+        ray_a[3] = MUL_A_W'(port_z);
+        for (int k = 0; k < MULTIPLIERS; k++) ray_b[k] = MUL_B_W'({1'b0, scale});
       end
-      S_APERTURE_MUL2: begin
-        if (kind != PROBE_PHASED) begin
-          div_start = 1'b1;
-          div_numerator = NUM_W'(product[0]);
-          div_denominator = DEN_W'(product[1]);
-        end
+      R_INTERP_MUL: begin
+        ray_a[0] = MUL_A_W'(fraction);
+        ray_b[0] = MUL_B_W'(element_x[1]) - MUL_B_W'(element_x[0]);
+        ray_a[1] = MUL_A_W'(fraction);
+        ray_b[1] = MUL_B_W'(element_z[1]) - MUL_B_W'(element_z[0]);
+      end
+      R_NORM_MUL, R_NORM_WAIT, R_NORM: begin
+        ray_a[0] = MUL_A_W'(dir_x);
+        ray_b[0] = MUL_B_W'(dir_x);
+        ray_a[1] = MUL_A_W'(dir_z);
+        ray_b[1] = MUL_B_W'(dir_z);
       end
       default: ;
     endcase
   end
 
-  // multiplier operands of each step, held until the products are taken
-  always_comb begin
-    for (int k = 0; k < MULTIPLIERS; k++) begin
-      mul_a[k] = '0;
-      mul_b[k] = '0;
-    end
-    mul_state = 1'b1;
-    case (state)
-      S_POINT_MUL: begin
-        mul_a[1] = MUL_A_W'(cfg.tx_source_x);
-        mul_a[2] = MUL_A_W'(cfg.tx_source_z);
-        mul_a[3] = -MUL_A_W'({1'b0, radius});
-        mul_a[4] = MUL_A_W'({1'b0, pitch});
-        for (int k = 1; k < MULTIPLIERS; k++) mul_b[k] = MUL_B_W'({1'b0, scale});
-      end
-      S_HALF_MUL: begin
-        mul_a[0] = MUL_A_W'({1'b0, cfg.fnum});
-        mul_b[0] = MUL_B_W'({1'b0, pitch});
-      end
-      S_HALF_MUL2: begin
-        mul_a[0] = MUL_A_W'({1'b0, denominator});
-        mul_b[0] = MUL_B_W'({1'b0, cfg.fs_khz});
-      end
-      S_ELEMENT_MUL: begin
-        mul_a[0] = MUL_A_W'(first_x);
-        mul_a[1] = MUL_A_W'(first_z);
-        mul_a[2] = MUL_A_W'(second_x);
-        mul_a[3] = MUL_A_W'(second_z);
-        for (int k = 0; k < 4; k++) mul_b[k] = MUL_B_W'({1'b0, scale});
-      end
-      S_INTERP_MUL: begin
-        mul_a[0] = MUL_A_W'(fraction);
-        mul_b[0] = MUL_B_W'(element_x[1]) - MUL_B_W'(element_x[0]);
-        mul_a[1] = MUL_A_W'(fraction);
-        mul_b[1] = MUL_B_W'(element_z[1]) - MUL_B_W'(element_z[0]);
-      end
-      S_NORM_MUL: begin
-        mul_a[2] = MUL_A_W'(line_const.dir_x);
-        mul_b[2] = MUL_B_W'(line_const.dir_x);
-        mul_a[3] = MUL_A_W'(line_const.dir_z);
-        mul_b[3] = MUL_B_W'(line_const.dir_z);
-      end
-      S_FOCAL_MUL: begin
-        mul_a[0] = MUL_A_W'(line_const.origin_x) - MUL_A_W'(source_x);
-        mul_b[0] = MUL_B_W'(line_const.dir_x);
-        mul_a[1] = MUL_A_W'(line_const.origin_z) - MUL_A_W'(source_z);
-        mul_b[1] = MUL_B_W'(line_const.dir_z);
-      end
-      S_APERTURE_MUL: begin
-        if (kind == PROBE_CONVEX) begin
-          mul_a[0] = MUL_A_W'(magnitude(26'(steer)) << 2);
-          mul_b[0] = MUL_B_W'({1'b0, radius});
-          mul_a[1] = MUL_A_W'({1'b0, pitch});
-          mul_b[1] = MUL_B_W'(1);
-        end else begin
-          mul_a[0] = MUL_A_W'({1'b0, sound_scaled});
-          mul_b[0] = MUL_B_W'(magnitude(line_const.dir_x));
-          mul_a[1] = MUL_A_W'({1'b0, pitch});
-          mul_b[1] = MUL_B_W'({1'b0, cfg.fs_khz});
-        end
-      end
-      default: mul_state = 1'b0;
-    endcase
-  end
-
-  assign mul_last = mul_state && (mul_count == 2'(MUL_LAT));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !mul_state || mul_last) begin
-      mul_count <= '0;
-    end else begin
-      mul_count <= mul_count + 1'b1;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= S_IDLE;
-      const_valid <= 1'b0;
+      ray_state <= R_IDLE;
+      ray_line  <= '0;
+    end else if (start) begin
+      ray_state <= R_IDLE;
+      ray_line  <= '0;
     end else begin
-      const_valid <= 1'b0;
-      case (state)
-        S_IDLE: if (start) state <= S_SCALE;
-        S_SCALE: state <= S_SCALE_WAIT;
-        S_SCALE_WAIT: if (div_done) state <= S_POINT_MUL;
-        S_POINT_MUL: if (mul_last) state <= S_POINT_ROUND;
-        S_POINT_ROUND: state <= S_TX_ANGLE;
-        S_TX_ANGLE: state <= S_TX_ANGLE_WAIT;
-        S_TX_ANGLE_WAIT: if (cordic_done) state <= S_HALF_MUL;
-        S_HALF_MUL: if (mul_last) state <= S_HALF_MUL2;
-        S_HALF_MUL2: if (mul_last) state <= S_HALF_DIV;
-        S_HALF_DIV: state <= S_HALF_WAIT;
-        S_HALF_WAIT: if (div_done) state <= S_BASE;
-        S_BASE: state <= S_BASE_INJECT;
-        S_BASE_INJECT: begin
-          const_valid <= 1'b1;
-          state <= (line_count == '0) ? S_IDLE : S_LINE;
+      case (ray_state)
+        R_IDLE: begin
+          if ((points_ready || point_pipe[1]) && ray_line != line_count) ray_state <= R_INDEX;
         end
-        S_LINE: state <= S_READ_FIRST;
-        S_READ_FIRST: state <= S_READ_SECOND;
-        S_READ_SECOND: state <= S_READ_DONE;
-        S_READ_DONE: state <= S_ELEMENT_MUL;
-        S_ELEMENT_MUL: if (mul_last) state <= S_ELEMENT_ROUND;
-        S_ELEMENT_ROUND: state <= S_INTERP_MUL;
-        S_INTERP_MUL: if (mul_last) state <= S_INTERP;
-        S_INTERP: state <= (kind == PROBE_CONVEX) ? S_VECTOR_WAIT : S_ROTATE;
-        S_VECTOR_WAIT: if (cordic_done) state <= S_ROTATE;
-        S_ROTATE: state <= S_ROTATE_WAIT;
-        S_ROTATE_WAIT: if (cordic_done) state <= S_NORM_MUL;
-        S_NORM_MUL: if (mul_last) state <= S_NORM;
-        S_NORM: state <= S_FOCAL_MUL;
-        S_FOCAL_MUL: if (mul_last) state <= S_FOCAL_SUM;
-        S_FOCAL_SUM: begin
-          if (cfg.tx_mode == TX_FOCUSED && focal_sum < 0) begin
-            state <= S_FOCAL_WAIT;
-          end else begin
-            state <= S_APERTURE_MUL;
+        R_INDEX: ray_state <= R_READ_FIRST;
+        R_READ_FIRST: ray_state <= R_READ_SECOND;
+        R_READ_SECOND: ray_state <= R_ELEMENT_MUL;
+        R_ELEMENT_MUL: ray_state <= R_ELEMENT_WAIT;
+        R_ELEMENT_WAIT: ray_state <= R_ELEMENT_ROUND;
+        R_ELEMENT_ROUND: ray_state <= R_INTERP_MUL;
+        R_INTERP_MUL: ray_state <= R_INTERP_WAIT;
+        R_INTERP_WAIT: ray_state <= R_INTERP;
+        R_INTERP: ray_state <= (kind == PROBE_CONVEX) ? R_VECTOR_WAIT : R_ROTATE_WAIT;
+        R_VECTOR_WAIT: if (cordic_done) ray_state <= R_ROTATE_WAIT;
+        R_ROTATE_WAIT: if (cordic_done) ray_state <= R_NORM_MUL;
+        R_NORM_MUL: ray_state <= R_NORM_WAIT;
+        R_NORM_WAIT: ray_state <= R_NORM;
+        R_NORM: begin
+          if (!hand_valid) begin
+            ray_line  <= ray_line + 1'b1;
+            ray_state <= (ray_line + 1'b1 == line_count) ? R_IDLE : R_INDEX;
           end
         end
-        S_FOCAL_WAIT: if (div_done) state <= S_APERTURE_MUL;
-        S_APERTURE_MUL: if (mul_last) state <= S_APERTURE_MUL2;
-        S_APERTURE_MUL2: state <= (kind == PROBE_PHASED) ? S_WRITE : S_APERTURE_WAIT;
-        S_APERTURE_WAIT: if (div_done) state <= S_WRITE;
-        S_WRITE: begin
-          state <= (line + 1'b1 == line_count) ? S_IDLE : S_LINE;
-        end
-        default: state <= S_IDLE;
+        default: ray_state <= R_IDLE;
       endcase
     end
   end
 
-  // datapath of every step
   always_ff @(posedge clk) begin
-    case (state)
-      S_IDLE: begin
-        line_count <= (cfg.lines > 6'(MAX_LINES)) ? (LINE_W + 1)'(MAX_LINES) : (LINE_W + 1)'(cfg.lines);
-        line <= '0;
-        position <= POS_ACC_W'(cfg.line_pos0);
-        steer <= POS_ACC_W'(cfg.steer0);
-      end
-      S_SCALE_WAIT: scale <= quotient[31:0];
-      S_POINT_MUL: begin
-        for (int k = 1; k < MULTIPLIERS; k++) product[k] <= PRODUCT_W'(mul_product[k]);
-        sound_scaled <= 28'(cfg.sound_mps) * 28'd4000;
-      end
-      S_POINT_ROUND: begin
-        source_x <= round_position(product[1]);
-        source_z <= round_position(product[2]);
-        center_z <= round_position(product[3]);
-        pitch_scaled <= round_position(product[4]);
-      end
-      S_TX_ANGLE_WAIT: begin
-        tx_sine   <= cordic_sine;
-        tx_cosine <= cordic_cosine;
-      end
-      S_HALF_MUL, S_HALF_MUL2: denominator <= 48'(mul_product[0]);
-      S_HALF_WAIT: begin
-        half_step  <= (quotient > NUM_W'(24'hffffff)) ? 24'hffffff : quotient[23:0];
-        entry_step <= ((pitch_scaled >>> 14) + 2 > 255) ? 8'd255 : 8'((pitch_scaled >>> 14) + 2);
-      end
-      S_BASE: begin
-        base_item <= '0;
-        base_item.kind <= ITEM_BASE;
-        base_item.origin_x <= source_x;
-        base_item.origin_z <= source_z;
-        base_item.point_x <= cfg.tx_origin_x;
-        base_item.scale <= scale;
-      end
-      S_LINE: begin
+    if (start) begin
+      position <= POS_ACC_W'(cfg.line_pos0);
+      steer <= POS_ACC_W'(cfg.steer0);
+    end
+    case (ray_state)
+      R_INDEX: begin
         logic signed [POS_ACC_W-1:0] index;
         index = position >>> 8;
         if (index > $signed(POS_ACC_W'(count)) - 2) index = $signed(POS_ACC_W'(count)) - 2;
@@ -408,88 +397,239 @@ module hbf_geom_line (
         element  <= 7'(index);
         fraction <= position - (index <<< 8);
       end
-      S_READ_FIRST: element <= element + 1'b1;
-      S_READ_SECOND: begin
+      R_READ_FIRST: element <= element + 1'b1;
+      R_READ_SECOND: begin
         first_x <= port_x;
         first_z <= port_z;
       end
-      S_READ_DONE: begin
-        second_x <= port_x;
-        second_z <= port_z;
+      R_ELEMENT_ROUND: begin
+        element_x[0] <= round_position(PRODUCT_W'(ray_product[0]));
+        element_z[0] <= round_position(PRODUCT_W'(ray_product[1]));
+        element_x[1] <= round_position(PRODUCT_W'(ray_product[2]));
+        element_z[1] <= round_position(PRODUCT_W'(ray_product[3]));
       end
-      S_ELEMENT_MUL: begin
-        for (int k = 0; k < 4; k++) product[k] <= PRODUCT_W'(mul_product[k]);
+      R_INTERP: begin
+        origin_x <= element_x[0] + COORD_W'((interp_x + 128) >>> 8);
+        origin_z <= element_z[0] + COORD_W'((interp_z + 128) >>> 8);
       end
-      S_ELEMENT_ROUND: begin
-        element_x[0] <= round_position(product[0]);
-        element_z[0] <= round_position(product[1]);
-        element_x[1] <= round_position(product[2]);
-        element_z[1] <= round_position(product[3]);
-      end
-      S_INTERP_MUL, S_FOCAL_MUL: begin
-        product[0] <= PRODUCT_W'(mul_product[0]);
-        product[1] <= PRODUCT_W'(mul_product[1]);
-      end
-      S_INTERP: begin
-        line_const.origin_x <= element_x[0] + COORD_W'((product[0] + 128) >>> 8);
-        line_const.origin_z <= element_z[0] + COORD_W'((product[1] + 128) >>> 8);
-      end
-      S_ROTATE_WAIT: begin
-        line_const.dir_x <= cordic_sine;
-        line_const.dir_z <= cordic_cosine;
-      end
-      S_NORM_MUL: begin
-        product[2] <= PRODUCT_W'(mul_product[2]);
-        product[3] <= PRODUCT_W'(mul_product[3]);
-      end
-      S_NORM: line_const.s2 <= S2_W'((product[2] + product[3] + (1 <<< 21)) >>> 22);
-      S_FOCAL_SUM: line_const.focal_sample <= '0;
-      S_FOCAL_WAIT: begin
-        if (quotient > NUM_W'(cfg.samples)) begin
-          line_const.focal_sample <= cfg.samples;
-        end else begin
-          line_const.focal_sample <= depth_t'(quotient);
+      R_ROTATE_WAIT: begin
+        if (cordic_done) begin
+          dir_x <= cordic_sine;
+          dir_z <= cordic_cosine;
         end
       end
-      S_APERTURE_MUL: begin
-        line_const.ap_center_step <= '0;
-        if (kind == PROBE_CONVEX) begin
-          product[0] <= PRODUCT_W'(mul_product[0]);
-          product[1] <= PRODUCT_W'(mul_product[1]);
-          line_const.ap_center0 <= 24'(position) <<< 8;
-        end else if (kind == PROBE_PHASED) begin
-          line_const.ap_center0 <= 24'({1'b0, count} - 1) <<< 15;
-        end else begin
-          product[0] <= PRODUCT_W'(mul_product[0]);
-          product[1] <= PRODUCT_W'(mul_product[1]);
-          line_const.ap_center0 <= 24'(position) <<< 8;
-        end
-      end
-      S_APERTURE_WAIT: begin
-        if (div_done) begin
-          if (kind == PROBE_CONVEX) begin
-            logic signed [NUM_W:0] center;
-            center = (NUM_W + 1)'(line_const.ap_center0);
-            center = (steer < 0) ? center - (NUM_W + 1)'(quotient) : center + (NUM_W + 1)'(quotient);
-            if (center > (NUM_W + 1)'(24'sh7fffff)) center = (NUM_W + 1)'(24'sh7fffff);
-            if (center < (NUM_W + 1)'(24'sh800000)) center = (NUM_W + 1)'(24'sh800000);
-            line_const.ap_center0 <= 24'(center);
-          end else begin
-            line_const.ap_center_step <= line_const.dir_x < 0 ? -24'(quotient) : 24'(quotient);
+      R_NORM: begin
+        if (!hand_valid) begin
+          steer <= steer + POS_ACC_W'(cfg.steer_step);
+          if (kind != PROBE_PHASED) begin
+            position <= position + POS_ACC_W'(cfg.line_pos_step);
           end
-        end
-      end
-      S_WRITE: begin
-        line  <= line + 1'b1;
-        steer <= steer + POS_ACC_W'(cfg.steer_step);
-        if (kind != PROBE_PHASED) begin
-          position <= position + POS_ACC_W'(cfg.line_pos_step);
         end
       end
       default: ;
     endcase
   end
 
-  assign focal_sum = product[0] + product[1];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hand_valid <= 1'b0;
+    end else if (start) begin
+      hand_valid <= 1'b0;
+    end else if (hand_give) begin
+      hand_valid <= 1'b1;
+    end else if (hand_take) begin
+      hand_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hand_give) begin
+      hand_line <= LINE_W'(ray_line);
+      hand_position <= position;
+      hand_steer <= steer;
+      hand_origin_x <= origin_x;
+      hand_origin_z <= origin_z;
+      hand_dir_x <= dir_x;
+      hand_dir_z <= dir_z;
+      hand_s2 <= S2_W'((norm + (1 <<< 21)) >>> 22);
+      hand_norm <= norm;
+    end
+  end
+
+  // focal stage: focal crossing and aperture center, then the line write
+  typedef enum logic [2:0] {
+    F_IDLE,
+    F_WAIT,
+    F_SUM,
+    F_FOCAL,
+    F_DIVIDE,
+    F_WRITE
+  } focal_e;
+
+  focal_e focal_state;
+  logic [LINE_W-1:0] focal_line;
+  logic signed [POS_ACC_W-1:0] focal_position;
+  logic signed [POS_ACC_W-1:0] focal_steer;
+  logic signed [PRODUCT_W-1:0] focal_norm;
+  logic signed [PRODUCT_W-1:0] focal_sum;
+  logic focal_start;
+  logic focal_pending;
+  logic focal_done;
+  logic [FOCAL_NUM_W-1:0] focal_quotient;
+  logic aperture_start;
+  logic aperture_pending;
+  logic aperture_done;
+  logic [APERTURE_NUM_W-1:0] aperture_quotient;
+  logic [GAP_W-1:0] write_gap;
+  logic focal_left;
+  logic aperture_left;
+
+  assign hand_take = (focal_state == F_IDLE) && hand_valid;
+  assign focal_start = (focal_state == F_FOCAL) && (cfg.tx_mode == TX_FOCUSED) && (focal_sum < 0);
+  assign aperture_start = (focal_state == F_SUM) && (kind != PROBE_PHASED);
+  assign focal_left = focal_pending && !focal_done;
+  assign aperture_left = aperture_pending && !aperture_done;
+  assign line_write = (focal_state == F_WRITE) && (write_gap == GAP_W'(WRITE_GAP));
+  assign line_index = focal_line;
+
+  hbf_geom_div #(
+      .NUM_W(FOCAL_NUM_W),
+      .DEN_W(DEN_W)
+  ) u_focal_div (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (focal_start),
+      .numerator  ((FOCAL_NUM_W'(-focal_sum) << 11) + FOCAL_NUM_W'(focal_norm) - 1'b1),
+      .denominator(DEN_W'(focal_norm)),
+      .done       (focal_done),
+      .quotient   (focal_quotient)
+  );
+
+  hbf_geom_div #(
+      .NUM_W(APERTURE_NUM_W),
+      .DEN_W(DEN_W)
+  ) u_aperture_div (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (aperture_start),
+      .numerator  (APERTURE_NUM_W'(PRODUCT_W'(focal_product[2]))),
+      .denominator(DEN_W'(PRODUCT_W'(focal_product[3]))),
+      .done       (aperture_done),
+      .quotient   (aperture_quotient)
+  );
+
+  always_comb begin
+    for (int k = 0; k < MULTIPLIERS; k++) begin
+      focal_a[k] = '0;
+      focal_b[k] = '0;
+    end
+    if (hand_take) begin
+      focal_a[0] = MUL_A_W'(hand_origin_x) - MUL_A_W'(source_x);
+      focal_b[0] = MUL_B_W'(hand_dir_x);
+      focal_a[1] = MUL_A_W'(hand_origin_z) - MUL_A_W'(source_z);
+      focal_b[1] = MUL_B_W'(hand_dir_z);
+      if (kind == PROBE_CONVEX) begin
+        focal_a[2] = MUL_A_W'(magnitude(26'(hand_steer)) << 2);
+        focal_b[2] = MUL_B_W'({1'b0, radius});
+        focal_a[3] = MUL_A_W'({1'b0, pitch});
+        focal_b[3] = MUL_B_W'(1);
+      end else begin
+        focal_a[2] = MUL_A_W'({1'b0, sound_scaled});
+        focal_b[2] = MUL_B_W'(magnitude(hand_dir_x));
+        focal_a[3] = MUL_A_W'({1'b0, pitch});
+        focal_b[3] = MUL_B_W'({1'b0, cfg.fs_khz});
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      focal_state <= F_IDLE;
+      focal_pending <= 1'b0;
+      aperture_pending <= 1'b0;
+      lines_written <= '0;
+      write_gap <= GAP_W'(WRITE_GAP);
+    end else begin
+      if (line_write) begin
+        write_gap <= GAP_W'(1);
+      end else if (write_gap != GAP_W'(WRITE_GAP)) begin
+        write_gap <= write_gap + 1'b1;
+      end
+      if (start) begin
+        focal_state <= F_IDLE;
+        focal_pending <= 1'b0;
+        aperture_pending <= 1'b0;
+        lines_written <= '0;
+      end else begin
+        if (focal_start) focal_pending <= 1'b1;
+        else if (focal_done) focal_pending <= 1'b0;
+        if (aperture_start) aperture_pending <= 1'b1;
+        else if (aperture_done) aperture_pending <= 1'b0;
+        case (focal_state)
+          F_IDLE: if (hand_take) focal_state <= F_WAIT;
+          F_WAIT: focal_state <= F_SUM;
+          F_SUM: focal_state <= F_FOCAL;
+          F_FOCAL: begin
+            focal_state <= (focal_start || aperture_left) ? F_DIVIDE : F_WRITE;
+          end
+          F_DIVIDE: if (!focal_left && !aperture_left) focal_state <= F_WRITE;
+          F_WRITE: begin
+            if (line_write) begin
+              lines_written <= lines_written + 1'b1;
+              focal_state   <= F_IDLE;
+            end
+          end
+          default: focal_state <= F_IDLE;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hand_take) begin
+      focal_line <= hand_line;
+      focal_position <= hand_position;
+      focal_steer <= hand_steer;
+      focal_norm <= hand_norm;
+      line_const.origin_x <= hand_origin_x;
+      line_const.origin_z <= hand_origin_z;
+      line_const.dir_x <= hand_dir_x;
+      line_const.dir_z <= hand_dir_z;
+      line_const.s2 <= hand_s2;
+    end
+    if (focal_state == F_SUM) begin
+      focal_sum <= PRODUCT_W'(focal_product[0]) + PRODUCT_W'(focal_product[1]);
+      line_const.ap_center_step <= '0;
+      if (kind == PROBE_PHASED) begin
+        line_const.ap_center0 <= 24'({1'b0, count} - 1) <<< 15;
+      end else begin
+        line_const.ap_center0 <= 24'(focal_position) <<< 8;
+      end
+    end
+    if (focal_state == F_FOCAL) begin
+      line_const.focal_sample <= '0;
+    end
+    if (focal_done && focal_pending) begin
+      if (focal_quotient > FOCAL_NUM_W'(cfg.samples)) begin
+        line_const.focal_sample <= cfg.samples;
+      end else begin
+        line_const.focal_sample <= depth_t'(focal_quotient);
+      end
+    end
+    if (aperture_done && aperture_pending) begin
+      if (kind == PROBE_CONVEX) begin
+        logic signed [FOCAL_NUM_W:0] center;
+        center = (FOCAL_NUM_W + 1)'(line_const.ap_center0);
+        center = (focal_steer < 0) ? center - (FOCAL_NUM_W + 1)'(aperture_quotient) :
+            center + (FOCAL_NUM_W + 1)'(aperture_quotient);
+        if (center > (FOCAL_NUM_W + 1)'(24'sh7fffff)) center = (FOCAL_NUM_W + 1)'(24'sh7fffff);
+        if (center < (FOCAL_NUM_W + 1)'(24'sh800000)) center = (FOCAL_NUM_W + 1)'(24'sh800000);
+        line_const.ap_center0 <= 24'(center);
+      end else begin
+        line_const.ap_center_step <= line_const.dir_x < 0 ? -24'(aperture_quotient) :
+            24'(aperture_quotient);
+      end
+    end
+  end
 
 endmodule

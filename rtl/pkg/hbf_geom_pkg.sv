@@ -150,4 +150,16 @@ package hbf_geom_pkg;
     logic signed [23:0] ap_center_step;
   } line_const_t;
 
+  // seed job handed from the issue side to the collector
+  typedef struct packed {
+    logic buffer;
+    logic [LINE_W-1:0] line;
+    logic [BLOCK_NUM_W-1:0] block;
+    logic focal;
+    logic [DIFF2_W-1:0] diff2;
+    depth_t focal_sample;
+    logic signed [23:0] ap_center0;
+    logic signed [23:0] ap_center_step;
+  } job_t;
+
 endpackage

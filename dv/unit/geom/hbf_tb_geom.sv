@@ -70,6 +70,7 @@ module hbf_tb_geom;
   longint results_checked;
   int lines_in_event;
   int abort_depth;
+  int prep_abort_cycles;
   int resets_done;
 
   // every seed row, setup and transmit seed against the model
@@ -146,6 +147,62 @@ module hbf_tb_geom;
       dones_checked++;
     end
   end
+
+  // preparation time bound, a fixed part and one seed job per further line and
+  // per job of the other buffer
+  localparam int PREP_FIXED = 250;
+  localparam int PREP_PER_JOB = 71;
+
+  logic prep_window;
+  int   prep_start_cycle;
+  int   prep_buffer;
+  int   other_jobs;
+  int   last_row_key;
+  int   prep_over;
+  int   prep_checked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prep_window <= 1'b0;
+    end else if (ctl.prep_start) begin
+      prep_window <= 1'b1;
+      prep_start_cycle <= int'(cycle);
+      other_jobs <= 0;
+      last_row_key <= -1;
+    end else if (prep_window) begin
+      if (seed.setup_valid && int'(seed.setup_buf) == prep_buffer) begin
+        int line;
+        int bound;
+        line  = int'(seed.setup_slot) * ENGINES + int'(seed.setup_engine);
+        bound = PREP_FIXED + PREP_PER_JOB * (line + other_jobs);
+        if (int'(cycle) - prep_start_cycle > bound) begin
+          $display("ERROR: setup of line %0d %0d cycles after prep_start, over its bound of %0d",
+                   line, int'(cycle) - prep_start_cycle, bound);
+          prep_over++;
+        end
+      end
+      if (seed.wr_valid && int'(seed.wr_buf) != prep_buffer) begin
+        int key;
+        key = int'(seed.wr_engine) * SLOTS + int'(seed.wr_slot);
+        if (key != last_row_key) other_jobs <= other_jobs + 1;
+        last_row_key <= key;
+      end
+      if (ctl.prep_done) prep_window <= 1'b0;
+    end
+  end
+
+  task automatic check_preparation(input int kind, input int lines, input int cycles);
+    int bound;
+    bound = PREP_FIXED + PREP_PER_JOB * (lines - 1 + other_jobs);
+    $display("preparation of %0d lines, probe kind %0d: %0d cycles, %0d other jobs, bound %0d",
+             lines, kind, cycles, other_jobs, bound);
+    prep_checked++;
+    if (cycles > bound) begin
+      $display("ERROR: preparation of %0d lines took %0d cycles, over its bound of %0d", lines,
+               cycles, bound);
+      prep_over++;
+    end
+  endtask
 
   // line constants against the model
   always @(posedge clk) begin
@@ -228,7 +285,16 @@ module hbf_tb_geom;
     ctl.tbl_valid = 1'b0;
   endtask
 
+  int probe_kind;
+  int probe_count;
+  int probe_pitch;
+  int probe_radius;
+
   task automatic load_probe(input int kind, input int count, input int pitch, input int radius);
+    probe_kind   = kind;
+    probe_count  = count;
+    probe_pitch  = pitch;
+    probe_radius = radius;
     hbf_ref_probe(kind, count, pitch, radius);
     table_write(TBL_PROBE, PROBE * 4 + 0, kind);
     table_write(TBL_PROBE, PROBE * 4 + 1, count);
@@ -260,6 +326,28 @@ module hbf_tb_geom;
     end
   endtask
 
+  // a core reset with a table write in the first cycle out of it, then the
+  // whole probe of the event before it
+  task automatic core_reset();
+    @(negedge clk);
+    dly.cmd_valid = 1'b0;
+    rst_n = 1'b0;
+    ctl.prep_valid = 1'b0;
+    ctl.ctx_allocated = '0;
+    for (int e = 0; e < ENGINES; e++) ctl.eng_ctx[e] = '0;
+    repeat (3) @(negedge clk);
+    expected.delete();
+    rst_n = 1'b1;
+    ctl.tbl_valid = 1'b1;
+    ctl.tbl_id = TBL_PROBE;
+    ctl.tbl_index = TBL_INDEX_W'(PROBE * 4);
+    ctl.tbl_data = probe_kind;
+    @(negedge clk);
+    ctl.tbl_valid = 1'b0;
+    load_probe(probe_kind, probe_count, probe_pitch, probe_radius);
+    resets_done++;
+  endtask
+
   task automatic run_event(input int ctx, input int tx_mode, input int lines, input int samples,
                            input int fs_khz, input int line_pos0, input int line_pos_step,
                            input int steer0, input int steer_step, input int origin_x,
@@ -267,6 +355,7 @@ module hbf_tb_geom;
                            input int delay_offset, input int fnum, input int dir_cos);
     int slots;
     int buffer;
+    int start_cycle;
     hbf_ref_event(tx_mode, lines, samples, fs_khz, 1540, line_pos0, line_pos_step, steer0,
                   steer_step, origin_x, source_x, source_z, tx_angle, delay_offset, fnum, dir_cos);
     lines_in_event = lines;
@@ -295,38 +384,30 @@ module hbf_tb_geom;
     ctl.ctx_cfg[ctx].dir_cos = 16'(dir_cos);
     ctl.ctx_allocated[ctx] = 1'b1;
     for (int e = 0; e < ENGINES; e++) ctl.eng_ctx[e] = ctx_t'(ctx);
+    prep_buffer = buffer;
     ctl.prep_valid = 1'b1;
-    ctl.prep_ctx   = ctx_t'(ctx);
+    ctl.prep_ctx = ctx_t'(ctx);
     while (!ctl.prep_start) @(negedge clk);
+    start_cycle = int'(cycle);
     @(negedge clk);
     ctl.prep_valid = 1'b0;
+    if (prep_abort_cycles >= 0) begin
+      while (int'(cycle) < start_cycle + prep_abort_cycles) @(negedge clk);
+      core_reset();
+      $display("reset %0d cycles into the preparation of ctx %0d", prep_abort_cycles, ctx);
+      prep_abort_cycles = -1;
+      return;
+    end
     while (!ctl.prep_done) @(negedge clk);
+    check_preparation(probe_kind, lines, int'(cycle) - start_cycle);
 
     // engine 0 runs its lines
     slots = (lines + ENGINES - 1) / ENGINES;
     if (slots > SLOTS) slots = SLOTS;
     for (int depth = 0; depth < samples; depth++) begin
       if (depth == abort_depth) begin
-        @(negedge clk);
-        dly.cmd_valid = 1'b0;
-        rst_n = 1'b0;
-        ctl.prep_valid = 1'b0;
-        ctl.ctx_allocated = '0;
-        for (int e = 0; e < ENGINES; e++) ctl.eng_ctx[e] = '0;
-        repeat (3) @(negedge clk);
-        expected.delete();
-
-        // a table write in the first cycle out of reset, then the whole probe
-        rst_n = 1'b1;
-        ctl.tbl_valid = 1'b1;
-        ctl.tbl_id = TBL_PROBE;
-        ctl.tbl_index = TBL_INDEX_W'(PROBE * 4);
-        ctl.tbl_data = PROBE_LINEAR;
-        @(negedge clk);
-        ctl.tbl_valid = 1'b0;
-        load_probe(PROBE_LINEAR, 128, 2400, 0);
+        core_reset();
         abort_depth = -1;
-        resets_done++;
         $display("reset at depth %0d of ctx %0d", depth, ctx);
         return;
       end
@@ -369,6 +450,7 @@ module hbf_tb_geom;
   endtask
 
   int unsigned seed_arg;
+  int timed_lines[3] = '{1, 8, 32};
 
   initial begin
     if (!$value$plusargs("seed=%d", seed_arg)) seed_arg = 1;
@@ -379,7 +461,10 @@ module hbf_tb_geom;
     results_checked = 0;
     rst_n = 1'b0;
     abort_depth = -1;
+    prep_abort_cycles = -1;
     resets_done = 0;
+    prep_over = 0;
+    prep_checked = 0;
     ctl.tbl_valid = 1'b0;
     ctl.prep_valid = 1'b0;
     ctl.prep_ctx = '0;
@@ -424,11 +509,46 @@ module hbf_tb_geom;
     // lines left of element 0 extrapolate from the first two elements
     run_event(3, TX_PLANE, 4, 300, 20000, -2 * 256 - 40, 200, 0, 0, 0, 0, 0, 0, 0, 32, 0);
 
+    // preparation time of 1, 8 and 32 focused lines on each probe kind, every
+    // line crossing a focus 5 mm deep
+    load_probe(PROBE_LINEAR, 128, 2400, 0);
+    foreach (timed_lines[i]) begin
+      run_event(i % CONTEXTS, TX_FOCUSED, timed_lines[i], 300, 10000, 20 * 256, 3 * 256, 0, 0, 0, 0,
+                40000, 0, 0, 32, 0);
+    end
+    load_probe(PROBE_PHASED, 64, 1600, 0);
+    foreach (timed_lines[i]) begin
+      run_event((i + 1) % CONTEXTS, TX_FOCUSED, timed_lines[i], 300, 10000, 31 * 256 + 128, 0,
+                -8000, 500, 0, 0, 40000, 0, 0, 32, 0);
+    end
+    load_probe(PROBE_CONVEX, 128, 3600, 480000);
+    foreach (timed_lines[i]) begin
+      run_event((i + 2) % CONTEXTS, TX_FOCUSED, timed_lines[i], 300, 10000, 10 * 256 + 40, 3 * 256,
+                -600, 40, 0, 0, 40000, 0, 0, 32, 0);
+    end
+
+    // core resets 60 and 100 cycles into a preparation, with lines in the
+    // CORDIC and the dividers and the base item in the seed pipeline, each
+    // followed at once by a new event in context 0, where the engines stand
+    // after a reset
+    prep_abort_cycles = 60;
+    run_event(1, TX_FOCUSED, 32, 300, 10000, 10 * 256 + 40, 3 * 256, -600, 40, 0, 0, 40000, 0, 0,
+              32, 0);
+    run_event(0, TX_FOCUSED, 32, 300, 10000, 12 * 256, 3 * 256, -500, 30, 0, 0, 40000, 0, 0, 32, 0);
+    prep_abort_cycles = 100;
+    run_event(1, TX_FOCUSED, 16, 300, 10000, 10 * 256 + 40, 3 * 256, -600, 40, 0, 0, 40000, 0, 0,
+              32, 0);
+    run_event(0, TX_DIVERGING, 8, 300, 20000, 20 * 256, 5 * 256, 300, -60, 0, 0, -120000, 0, 0, 16,
+              0);
+
     $display("seed rows %0d, setups %0d, transmit seeds %0d, lane results %0d checked bit-exact",
              rows_checked, setups_checked, dones_checked, results_checked);
+    $display("%0d preparations timed, %0d over their bound", prep_checked, prep_over);
+    if (prep_checked == 0) $fatal(1, "no preparation timed");
+    if (prep_over != 0) $fatal(1, "%0d preparations over their bound", prep_over);
     if (rows_checked == 0 || setups_checked == 0 || results_checked == 0)
       $fatal(1, "nothing checked");
-    if (resets_done != 1) $fatal(1, "reset case did not run");
+    if (resets_done != 3) $fatal(1, "only %0d of the 3 reset cases ran", resets_done);
     $display("TEST PASSED");
     $finish;
   end
