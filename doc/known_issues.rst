@@ -23,15 +23,12 @@ Failing tests
        focused speckle case at fs/4 and 10 MS/s reach 38.7 dB against 40 dB
        (see "Missed targets").
    * - ``top-mixed64``
-     - Three triggers are skipped by the trigger rule (seed 1), so the
-       DRAM image differs from the model's in those frames,
-       ``SKIP_COUNT`` reads 3 and ``DROP_COUNT`` 1 where the model expects 0,
-       and nine events start before the ring holds their first bound. The
-       skips come from the first-seed preparation of ``hbf_geom`` (see
-       "Missed targets"): the 32-line events at 10 MS/s wait for seeds while
-       they run, and the short events after them have not started on every
-       engine when the next trigger comes. The nine early starts are not
-       diagnosed.
+     - Nine events start before the ring holds their first bound (seed 1,
+       full size), which the event-switch measurement counts as errors.
+       Everything else in the run passes: the DRAM image is bit-exact with
+       the model (117,008 words), ``SKIP_COUNT`` reads 0, ``DROP_COUNT``
+       matches the model, and 18,604,480 lane delays match. The nine early
+       starts are not diagnosed.
 
 Surviving planted faults
 ------------------------
@@ -61,16 +58,13 @@ Missed targets
      - ``make top-accuracy``
    * - Lanes idle no more than 64 cycles per event beyond the sample-period
        slack, over a 64-event mixed sequence
-     - missed. At full size (seed 1) 58 event changes were measured:
-       worst 150 cycles (trigger 59), mean 9.5, three above 64 (87, 98 and
-       150 cycles at triggers 17, 25 and 59). ``hbf_geom`` prepares the first seeds of an event at
-       one line per line-constant computation, because a line's first seeds
-       wait for its constants, and each line takes an iterative CORDIC of
-       28 cycles (two for a convex probe) and up to two restoring divisions
-       of 72 cycles in turn. That is 106 to 250 cycles per line against the
-       64 of the budget, and a 32-line event at 10 MS/s took 7,666 cycles
-       from ``prep_start`` to ``prep_done``. The definition is in the
-       verification plan.
+     - not met while the nine early starts of ``top-mixed64`` count as
+       errors (see "Failing tests"). The idle cycles themselves are within
+       the target at full size (seed 1): 61 event changes measured, worst 14
+       cycles (trigger 17), mean 4.9, none above 64, and no trigger
+       skipped. Only seed 1 has been run. The definition is in the
+       verification plan, and the case of a short preceding event is a known
+       defect.
      - ``make top-mixed64``
    * - ``.ci/run`` within 30 minutes on two cores
      - missed. The last run limited to two cores, on the shared machine

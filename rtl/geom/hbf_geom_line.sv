@@ -489,6 +489,8 @@ module hbf_geom_line (
   assign aperture_start = (focal_state == F_SUM) && (kind != PROBE_PHASED);
   assign focal_left = focal_pending && !focal_done;
   assign aperture_left = aperture_pending && !aperture_done;
+  // line writes stay WRITE_GAP cycles apart, because the checker's copy of
+  // this unit starts a 19-cycle division at every write
   assign line_write = (focal_state == F_WRITE) && (write_gap == GAP_W'(WRITE_GAP));
   assign line_index = focal_line;
 
