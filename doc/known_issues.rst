@@ -22,6 +22,15 @@ Failing tests
        meet the output-accuracy target. The first 256 samples of the convex
        focused speckle case at fs/4 and 10 MS/s reach 38.7 dB against 40 dB
        (see "Missed targets").
+   * - ``unit-geom``
+     - The case of convex lines steered outward at both array ends (seed 1,
+       line 1 on element 126 steered by +2000 x 2^-14 rad, radius 60 mm,
+       pitch 0.45 mm) gets ``ap_center0`` -8,257,536 and ``first_bound`` 157
+       in its setup, where the reference saturates the center to 8,388,607
+       and gives -89. Not diagnosed. The convex center and its saturation
+       are formed as before the pipelined preparation. Every case before it
+       passes, and the cases after it (a linear line past the last element,
+       a probe of 64 elements) have not run.
    * - ``top-mixed64``
      - Nine events start before the ring holds their first bound (seed 1,
        full size), which the event-switch measurement counts as errors.
@@ -123,8 +132,14 @@ Known defects
        probe, diverging wave, f-number 0.97) engine 0 starts depths 72 to 74
        before their rows are in the ring: at 30,989 ns channel 28 asks for
        rows 109 to 116 while the committed row is 107, and the line headers
-       carry the unwritten flag. Not diagnosed. The nine early starts of
-       ``top-mixed64`` at full size may be the same fault
+       carry the unwritten flag. The cause found there was in ``hbf_geom``:
+       the element count was compared in 6 bits at the reduced size, so a
+       probe of 64 elements put no element into the first bound. The first
+       bound now takes the elements below ``min(N_el, CHANNELS)`` around the
+       clamped aperture center, and ``unit-geom_reduced`` passes, but
+       ``top-random_1`` has not been rerun at the reduced size. The nine
+       early starts of ``top-mixed64`` at full size were measured before
+       this change
    * - reset handshake of an AFE FIFO
      - an AFE domain reset alone drops its ready level for ``SYNC_STAGES +
        1`` frame edges and then runs again without waiting for the core's

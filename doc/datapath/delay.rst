@@ -443,8 +443,11 @@ Line setup
    * - ``first_bound``
      - ``(D0 >> 7) + 5`` with ``D0 = RHE(Z0 / 2^19) + 8 * delay_offset``,
        where ``Z0`` is ``Z`` at ``n = 0`` for the largest ``q(0)`` over the
-       elements ``0 <= e < N_el`` with ``|e * 2^16 - ap_center0| <= 3 * 2^15``,
-       or with ``q(0) = 0`` if no element meets that condition
+       elements ``0 <= e < M`` with ``|e * 2^16 - c| <= 3 * 2^15``. Here
+       ``M = min(N_el, CHANNELS)``, the elements that hold lanes
+       (``CHANNELS`` is ``16 * GROUPS``), and
+       ``c = min(max(ap_center0, 0), (M - 1) * 2^16)`` is the aperture
+       center after its own saturation, clamped to them
    * - ``entry_step``
      - ``min(255, (X(pitch) >> 14) + 2)`` samples
    * - ``focal_sample``, ``focal_jump``
@@ -836,9 +839,14 @@ seed 1.
        events of 1, 8 and 32 lines on each probe kind, and core resets 60
        and 100 cycles into a preparation, each followed by a new event. The
        setup time of every line and the preparation time of every event
-       are checked against the bounds of `Preparation`_.
-     - 2,832 seed rows, 287 line setups, 354 transmit seeds and 2,500,912
-       lane delays bit-exact. All 21 preparations within their bound. 1, 8
+       are checked against the bounds of `Preparation`_. Then lines whose
+       aperture center lies off the array (convex lines steered outward at
+       both ends, a linear line past the last element, a probe of 64
+       elements).
+     - Up to the off-array cases, 2,832 seed rows, 287 line setups, 354
+       transmit seeds and 2,500,912 lane delays bit-exact, and all 21
+       preparations within their bound. The first off-array case fails
+       (see the known issues). 1, 8
        and 32 lines take 207, 700 and 2,394 cycles (linear and phased) and
        217, 711 and 2,413 cycles (convex) from ``prep_start`` to
        ``prep_done``.
@@ -857,6 +865,13 @@ seed 1.
        re-seed jobs (bound 3,587).
 
 The sweep runs with ``./hbf_tb_dly +sweep`` in ``build/unit/dly`` after
-``make unit-dly``. Only the full size (``GROUPS = 8``) is simulated. The
-reduced size passes Verilator lint and slang. The tracker loop has not been
+``make unit-dly``. ``make unit-geom_reduced`` builds ``hbf_geom`` alone at
+the reduced size (two groups and engines, 32 channels) with probes of 64
+elements, more elements than the build has channels. It prepares four
+focused lines on elements 8 to 17 of a linear probe and four phased lines
+whose aperture center (element 31.5) is clamped to element 31. Its 16 seed
+rows, 8 line setups and 8 transmit seeds were bit-exact with the
+reference. The other testbenches run at
+the full size (``GROUPS = 8``) only, and the reduced size passes Verilator
+lint and slang. The tracker loop has not been
 timed through synthesis.

@@ -147,11 +147,13 @@ module hbf_geom_issue #(
   logic [LINE_W-1:0] job_line;
   logic [BLOCK_NUM_W-1:0] job_block;
   line_const_t job_const;
-  logic [23:0] job_center_step_unused;
+  logic [47:0] job_aperture_unused;
+  logic signed [23:0] job_center;
+  logic [7:0] job_limit;
   logic [ITEM_W-1:0] job_item;
   logic job_focal;
 
-  assign job_center_step_unused = job_const.ap_center_step;
+  assign job_aperture_unused = {job_const.ap_center0, job_const.ap_center_step};
   assign line_read = (job_state == J_IDLE) && !job_full && (reseed_found || first_ready);
   assign line_read_addr = reseed_found ? {reseed_buffer, reseed_line} :
       {prep_buffer, LINE_W'(first_issued)};
@@ -211,6 +213,25 @@ module hbf_geom_issue #(
         J_TX: if (!port_take) job_state <= J_IDLE;
         default: job_state <= J_IDLE;
       endcase
+    end
+  end
+
+  // the first window end takes the elements that hold lanes, around the
+  // aperture centre clamped to them
+  always_ff @(posedge clk) begin
+    if (job_state == J_START) begin
+      logic [7:0] limit;
+      logic signed [23:0] last;
+      limit = (event_count[job_buffer] > 8'(CHANNELS)) ? 8'(CHANNELS) : event_count[job_buffer];
+      last  = 24'({1'b0, limit} - 9'd1) <<< 16;
+      job_limit <= limit;
+      if (line_read_data.ap_center0 < 0) begin
+        job_center <= '0;
+      end else if (line_read_data.ap_center0 > last) begin
+        job_center <= last;
+      end else begin
+        job_center <= line_read_data.ap_center0;
+      end
     end
   end
 
@@ -278,8 +299,8 @@ module hbf_geom_issue #(
     item.tag.group = GROUP_W'(issue_element >> 4);
     item.tag.lane = issue_element[3:0];
     item.tag.block = job_block;
-    offset = (26'(issue_element) <<< 16) - 26'(job_const.ap_center0);
-    item.tag.in_aperture = (issue_element < ITEM_W'(event_count[job_buffer])) &&
+    offset = (26'(issue_element) <<< 16) - 26'(job_center);
+    item.tag.in_aperture = (8'(issue_element) < job_limit) &&
         (offset <= 26'sd98304) && (offset >= -26'sd98304);
     item.depth = depth_t'(job_block) << $clog2(SEED_BLOCK);
     item.origin_x = job_const.origin_x;
@@ -313,7 +334,7 @@ module hbf_geom_issue #(
     item_odd = item;
     item_odd.tag.lane = issue_element[3:0] | 4'd1;
     offset = offset + (26'sd1 <<< 16);
-    item_odd.tag.in_aperture = (issue_element + 1'b1 < ITEM_W'(event_count[job_buffer])) &&
+    item_odd.tag.in_aperture = (8'(issue_element) + 8'd1 < job_limit) &&
         (offset <= 26'sd98304) && (offset >= -26'sd98304);
     item_odd.point_x = table_odd_x;
     item_odd.point_z = table_odd_z;

@@ -110,6 +110,11 @@ static int64_t applied(const line_t *ln, int64_t n, int64_t q) {
   return rhe(z, 19) + 8 * (int64_t)cfg.delay_offset;
 }
 
+// channels that hold lanes, 128 unless the testbench runs a reduced build
+static int channels = ELEMENTS;
+
+void hbf_ref_channels(int count) { channels = count; }
+
 void hbf_ref_probe(int kind, int count, int pitch, int radius) {
   probe.kind = kind;
   probe.count = count;
@@ -215,10 +220,14 @@ void hbf_ref_event(int tx_mode, int lines, int samples, int fs_khz, int sound_mp
     if (ln->ap_center0 > 0x7fffff) ln->ap_center0 = 0x7fffff;
     if (ln->ap_center0 < -0x800000) ln->ap_center0 = -0x800000;
 
-    // first window end over the aperture at depth 0
+    // first window end over the aperture at depth 0, taken over the elements
+    // that hold lanes around the centre clamped to them
+    int64_t limit = probe.count < channels ? probe.count : channels;
+    int64_t centre = ln->ap_center0 < 0 ? 0 : ln->ap_center0;
+    if (centre > (limit - 1) * 65536) centre = (limit - 1) * 65536;
     int64_t qmax = 0;
-    for (int e = 0; e < probe.count; e++) {
-      int64_t dist = (int64_t)e * 65536 - ln->ap_center0;
+    for (int e = 0; e < limit; e++) {
+      int64_t dist = (int64_t)e * 65536 - centre;
       if (dist < 0) dist = -dist;
       if (dist <= 3 * 32768) {
         int64_t q, proj;

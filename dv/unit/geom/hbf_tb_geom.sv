@@ -541,6 +541,15 @@ module hbf_tb_geom;
     run_event(0, TX_DIVERGING, 8, 300, 20000, 20 * 256, 5 * 256, 300, -60, 0, 0, -120000, 0, 0, 16,
               0);
 
+    // first bounds around an aperture centre off the array: convex lines at
+    // both ends steered outward, a linear line past the last element, and a
+    // probe of 64 elements whose centre passes its last element
+    run_event(1, TX_FOCUSED, 2, 300, 10000, 256, 125 * 256, -2000, 4000, 0, 0, 40000, 0, 0, 32, 0);
+    load_probe(PROBE_LINEAR, 128, 2400, 0);
+    run_event(2, TX_FOCUSED, 2, 300, 10000, 126 * 256, 4 * 256, 0, 0, 0, 0, 40000, 0, 0, 32, 0);
+    load_probe(PROBE_LINEAR, 64, 2400, 0);
+    run_event(3, TX_FOCUSED, 2, 300, 10000, 60 * 256, 6 * 256, 0, 0, 0, 0, 40000, 0, 0, 32, 0);
+
     $display("seed rows %0d, setups %0d, transmit seeds %0d, lane results %0d checked bit-exact",
              rows_checked, setups_checked, dones_checked, results_checked);
     $display("%0d preparations timed, %0d over their bound", prep_checked, prep_over);

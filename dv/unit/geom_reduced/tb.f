@@ -1,0 +1,13 @@
++define+HBF_GROUPS=2
++define+HBF_ENGINES=2
++define+HBF_BANK_WORDS=64
++incdir+dv/unit/dly
+rtl/pkg/hbf_pkg.sv
+rtl/pkg/hbf_geom_pkg.sv
+rtl/if/hbf_ctl_if.sv
+rtl/if/hbf_seed_if.sv
+rtl/lib/hbf_ram_1r1w.sv
+-f rtl/geom/geom.f
+-f rtl/geom/geom_chk.f
+dv/unit/dly/hbf_delay_ref.c
+dv/unit/geom_reduced/hbf_tb_geom_reduced.sv
