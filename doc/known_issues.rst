@@ -22,15 +22,6 @@ Failing tests
        meet the output-accuracy target. The first 256 samples of the convex
        focused speckle case at fs/4 and 10 MS/s reach 38.7 dB against 40 dB
        (see "Missed targets").
-   * - ``unit-geom``
-     - The case of convex lines steered outward at both array ends (seed 1,
-       line 1 on element 126 steered by +2000 x 2^-14 rad, radius 60 mm,
-       pitch 0.45 mm) gets ``ap_center0`` -8,257,536 and ``first_bound`` 157
-       in its setup, where the reference saturates the center to 8,388,607
-       and gives -89. Not diagnosed. The convex center and its saturation
-       are formed as before the pipelined preparation. Every case before it
-       passes, and the cases after it (a linear line past the last element,
-       a probe of 64 elements) have not run.
    * - ``top-mixed64``
      - Nine events start before the ring holds their first bound (seed 1,
        full size), which the event-switch measurement counts as errors.

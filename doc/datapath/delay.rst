@@ -843,10 +843,8 @@ seed 1.
        aperture center lies off the array (convex lines steered outward at
        both ends, a linear line past the last element, a probe of 64
        elements).
-     - Up to the off-array cases, 2,832 seed rows, 287 line setups, 354
-       transmit seeds and 2,500,912 lane delays bit-exact, and all 21
-       preparations within their bound. The first off-array case fails
-       (see the known issues). 1, 8
+     - 2,904 seed rows, 293 line setups, 363 transmit seeds and 2,616,112
+       lane delays bit-exact. All 24 preparations within their bound. 1, 8
        and 32 lines take 207, 700 and 2,394 cycles (linear and phased) and
        217, 711 and 2,413 cycles (convex) from ``prep_start`` to
        ``prep_done``.

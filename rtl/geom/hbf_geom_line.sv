@@ -470,6 +470,7 @@ module hbf_geom_line (
   logic [LINE_W-1:0] focal_line;
   logic signed [POS_ACC_W-1:0] focal_position;
   logic signed [POS_ACC_W-1:0] focal_steer;
+  logic signed [POS_ACC_W+8:0] focal_center;
   logic signed [PRODUCT_W-1:0] focal_norm;
   logic signed [PRODUCT_W-1:0] focal_sum;
   logic focal_start;
@@ -605,7 +606,12 @@ module hbf_geom_line (
       if (kind == PROBE_PHASED) begin
         line_const.ap_center0 <= 24'({1'b0, count} - 1) <<< 15;
       end else begin
-        line_const.ap_center0 <= 24'(focal_position) <<< 8;
+        logic signed [POS_ACC_W+8:0] center;
+        center = (POS_ACC_W + 9)'(focal_position) <<< 8;
+        focal_center <= center;
+        if (center > (POS_ACC_W + 9)'(24'sh7fffff)) center = (POS_ACC_W + 9)'(24'sh7fffff);
+        if (center < (POS_ACC_W + 9)'(24'sh800000)) center = (POS_ACC_W + 9)'(24'sh800000);
+        line_const.ap_center0 <= 24'(center);
       end
     end
     if (focal_state == F_FOCAL) begin
@@ -621,7 +627,7 @@ module hbf_geom_line (
     if (aperture_done && aperture_pending) begin
       if (kind == PROBE_CONVEX) begin
         logic signed [FOCAL_NUM_W:0] center;
-        center = (FOCAL_NUM_W + 1)'(line_const.ap_center0);
+        center = (FOCAL_NUM_W + 1)'(focal_center);
         center = (focal_steer < 0) ? center - (FOCAL_NUM_W + 1)'(aperture_quotient) :
             center + (FOCAL_NUM_W + 1)'(aperture_quotient);
         if (center > (FOCAL_NUM_W + 1)'(24'sh7fffff)) center = (FOCAL_NUM_W + 1)'(24'sh7fffff);
