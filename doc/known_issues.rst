@@ -35,21 +35,20 @@ row by row.
        (see "Missed targets"). ``make -C dv/model accuracy`` gives the same
        figures from the model alone.
    * - ``top-mixed64``
-     - Three triggers are skipped by the trigger rule (seed 1), so the
-       DRAM image differs from the model's in those frames,
-       ``SKIP_COUNT`` reads 3 and ``DROP_COUNT`` 1 where the model expects 0,
-       and nine events start before the ring holds their first bound. The
-       skips come from the first-seed preparation of ``hbf_geom`` (see
-       "Missed targets"): the 32-line events at 10 MS/s wait for seeds while
-       they run, and the short events after them have not started on every
-       engine when the next trigger comes. The nine early starts are
-       events whose data end was known before the ring reached their first
-       bound, which lets an engine start at once. Triggers 6 and 13 (convex
-       lines with first bounds of 97 to 461 rows, because their aperture
-       centres lie far from the line origins) are followed by the next
-       trigger only 66 rows later, and the testbench's monitor compares
-       with the first bound alone, so it counts the eight engines of
-       trigger 6 and the one of trigger 13 as early.
+     - Nine events start before the ring holds their first bound (seed 1,
+       full size, measured with the pipelined preparation of ``hbf_geom``
+       before the first-bound rule for lines off the array), which the
+       event-switch measurement counts as errors. Everything else in that
+       run passes: no trigger is skipped, the DRAM image is bit-exact with
+       the model (117,008 words), ``DROP_COUNT`` matches the model and
+       18,604,480 lane delays match. The nine early starts are events whose
+       data end was known before the ring reached their first bound, which
+       lets an engine start once the rows before the end row are committed.
+       Triggers 6 and 13 (convex lines with first bounds of 97 to 461 rows,
+       because their aperture centres lie far from the line origins) are
+       followed by the next trigger only 66 rows later, and the testbench's
+       monitor compares with the first bound alone, so it counts the eight
+       engines of trigger 6 and the one of trigger 13 as early.
 
 Surviving planted faults
 ------------------------
@@ -94,16 +93,13 @@ Missed targets
      - ``make -C dv/model accuracy-long``
    * - Lanes idle no more than 64 cycles per event beyond the sample-period
        slack, over a 64-event mixed sequence
-     - missed. At full size (seed 1) 58 event changes were measured:
-       worst 150 cycles (trigger 59), mean 9.5, three above 64 (87, 98 and
-       150 cycles at triggers 17, 25 and 59). ``hbf_geom`` prepares the first seeds of an event at
-       one line per line-constant computation, because a line's first seeds
-       wait for its constants, and each line takes an iterative CORDIC of
-       28 cycles (two for a convex probe) and up to two restoring divisions
-       of 72 cycles in turn. That is 106 to 250 cycles per line against the
-       64 of the budget, and a 32-line event at 10 MS/s took 7,666 cycles
-       from ``prep_start`` to ``prep_done``. The definition is in the
-       verification plan.
+     - not met while the nine early starts of ``top-mixed64`` count as
+       errors (see "Failing tests"). The idle cycles themselves are within
+       the target at full size (seed 1): 61 event changes measured, worst 14
+       cycles (trigger 17), mean 4.9, none above 64, and no trigger
+       skipped. Only seed 1 has been run. The definition is in the
+       verification plan, and the case of a short preceding event is a known
+       defect.
      - ``make top-mixed64``
    * - ``.ci/run`` within 30 minutes on two cores
      - missed. The last run limited to two cores, on the shared machine
@@ -171,29 +167,19 @@ Known defects
      - ``n_low`` and ``n_high`` use the half-width before its limit, so the
        depth at which the limited aperture of a steered linear line reaches
        an array end is not a checkpoint
-   * - element count in the first bound at the reduced size
-     - ``hbf_geom`` compares the element index with the probe's element
-       count in ``ITEM_W`` bits, which is 6 at the reduced size, so counts
-       of 64 and 128 read as 0. No element then counts as near the aperture
-       centre, and ``first_bound`` holds only the transmit distance. In
-       ``top-random_1`` at the reduced size (seed 1, trigger 0, phased,
-       diverging) it reads 6 where the lanes need 28, the first weighted
-       frame (depth 20) ends at row 36 against a bound of 30, and lines 5 to
-       7 are flagged unwritten. With the compare made 8 bits wide in a
-       scratch copy, ``random_1``, ``random_3``, ``random_4`` and
-       ``random_5`` pass at the reduced size (seed 1)
-   * - first bound of a line whose aperture centre lies off the array
-     - when no element lies within 1.5 elements of the aperture centre, the
-       delay page takes ``q(0) = 0`` for ``first_bound``. The first weighted
-       lane is then the end element, once the aperture has grown to it,
-       and the readiness bound falls short by that element's delay at
-       depth 0. In ``top-mixed64`` at the reduced size (seed 1, with the
-       8-bit compare above) trigger 48 (convex, diverging, centre at -4.16
-       elements) has ``first_bound`` -86, and at depth 270 element 0 enters
-       with a window end of 251 against a bound of 197. The ring was ahead
-       there, so nothing was flagged. The lane page states what
-       ``first_bound`` must cover, and ``hbf_geom`` and the delay page do not
-       follow it yet
+   * - readiness bound at the reduced size
+     - in ``top-random_1`` at the reduced size (seed 1, first event, phased
+       probe, diverging wave, f-number 0.97) engine 0 starts depths 72 to 74
+       before their rows are in the ring: at 30,989 ns channel 28 asks for
+       rows 109 to 116 while the committed row is 107, and the line headers
+       carry the unwritten flag. The cause found there was in ``hbf_geom``:
+       the element count was compared in 6 bits at the reduced size, so a
+       probe of 64 elements put no element into the first bound. The first
+       bound now takes the elements below ``min(N_el, CHANNELS)`` around the
+       clamped aperture center, and ``unit-geom_reduced`` passes, but
+       ``top-random_1`` has not been rerun at the reduced size. The nine
+       early starts of ``top-mixed64`` at full size were measured before
+       this change
    * - reset handshake of an AFE FIFO
      - an AFE domain reset alone drops its ready level for ``SYNC_STAGES +
        1`` frame edges and then runs again without waiting for the core's
@@ -211,6 +197,12 @@ Known defects
      - Verilator 5.052 gives every word of an unpacked array the same random
        value under ``+verilator+rand+reset+2``, so no testbench sees RAM
        words that differ from each other before they are written
+   * - event-switch target after a short event
+     - the preparation of event ``k + 1`` starts only after every engine
+       has left event ``k - 1``, because there are two seed buffers. When
+       the engines are due for event ``k + 1`` less than 716 cycles (full
+       size, no re-seeds) after the last engine has left event ``k - 1``,
+       lanes can idle more than 64 cycles at the change to ``k + 1``
    * - delays past a probe's last element
      - the top-level delay monitor skips channels at and past the probe's
        element count, whose delays come from table words the tests never
