@@ -221,7 +221,10 @@ of three cycles: ``FRAME_CYCLES - GROUPS + 1`` cycles after its last command
 of any earlier event (the cycle after it at full size, so that the idle cycles
 of a padded frame are not counted at the reduced size), the cycle in which
 the event's marked row appears on ``hbf_evt_if``, and the first cycle in
-which ``committed_row`` reaches ``B + first_bound`` of the engine's line, with ``first_bound`` from the model's line setup. The cycles from that
+which ``committed_row`` reaches ``B + first_bound`` of the engine's line, with
+``first_bound`` from the model's line setup. When the next trigger has already
+set the event's end row, the cycle in which ``committed_row`` reaches the end
+row, but not before that trigger, replaces the last one if it comes first. The cycles from that
 point to the first command are the engine's idle cycles for the event, and
 the event's figure is the largest over its engines. Waiting for rows that
 have not arrived is the sample-period slack and is not counted. Waiting for

@@ -14,9 +14,9 @@ module hbf_tb_idle_monitor
 
   // The first command of a context is the first line-sample of the engine's
   // slot 0. The engine was due to start it once the previous context's last
-  // frame had ended and the ring held the sample's first bound. The cycles
-  // of a frame after its last group are padding at the reduced size and are
-  // not counted.
+  // frame had ended and the ring held the sample's first bound or its known
+  // end. The cycles of a frame after its last group are padding at the
+  // reduced size and are not counted.
   // declared without an initializer, which a static block would run once
   always @(posedge clk) begin
     int trigger_number;
@@ -38,6 +38,7 @@ module hbf_tb_idle_monitor
     int line = int'(dly.cmd_slot) * ENGINES + ENGINE_INDEX;
     int bound;
     longint ready;
+    longint end_ready;
     longint due;
     int idle;
 
@@ -54,6 +55,16 @@ module hbf_tb_idle_monitor
                                                   hbf_tb_seq_pkg::SETUP_FIRST_BOUND);
     ready = hbf_tb_seq_pkg::commit_cycle(
         row_t'(hbf_tb_seq_pkg::start_row[trigger_number] + row_t'(bound)));
+
+    // The next trigger sets the end row, and a known end makes the sample
+    // ready once the rows before it are committed, even short of the bound.
+    if (trigger_number + 1 < hbf_tb_seq_pkg::start_row.size() &&
+        trigger_number + 1 < hbf_tb_seq_pkg::start_cycle.size()) begin
+      end_ready = hbf_tb_seq_pkg::commit_cycle(hbf_tb_seq_pkg::start_row[trigger_number+1]);
+      if (end_ready >= 0 && hbf_tb_seq_pkg::start_cycle[trigger_number+1] + 1 > end_ready)
+        end_ready = hbf_tb_seq_pkg::start_cycle[trigger_number+1] + 1;
+      if (end_ready >= 0 && (ready < 0 || end_ready < ready)) ready = end_ready;
+    end
     if (ready < 0) begin
       hbf_tb_seq_pkg::idle_early++;
       return;
