@@ -1025,5 +1025,8 @@ listed in ``doc/known_issues.rst``.
 Not run
 -------
 
-Line and branch coverage and gate-level simulation of a synthesized netlist
-are not part of the flow yet.
+``make coverage`` runs outside CI, because its 17 coverage builds take
+longer than the rest of CI on the shared machine. A top-level test on a
+synthesized netlist is not run, because the whole block has not been
+synthesized. The gate-level reset check runs on the one laid-out unit
+(``make gate-engine_seq``, see the synthesis page).
