@@ -11,16 +11,15 @@ faults of the second table are handled the same way by
 Failing tests
 -------------
 
-Every top-level test now runs on the point grid of the model with noise
-instead of all-zero samples. At full size (seed 1) ``smoke``, ``element``,
-``lines8_10``, ``skew_40``, ``skew_10``, ``focal_40``, ``clock_stop``,
-``rejoin_40``, ``rejoin_10``, ``core_reset_dead``, ``desc_ring``,
-``all_stop``, ``table_swap``, ``fnum05_plane``, ``span_limit``, ``skip``,
-``delay_sweep`` and ``geometry_sweep`` pass on it, and ``accuracy`` fails
-only on its listed depth band with a bit-exact image. The other 20 tests
-have not been rerun on it at full size. ``delay_sweep`` passed but took 1,826 s on
-the shared machine, because the model evaluates the echo of its deep events
-row by row.
+The top-level tests run on the point grid of the model with noise, except
+the 21 tests named in ``zero_data_test`` of ``dv/tb/hbf_tb_env.svh``, which
+keep all-zero samples (see "Known defects"). At full size (seed 1)
+``smoke``, ``element``, ``lines8_10``, ``skew_40``, ``skew_10``,
+``focal_40``, ``clock_stop``, ``rejoin_40``, ``rejoin_10``,
+``core_reset_dead``, ``desc_ring``, ``all_stop``, ``table_swap``,
+``fnum05_plane``, ``span_limit``, ``skip``, ``delay_sweep`` and
+``geometry_sweep`` passed on the point grid before the last changes to the
+first bound and the engine's data-end rule were merged.
 
 .. list-table::
    :header-rows: 1
@@ -203,6 +202,26 @@ Known defects
        the engines are due for event ``k + 1`` less than 716 cycles (full
        size, no re-seeds) after the last engine has left event ``k - 1``,
        lanes can idle more than 64 cycles at the change to ``k + 1``
+   * - top-level tests on all-zero samples
+     - 21 top-level tests (``zero_data_test`` in ``dv/tb/hbf_tb_env.svh``)
+       have not been run on the model's point grid yet and keep all-zero ADC
+       samples, so their DRAM images check headers, flags, descriptors and
+       the zero data only. The model renders the echo of deep events row by
+       row, which made ``delay_sweep`` take 1,826 s and ``mixed64`` more
+       than 32 minutes on the shared machine
+   * - ``entry_step`` against a moving directivity edge
+     - the bound allows one element to enter the weighted set per reference
+       interval, while the directivity edge can pass several, so the window
+       end can exceed the bound by up to 4 rows at a lag of 3 to 5 frames
+       (convex, 128 elements, pitch 2,400, radius 480,000, plane wave at 0
+       degrees, 40 MS/s, ``line_pos0`` 16,256, steer 2,564, f-number code 16,
+       ``dir_cos`` 0: bound 265 at depth 39 against a window end of 268).
+       Found by review with the delay reference, not seen in a simulation,
+       where the wait for ``first_bound`` keeps the ring ahead
+   * - size of ``hbf_out``
+     - synthesized alone at the reduced size it has 92,984 cells, about twice
+       the 44,777 of the full-size run made before the newest-write guard.
+       Not investigated
    * - delays past a probe's last element
      - the top-level delay monitor skips channels at and past the probe's
        element count, whose delays come from table words the tests never
@@ -245,7 +264,7 @@ been synthesized since.
      - +907 ps
      - ``command`` to ``u_tx_track/stage`` (transmit tracker's first stage),
        the lanes' first stage +1,511 ps
-   * - ``hbf_geom``
+   * - ``hbf_geom``, before its pipelined preparation
      - 273,802, 47,039 um2, 48 macros
      - +305 ps
      - ``u_line/element_z`` to ``u_line/g_mul[1].u_mul/high_part``
@@ -256,7 +275,9 @@ been synthesized since.
 
 Not run: ``hbf_engine`` as a whole after the changes (a run takes about
 110 minutes on the shared machine), ``hbf_interp`` since its second table,
-``hbf_ingress`` and ``hbf_store``.
+``hbf_ingress`` and ``hbf_store``. ``hbf_geom`` with the pipelined
+preparation was stopped after 80 minutes in ABC, more than 50 of them on the
+unrolled CORDIC, so the new preparation stages have not been timed.
 
 Reduced size
 ------------
@@ -350,10 +371,12 @@ Not built
        not yet issued. The context allocator proofs take the staged bit from
        the sequencer and do not check the contents of the staging copy.
    * - ``make synth``
-     - written, but no full-size run has completed in two attempts. The
+     - written, but no full-size run has completed in three attempts. The
        first was stopped after 40 minutes in the flow's coarse passes, the
        second stopped after 57 minutes at the flow's 4,096-bit memory check
-       on the interpolator's lane arrays, which are now packed. The slang
+       on the interpolator's lane arrays, which are now packed. The third
+       was stopped after 141 minutes in the flow's technology mapping, when
+       Yosys held 20.2 GB of the machine's 23 GB. The slang
        frontend makes every engine and ring bank a module of its own, and
        one engine alone takes about 110 minutes, so a full-size run takes
        many hours. Units are synthesized alone with ``make synth-unit-NAME``
@@ -367,3 +390,6 @@ Not built
        not been measured. The synthesized netlist of the whole block has not
        run a top-level test, because the whole block has not been synthesized
        (see the synthesis page, "Layout")
+   * - coverage in CI
+     - ``make coverage`` is written but runs outside CI, because its 17
+       coverage builds take longer than the rest of CI on the shared machine
