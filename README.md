@@ -65,19 +65,28 @@ make regress       # the same at seeds 1 to 4, every top-level test at full size
 make unit-NAME     # one unit testbench in dv/unit/NAME (SEED=N)
 make top-NAME      # one top-level test (SEED=N), at full size or SIZE=reduced
 make mutants       # planted faults against the unit tests of their rows
+make formal        # SymbiYosys proofs and their Verilator twins (run by make ci)
 make model         # Murphi models of the compounding protocol, outside CI
-make formal        # SymbiYosys proofs and their Verilator twins, outside CI
+make coverage      # line, branch and cover-point coverage, outside CI
 make synth         # full-size synthesis and slow-corner timing, outside CI
 make synth-unit-NAME  # one unit synthesized alone at full size, outside CI
+make pnr           # layout of the units in PNR_FULL_UNITS, outside CI
+make pnr-unit-NAME # one unit through the whole flow, outside CI
+make gate-NAME     # a laid-out unit's netlist from X under Icarus
 ```
 
-`make model` needs rumur (Debian package `rumur`). The reduced build
-(`SIZE=reduced`: two channel groups, two engines, rings of 1,008 rows) is the
-layout configuration. Its frames are padded to 8 cycles, so its schedule is
-that of the full size with idle cycles. On this tree `smoke`, `element`,
-`lines8_10`, `focal_40`, `table_swap`, `random_2` and `desc_ring` pass at the
-reduced size, bit-exact with the model (`make top-NAME SIZE=reduced`); the
-known issues list the results of the other tests there.
+`make model` needs rumur (Debian package `rumur`). `make formal` needs
+SymbiYosys with yices and bitwuzla, and the layout targets the OpenROAD flow
+scripts in `FLOW_HOME`. Layout runs unit by unit, because the block and its
+units are past 40,000 cells: `syn/config.mk` with `HBF_UNIT` and
+`syn/unit.sdc` serve every unit.
+
+The reduced build (`SIZE=reduced`: two channel groups, two engines, rings of
+1,008 rows) has frames padded to 8 cycles, so its schedule is that of the
+full size with idle cycles. Before the last first-bound and data-end changes
+were merged, 21 of the 39 top-level tests passed there at seed 1, bit-exact
+with the model on the point grid (`make top-NAME SIZE=reduced`); the known
+issues list them and the causes of the others.
 
 Every simulation starts from random initial state, seeded by `SEED`. Each
 testbench is built once per size and rebuilt only when a source changed.
@@ -115,11 +124,14 @@ env -i HOME= PATH=$PATH FULLSIZE_LOCK=<lock files> taskset -c 0,1 bash .ci/run
 
 ## Measured results
 
-Figures from the full-size design in simulation, seed 1, from `make test`
-on this tree, from the planted-fault, Murphi and formal runs, and from the
-synthesis of single units at full size (ASAP7, slow corner, 3.0 ns, before
-placement) with the settings of `make synth-unit-NAME`. The whole block has
-not been synthesized and layout has not been run.
+Figures from the full-size design in simulation at seed 1, from the
+planted-fault, Murphi, formal and coverage runs, from the synthesis of single
+units at full size (ASAP7, slow corner, 3.0 ns, before placement) with the
+settings of `make synth-unit-NAME`, and from the layout of one unit. The
+simulation figures of the output accuracy, the 64-event sequence and the
+preparation time were measured on the changes that they concern, before the
+final merge of this tree, and the CI run below reran every test. The whole
+block has not been synthesized.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
@@ -127,15 +139,18 @@ not been synthesized and layout has not been run.
 | delay error, linear, convex and phased probes, focused, plane and diverging transmits, depths to 16,384 | at most 0.0058 sample, mean 0.00054, mean magnitude 0.0020, over 2,208,307 weighted lane delays; 7,564,800 lane delays bit-exact with the model | 1/16 sample | `make top-geometry_sweep` |
 | delay error, every probe kind and transmit mode, unit level | at most 0.0946/16 sample, mean magnitude 0.0326/16, over 10,767,360 lane delays, bit-exact with the reference | 1/16 sample | `make unit-dly` |
 | output against the C model | bit-exact in every passing test that compares the DRAM image, and in `top-accuracy` | bit-exact | `make test` |
-| output error below output RMS, fs/8, whole lines (points, speckle) | 56.7 to 62.0 dB, 51.5 to 56.8 dB, every depth band met | 50 dB | `make top-accuracy` |
-| output error below output RMS, fs/4, whole lines (points, speckle) | 43.7 to 44.8 dB, 38.7 to 43.6 dB, 35 of 36 depth bands met (missed) | 40 dB | `make top-accuracy` |
+| output error below output RMS, fs/8, whole lines (points, speckle) | 56.8 to 62.2 dB, 51.5 to 56.7 dB, every depth band met | 50 dB | `make top-accuracy` |
+| output error below output RMS, fs/4, whole lines (points, speckle) | 44.5 to 45.5 dB, 39.2 to 43.8 dB, 35 of 36 depth bands met (missed, worst band 39.2 dB) | 40 dB | `make top-accuracy` |
 | 8 lines at 40 MS/s with compounding, 500 ns DRAM latency, write-ready low on 12,444 of 24,932 write cycles | no sample dropped, image bit-exact | no sample dropped | `make top-throughput` |
-| lane idle cycles per event change beyond the sample-period slack, 64-event mixed sequence | 58 changes measured, worst 150, mean 9.5, three above 64 (missed) | 64 | `make top-mixed64` |
-| compounding protocol, message model and pipeline model | no error; 684,592 and 501,828 states; six planted protocol faults each caught | no error | `make model` |
-| formal proofs: AFE FIFO, output address guard, sum credits, sum result order | all pass; credits proved in full, the others bounded at 28, 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
+| lane idle cycles per event change beyond the sample-period slack, 64-event mixed sequence | 61 changes measured, worst 14, mean 4.9, no trigger skipped; the test still counts nine early starts (see known issues) | 64 | `make top-mixed64` |
+| first seeds of an event, `prep_start` to `prep_done`, 1, 8 and 32 lines | 207, 700 and 2,394 cycles (linear, phased), 217, 711 and 2,413 (convex); checked against 250 + 71 (L - 1 + R) | none stated | `make unit-geom` |
+| compounding protocol, message model and pipeline model | no error; 684,592, 501,828 and 643,221 states, and 95,612 with three angles; seven planted protocol faults each caught | no error | `make model` |
+| formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; credits and the five context allocator proofs (ownership, trigger binding and skips, preparation order, entry order and swap point, allocation within 16 cycles) in full, the others bounded at 28, 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
+| RTL lines and branches covered, unit tests and 18 reduced-size top-level tests | 99.7% and 99.5% after exclusions (98.4% and 98.2% without); 33 of 40 cover points hit (missed) | 90%, every cover point | `make coverage` |
+| layout of `hbf_engine_seq` at full size | 4,904 cells, 46.4% used; setup +1,552.6 ps (slow) and +2,039.7 ps (fast), hold +8.3 and +24.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_engine_seq`, `make gate-engine_seq` |
 | planted faults | 27 killed, m20 waived, m08 and m12 retired because their lines were rewritten (28 active rows of 30) | 30, at most two waived | `make mutants` |
 | `hbf_dly` alone | 264,084 cells, 53,222 um2, 112 macros, +907 ps | no negative slack | `make synth-unit-hbf_dly` |
-| `hbf_geom` alone | 273,802 cells, 47,039 um2, 48 macros, +305 ps | no negative slack | `make synth-unit-hbf_geom` |
+| `hbf_geom` alone, before its pipelined preparation | 273,802 cells, 47,039 um2, 48 macros, +305 ps | no negative slack | `make synth-unit-hbf_geom` |
 | `hbf_xbar` alone | 158,864 cells, 20,770 um2, no macros, +1,779 ps | no negative slack | `make synth-unit-hbf_xbar` |
 | `hbf_engine_seq` alone | 4,024 cells, 499 um2, no macros, +1,532 ps | no negative slack | `make synth-unit-hbf_engine_seq` |
 | `hbf_iq` alone | 345,115 cells, 49,056 um2, 64 macros, +764 ps | no negative slack | `make synth-unit-hbf_iq` |
@@ -151,8 +166,9 @@ change removes.
 
 `doc/known_issues.rst` lists the failing tests, the missed targets, the known
 defects and what is not built yet. The main ones: one depth band of the
-output-accuracy target at fs/4 is missed; the 64-event sequence skips three
-triggers and misses the event-switch target, because `hbf_geom` prepares the
-first seeds of a line in 100 to 250 cycles against the 64 of the budget; CI
-does not fit 30 minutes on two cores; the full-size synthesis has not
-completed; and coverage and layout are not part of the flow yet.
+output-accuracy target at fs/4 is missed (39.2 dB against 40 dB); the
+64-event sequence meets the idle-cycle figure but its test still counts nine
+early starts; 21 top-level tests still run on all-zero samples; CI does not
+fit 30 minutes on two cores and does not run `make coverage`; 7 cover points
+are missed; the full-size synthesis has not completed; and only one unit has
+been laid out.
