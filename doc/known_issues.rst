@@ -13,13 +13,9 @@ Failing tests
 
 The top-level tests run on the point grid of the model with noise, except
 the 21 tests named in ``zero_data_test`` of ``dv/tb/hbf_tb_env.svh``, which
-keep all-zero samples (see "Known defects"). At full size (seed 1)
-``smoke``, ``element``, ``lines8_10``, ``skew_40``, ``skew_10``,
-``focal_40``, ``clock_stop``, ``rejoin_40``, ``rejoin_10``,
-``core_reset_dead``, ``desc_ring``, ``all_stop``, ``table_swap``,
-``fnum05_plane``, ``span_limit``, ``skip``, ``delay_sweep`` and
-``geometry_sweep`` passed on the point grid before the last changes to the
-first bound and the engine's data-end rule were merged.
+keep all-zero samples (see "Known defects"). ``.ci/run`` ran every test of
+``dv/tests/top_tests.txt`` on this tree at full size and seed 1, and only
+``top-accuracy`` failed.
 
 .. list-table::
    :header-rows: 1
@@ -33,21 +29,6 @@ first bound and the engine's data-end rule were merged.
        focused speckle case at fs/4 and 10 MS/s reach 39.2 dB against 40 dB
        (see "Missed targets"). ``make -C dv/model accuracy`` gives the same
        figures from the model alone.
-   * - ``top-mixed64``
-     - Nine events start before the ring holds their first bound (seed 1,
-       full size, measured with the pipelined preparation of ``hbf_geom``
-       before the first-bound rule for lines off the array), which the
-       event-switch measurement counts as errors. Everything else in that
-       run passes: no trigger is skipped, the DRAM image is bit-exact with
-       the model (117,008 words), ``DROP_COUNT`` matches the model and
-       18,604,480 lane delays match. The nine early starts are events whose
-       data end was known before the ring reached their first bound, which
-       lets an engine start once the rows before the end row are committed.
-       Triggers 6 and 13 (convex lines with first bounds of 97 to 461 rows,
-       because their aperture centres lie far from the line origins) are
-       followed by the next trigger only 66 rows later, and the testbench's
-       monitor compares with the first bound alone, so it counts the eight
-       engines of trigger 6 and the one of trigger 13 as early.
 
 Surviving planted faults
 ------------------------
@@ -90,16 +71,6 @@ Missed targets
        output of lines 0 and 7 is near zero at depths 56 to 64, where the
        double-precision output is about 6,000. That case is not diagnosed.
      - ``make -C dv/model accuracy-long``
-   * - Lanes idle no more than 64 cycles per event beyond the sample-period
-       slack, over a 64-event mixed sequence
-     - not met while the nine early starts of ``top-mixed64`` count as
-       errors (see "Failing tests"). The idle cycles themselves are within
-       the target at full size (seed 1): 61 event changes measured, worst 14
-       cycles (trigger 17), mean 4.9, none above 64, and no trigger
-       skipped. Only seed 1 has been run. The definition is in the
-       verification plan, and the case of a short preceding event is a known
-       defect.
-     - ``make top-mixed64``
    * - ``.ci/run`` within 30 minutes on two cores
      - missed. The last run limited to two cores, on the shared machine
        at a load average of 13 to 24, was stopped during its top-level

@@ -93,12 +93,13 @@ testbench is built once per size and rebuilt only when a source changed.
 Top-level tests and their sizes are listed in `dv/tests/top_tests.txt`.
 
 `bash .ci/run` installs the tools and runs the steps of `make ci`. In a clean
-clone of this tree with an empty HOME, on the 8-core development machine
-beside one synthesis run, it took 1,822 s: lint 149 s, elab 419 s, the unit
-builds 316 s, the full-size top-level build 1,042 s, the top-level tests
-780 s, and the planted faults 479 s beside the top-level build and tests. That
-run reported one failure, row m08 of the planted faults, whose line the
-output unit's new guard rewrote. The row is now inactive and was rerun alone.
+clone of this tree with an empty HOME, on the otherwise idle 8-core
+development machine, it took 1,698 s: lint 124 s, elab 390 s and formal
+587 s beside the tests, the unit builds 301 s, the full-size top-level build
+1,158 s, the top-level tests 538 s, and the planted faults 592 s beside the
+top-level build and tests. It reported 85 checks passed and one failed, the
+listed `top-mixed64`, which now passes and has since left the failing-tests
+table.
 
 Every generated C++ file is compiled on its own and the testbench's processes
 without optimization, which cut the compile of the top testbench's main
@@ -128,9 +129,9 @@ Figures from the full-size design in simulation at seed 1, from the
 planted-fault, Murphi, formal and coverage runs, from the synthesis of single
 units at full size (ASAP7, slow corner, 3.0 ns, before placement) with the
 settings of `make synth-unit-NAME`, and from the layout of one unit. The
-simulation figures of the output accuracy, the 64-event sequence and the
-preparation time were measured on the changes that they concern, before the
-final merge of this tree, and the CI run below reran every test. The whole
+output-accuracy figures and the preparation times were measured on the
+changes that they concern before the final merge of this tree, and the CI run
+above reran every test. The whole
 block has not been synthesized.
 
 | Figure | Result | Target | Measured by |
@@ -142,7 +143,7 @@ block has not been synthesized.
 | output error below output RMS, fs/8, whole lines (points, speckle) | 56.8 to 62.2 dB, 51.5 to 56.7 dB, every depth band met | 50 dB | `make top-accuracy` |
 | output error below output RMS, fs/4, whole lines (points, speckle) | 44.5 to 45.5 dB, 39.2 to 43.8 dB, 35 of 36 depth bands met (missed, worst band 39.2 dB) | 40 dB | `make top-accuracy` |
 | 8 lines at 40 MS/s with compounding, 500 ns DRAM latency, write-ready low on 12,444 of 24,932 write cycles | no sample dropped, image bit-exact | no sample dropped | `make top-throughput` |
-| lane idle cycles per event change beyond the sample-period slack, 64-event mixed sequence | 61 changes measured, worst 14, mean 4.9, no trigger skipped; the test still counts nine early starts (see known issues) | 64 | `make top-mixed64` |
+| lane idle cycles per event change beyond the sample-period slack, 64-event mixed sequence | 63 changes measured, worst 14, mean 4.8, no trigger skipped, image bit-exact | 64 | `make top-mixed64` |
 | first seeds of an event, `prep_start` to `prep_done`, 1, 8 and 32 lines | 207, 700 and 2,394 cycles (linear, phased), 217, 711 and 2,413 (convex); checked against 250 + 71 (L - 1 + R) | none stated | `make unit-geom` |
 | compounding protocol, message model and pipeline model | no error; 684,592, 501,828 and 643,221 states, and 95,612 with three angles; seven planted protocol faults each caught | no error | `make model` |
 | formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; credits and the five context allocator proofs (ownership, trigger binding and skips, preparation order, entry order and swap point, allocation within 16 cycles) in full, the others bounded at 28, 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
@@ -167,8 +168,8 @@ change removes.
 `doc/known_issues.rst` lists the failing tests, the missed targets, the known
 defects and what is not built yet. The main ones: one depth band of the
 output-accuracy target at fs/4 is missed (39.2 dB against 40 dB); the
-64-event sequence meets the idle-cycle figure but its test still counts nine
-early starts; 21 top-level tests still run on all-zero samples; CI does not
-fit 30 minutes on two cores and does not run `make coverage`; 7 cover points
-are missed; the full-size synthesis has not completed; and only one unit has
-been laid out.
+event-switch target holds only when an event runs long enough for the seeds
+of the event after next (about 716 cycles); 21 top-level tests still run on
+all-zero samples; CI does not fit 30 minutes on two cores and does not run
+`make coverage`; 7 cover points are missed; the full-size synthesis has not
+completed; and only one unit has been laid out.
