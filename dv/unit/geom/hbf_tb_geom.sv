@@ -148,61 +148,14 @@ module hbf_tb_geom;
     end
   end
 
-  // preparation time bound, a fixed part and one seed job per further line and
-  // per job of the other buffer
-  localparam int PREP_FIXED = 250;
-  localparam int PREP_PER_JOB = 71;
-
-  logic prep_window;
-  int   prep_start_cycle;
-  int   prep_buffer;
-  int   other_jobs;
-  int   last_row_key;
-  int   prep_over;
-  int   prep_checked;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      prep_window <= 1'b0;
-    end else if (ctl.prep_start) begin
-      prep_window <= 1'b1;
-      prep_start_cycle <= int'(cycle);
-      other_jobs <= 0;
-      last_row_key <= -1;
-    end else if (prep_window) begin
-      if (seed.setup_valid && int'(seed.setup_buf) == prep_buffer) begin
-        int line;
-        int bound;
-        line  = int'(seed.setup_slot) * ENGINES + int'(seed.setup_engine);
-        bound = PREP_FIXED + PREP_PER_JOB * (line + other_jobs);
-        if (int'(cycle) - prep_start_cycle > bound) begin
-          $display("ERROR: setup of line %0d %0d cycles after prep_start, over its bound of %0d",
-                   line, int'(cycle) - prep_start_cycle, bound);
-          prep_over++;
-        end
-      end
-      if (seed.wr_valid && int'(seed.wr_buf) != prep_buffer) begin
-        int key;
-        key = int'(seed.wr_engine) * SLOTS + int'(seed.wr_slot);
-        if (key != last_row_key) other_jobs <= other_jobs + 1;
-        last_row_key <= key;
-      end
-      if (ctl.prep_done) prep_window <= 1'b0;
-    end
-  end
-
-  task automatic check_preparation(input int kind, input int lines, input int cycles);
-    int bound;
-    bound = PREP_FIXED + PREP_PER_JOB * (lines - 1 + other_jobs);
-    $display("preparation of %0d lines, probe kind %0d: %0d cycles, %0d other jobs, bound %0d",
-             lines, kind, cycles, other_jobs, bound);
-    prep_checked++;
-    if (cycles > bound) begin
-      $display("ERROR: preparation of %0d lines took %0d cycles, over its bound of %0d", lines,
-               cycles, bound);
-      prep_over++;
-    end
-  endtask
+  // preparation time of every line and event
+  hbf_tb_prep_monitor u_prep (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .prep_start(ctl.prep_start),
+      .prep_done (ctl.prep_done),
+      .seed      (seed.engine)
+  );
 
   // line constants against the model
   always @(posedge clk) begin
@@ -384,7 +337,7 @@ module hbf_tb_geom;
     ctl.ctx_cfg[ctx].dir_cos = 16'(dir_cos);
     ctl.ctx_allocated[ctx] = 1'b1;
     for (int e = 0; e < ENGINES; e++) ctl.eng_ctx[e] = ctx_t'(ctx);
-    prep_buffer = buffer;
+    u_prep.buffer = buffer;
     ctl.prep_valid = 1'b1;
     ctl.prep_ctx = ctx_t'(ctx);
     while (!ctl.prep_start) @(negedge clk);
@@ -399,7 +352,7 @@ module hbf_tb_geom;
       return;
     end
     while (!ctl.prep_done) @(negedge clk);
-    check_preparation(probe_kind, lines, int'(cycle) - start_cycle);
+    u_prep.check_event($sformatf("probe kind %0d", probe_kind), lines, int'(cycle) - start_cycle);
 
     // engine 0 runs its lines
     slots = (lines + ENGINES - 1) / ENGINES;
@@ -463,8 +416,8 @@ module hbf_tb_geom;
     abort_depth = -1;
     prep_abort_cycles = -1;
     resets_done = 0;
-    prep_over = 0;
-    prep_checked = 0;
+    u_prep.over = 0;
+    u_prep.checked = 0;
     ctl.tbl_valid = 1'b0;
     ctl.prep_valid = 1'b0;
     ctl.prep_ctx = '0;
@@ -552,9 +505,9 @@ module hbf_tb_geom;
 
     $display("seed rows %0d, setups %0d, transmit seeds %0d, lane results %0d checked bit-exact",
              rows_checked, setups_checked, dones_checked, results_checked);
-    $display("%0d preparations timed, %0d over their bound", prep_checked, prep_over);
-    if (prep_checked == 0) $fatal(1, "no preparation timed");
-    if (prep_over != 0) $fatal(1, "%0d preparations over their bound", prep_over);
+    $display("%0d preparations timed, %0d over their bound", u_prep.checked, u_prep.over);
+    if (u_prep.checked == 0) $fatal(1, "no preparation timed");
+    if (u_prep.over != 0) $fatal(1, "%0d preparations over their bound", u_prep.over);
     if (rows_checked == 0 || setups_checked == 0 || results_checked == 0)
       $fatal(1, "nothing checked");
     if (resets_done != 3) $fatal(1, "only %0d of the 3 reset cases ran", resets_done);

@@ -51,48 +51,15 @@ module hbf_tb_seed_load;
   int reseed_stalls;
   int reseed_stall_max;
 
-  // preparation time bound, with the seed jobs of the other buffer (re-seeds
-  // of the running event) counted
-  localparam int PREP_FIXED = 250;
-  localparam int PREP_PER_JOB = 71;
-
-  logic prep_window;
-  int   prep_start_cycle;
-  int   prep_buffer;
-  int   other_jobs;
-  int   last_row_key;
-  int   prep_over;
-  int   prep_checked;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      prep_window <= 1'b0;
-    end else if (ctl.prep_start) begin
-      prep_window <= 1'b1;
-      prep_start_cycle <= int'(cycle);
-      other_jobs <= 0;
-      last_row_key <= -1;
-    end else if (prep_window) begin
-      if (seed.setup_valid && int'(seed.setup_buf) == prep_buffer) begin
-        int line;
-        int bound;
-        line  = int'(seed.setup_slot) * ENGINES + int'(seed.setup_engine);
-        bound = PREP_FIXED + PREP_PER_JOB * (line + other_jobs);
-        if (int'(cycle) - prep_start_cycle > bound) begin
-          $display("ERROR: setup of line %0d %0d cycles after prep_start, over its bound of %0d",
-                   line, int'(cycle) - prep_start_cycle, bound);
-          prep_over++;
-        end
-      end
-      if (seed.wr_valid && int'(seed.wr_buf) != prep_buffer) begin
-        int key;
-        key = int'(seed.wr_engine) * SLOTS + int'(seed.wr_slot);
-        if (key != last_row_key) other_jobs <= other_jobs + 1;
-        last_row_key <= key;
-      end
-      if (ctl.prep_done) prep_window <= 1'b0;
-    end
-  end
+  // preparation time of every line and event, re-seeds of the running event
+  // counted
+  hbf_tb_prep_monitor u_prep (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .prep_start(ctl.prep_start),
+      .prep_done (ctl.prep_done),
+      .seed      (seed.engine)
+  );
 
   // seed rows and transmit seeds of both buffers against the model
   int pending_block[2][ENGINES][SLOTS];
@@ -337,7 +304,6 @@ module hbf_tb_seed_load;
                          input int period_cycles, input int steer0);
     int context_index;
     int start_cycle;
-    int bound;
 
     context_index = ctx % CONTEXTS;
     event_lines[ctx] = lines;
@@ -369,7 +335,7 @@ module hbf_tb_seed_load;
     ctl.ctx_cfg[context_index].tx_source_z = 24'(320000);
     ctl.ctx_cfg[context_index].fnum = 8'd32;
     ctl.ctx_allocated[context_index] = 1'b1;
-    prep_buffer = ctx % 2;
+    u_prep.buffer = ctx % 2;
     ctl.prep_valid = 1'b1;
     ctl.prep_ctx = ctx_t'(ctx);
     while (!ctl.prep_start) @(negedge clk);
@@ -379,14 +345,8 @@ module hbf_tb_seed_load;
     ctl.prep_valid = 1'b0;
     while (!ctl.prep_done) @(negedge clk);
     event_prepared[ctx] = 1'b1;
-    bound = PREP_FIXED + PREP_PER_JOB * (lines - 1 + other_jobs);
-    prep_checked++;
-    $display("ctx %0d prepared at cycle %0d: %0d lines in %0d cycles, %0d other jobs, bound %0d",
-             ctx, cycle, lines, int'(cycle) - start_cycle, other_jobs, bound);
-    if (int'(cycle) - start_cycle > bound) begin
-      $display("ERROR: ctx %0d: preparation over its bound", ctx);
-      prep_over++;
-    end
+    u_prep.check_event($sformatf("ctx %0d at cycle %0d", ctx, cycle), lines,
+                       int'(cycle) - start_cycle);
   endtask
 
   initial begin
@@ -400,8 +360,8 @@ module hbf_tb_seed_load;
     event_prepared = '0;
     skip_cycle = 0;
     late_rows = 0;
-    prep_over = 0;
-    prep_checked = 0;
+    u_prep.over = 0;
+    u_prep.checked = 0;
     for (int c = 0; c < EVENTS; c++) engines_done[c] = 0;
     rst_n = 1'b0;
     ctl.tbl_valid = 1'b0;
@@ -440,10 +400,10 @@ module hbf_tb_seed_load;
     $display(
         "%0d lane results, %0d seed rows and %0d transmit seeds bit-exact, %0d re-seed stalls (longest %0d cycles)",
         results_checked, rows_checked, dones_checked, reseed_stalls, reseed_stall_max);
-    $display("%0d preparations timed, %0d over their bound", prep_checked, prep_over);
+    $display("%0d preparations timed, %0d over their bound", u_prep.checked, u_prep.over);
     if (results_checked == 0 || rows_checked == 0) $fatal(1, "nothing checked");
-    if (prep_checked != EVENTS) $fatal(1, "only %0d preparations timed", prep_checked);
-    if (prep_over != 0) $fatal(1, "%0d preparations over their bound", prep_over);
+    if (u_prep.checked != EVENTS) $fatal(1, "only %0d preparations timed", u_prep.checked);
+    if (u_prep.over != 0) $fatal(1, "%0d preparations over their bound", u_prep.over);
     if (reseed_stalls != 0) $fatal(1, "re-seeds did not keep up");
     $display("TEST PASSED");
     $finish;
