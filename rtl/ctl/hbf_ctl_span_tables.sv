@@ -27,36 +27,23 @@ module hbf_ctl_span_tables
   localparam int unsigned FIELD_X = 0;
   localparam int unsigned FIELD_Z = 1;
 
-  logic [1:0] probe_kind[PROBES];
-  logic [7:0] probe_count[PROBES];
-  logic [23:0] probe_pitch[PROBES];
-  logic [23:0] probe_radius[PROBES];
   logic element_write;
   logic [ELEMENT_ADDR_W-1:0] element_waddr;
 
-  // probe table, same reset values as hbf_geom
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int p = 0; p < PROBES; p++) begin
-        probe_kind[p]   <= '0;
-        probe_count[p]  <= 8'd2;
-        probe_pitch[p]  <= 24'd1;
-        probe_radius[p] <= '0;
-      end
-    end else if (tbl_valid && tbl_id == TBL_PROBE) begin
-      case (tbl_index[1:0])
-        2'd0: probe_kind[tbl_index[3:2]] <= tbl_data[1:0];
-        2'd1: probe_count[tbl_index[3:2]] <= tbl_data[7:0];
-        2'd2: probe_pitch[tbl_index[3:2]] <= tbl_data[23:0];
-        default: probe_radius[tbl_index[3:2]] <= tbl_data[23:0];
-      endcase
-    end
-  end
-
-  assign kind = probe_kind_e'(probe_kind[probe]);
-  assign count = probe_count[probe];
-  assign pitch = probe_pitch[probe];
-  assign radius = probe_radius[probe];
+  // probe table
+  hbf_geom_probe_table u_probe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tbl_valid(tbl_valid),
+      .tbl_id   (tbl_id),
+      .tbl_index(tbl_index[3:0]),
+      .tbl_data (tbl_data[23:0]),
+      .probe    (probe),
+      .kind     (kind),
+      .count    (count),
+      .pitch    (pitch),
+      .radius   (radius)
+  );
 
   // element positions; bit 11 of the index and the sign extension are unused
   logic unused_table;

@@ -113,32 +113,18 @@ module hbf_geom_tables #(
   assign odd_nz  = copy_nz[1];
 
   // probe table
-  logic [ 1:0] probe_kind  [PROBES];
-  logic [ 7:0] probe_count [PROBES];
-  logic [23:0] probe_pitch [PROBES];
-  logic [23:0] probe_radius[PROBES];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int p = 0; p < PROBES; p++) begin
-        probe_kind[p]   <= '0;
-        probe_count[p]  <= 8'd2;
-        probe_pitch[p]  <= 24'd1;
-        probe_radius[p] <= '0;
-      end
-    end else if (tbl_valid && tbl_id == TBL_PROBE) begin
-      case (tbl_index[1:0])
-        2'd0: probe_kind[tbl_index[3:2]] <= tbl_data[1:0];
-        2'd1: probe_count[tbl_index[3:2]] <= tbl_data[7:0];
-        2'd2: probe_pitch[tbl_index[3:2]] <= tbl_data[23:0];
-        default: probe_radius[tbl_index[3:2]] <= tbl_data[23:0];
-      endcase
-    end
-  end
-
-  assign kind   = probe_kind_e'(probe_kind[probe]);
-  assign count  = probe_count[probe];
-  assign pitch  = probe_pitch[probe];
-  assign radius = probe_radius[probe];
+  hbf_geom_probe_table u_probe (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .tbl_valid(tbl_valid),
+      .tbl_id   (tbl_id),
+      .tbl_index(tbl_index[3:0]),
+      .tbl_data (tbl_data),
+      .probe    (probe),
+      .kind     (kind),
+      .count    (count),
+      .pitch    (pitch),
+      .radius   (radius)
+  );
 
 endmodule

@@ -10,6 +10,7 @@ rtl/geom/hbf_geom_div.sv
 rtl/geom/hbf_geom_cordic.sv
 rtl/geom/hbf_geom_sqrt.sv
 rtl/geom/hbf_geom_line.sv
+rtl/geom/hbf_geom_probe_table.sv
 -f rtl/ctl/ctl.f
 -f rtl/ctl/ctl_chk.f
 dv/unit/ctl/hbf_span_ref.c
