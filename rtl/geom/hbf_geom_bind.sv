@@ -21,3 +21,10 @@ bind hbf_geom_issue hbf_geom_issue_chk u_issue_chk (
     .base_inject(base_inject),
     .issue_valid(issue_valid)
 );
+
+bind hbf_geom_collect hbf_geom_collect_chk u_collect_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .job_pop         (job_pop),
+    .result_odd_valid(result_odd_valid)
+);
