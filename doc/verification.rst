@@ -244,6 +244,16 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
        apertures slides off the array at depth after it stops growing; the
        sample rate whose span is exactly 2,048 rows is accepted and runs with
        no overrun flag, and the next one up is refused
+   * - ``aperture_limit``
+     - the event of ``span_moving`` ended at 10,240 samples, past the depth
+       of 9,614 at which the limited aperture of its last line reaches
+       element 0 and the span peaks; the highest accepted sample rate (span
+       2,048 rows) runs with the image bit-exact and no overrun flag, and the
+       next one up is refused
+   * - ``probe_change``
+     - seven drawn events whose probes run linear, convex, phased, linear,
+       phased, convex and linear, so that every probe kind follows every
+       other at the reduced size
    * - ``skip``
      - triggers faster than the contexts free (below): a table of a compound
        set of three angles, a focused event, a compound set of two angles on
@@ -251,7 +261,10 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
        rows after the rows of the event before, first at 200 cycles of DRAM
        latency and then at 1,500 with write-ready low 60% and responses
        throttled 40%; fails unless triggers are skipped both with a context
-       and with none
+       and with none. At the reduced size the four short events have two
+       lines per engine at 20 MS/s and 256 samples, placed near element 5
+       off the axis of a transmit focused in front of the array centre, so
+       that they read fewer rows than the engines take sample periods
    * - ``engine_lag``
      - triggers faster than the engines: eight events of lines off the axis
        of a focused transmit, each trigger 4 rows after the rows of the
@@ -372,7 +385,7 @@ read from their logs. Each is hit by the named test on its fixed seed.
      - Hit by
    * - every probe kind after every other, every transmit mode after every
        other
-     - ``mixed64``
+     - ``mixed64``, ``probe_change`` (probe kinds)
    * - sample rate changing by more than 4 MS/s between events, 10 and
        40 MS/s both present
      - ``mixed64``, ``random_N``

@@ -434,7 +434,10 @@
 
   // three-angle compounding at full rate with a slow, throttled memory
   task automatic test_throughput();
-    u_dram.latency_cycles = 167;
+    int latency = 167;
+    if ($value$plusargs("dram_latency=%d", latency))
+      $display("throughput: DRAM latency %0d cycles from the command line", latency);
+    u_dram.latency_cycles = latency;
     u_dram.wready_low_pct = 50;
     prepare();
     for (int angle = 0; angle < 3; angle++) begin

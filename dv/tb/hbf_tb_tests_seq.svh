@@ -276,6 +276,35 @@
     report_idle(1, 64 * passes - 1);
   endtask
 
+  // Seven drawn events whose probes run linear, convex, phased, linear,
+  // phased, convex and linear, so that every probe kind follows every other.
+  task automatic test_probe_change();
+    localparam int EVENTS = 7;
+    int kinds[EVENTS] = '{0, 1, 2, 0, 2, 1, 0};
+    hbf_tb_event_draw draw = new();
+    event_plan_t plans[64];
+
+    prepare(40);
+    draw.max_samples = 384;
+    for (int entry = 0; entry < EVENTS; entry++) begin
+      int kind = kinds[entry];
+      if (!draw.randomize() with {probe == kind;})
+        $fatal(1, "probe_change: no event drawn for entry %0d", entry);
+      plans[entry] = plan_from_draw(draw);
+      plans[entry].line_base = (entry % 4) * 32;
+      write_plan(entry, plans[entry]);
+      $display("probe_change: entry %0d %s", entry, plan_text(plans[entry]));
+    end
+    start_sequence(EVENTS);
+    dly_check_enable = 1'b1;
+    for (int t = 0; t < EVENTS; t++) begin
+      fire_plan(plans[t], 8);
+      if (t > 0) expect_lines(t - 1, 1);
+    end
+    settle();
+    expect_lines(EVENTS - 1, 1);
+  endtask
+
   // Random settings of the testbench around one table. The frame-clock
   // skews are applied only before the first trigger, because a skew must
   // stay fixed while events run, and stay below the 3.6 ns that the gather
@@ -858,11 +887,11 @@
 
   // three steered lines on probe 3 under a plane wave; the aperture of the
   // last line slides off the final element at depth after it stops growing
-  task automatic moving_span_fields(int fs_khz);
+  task automatic moving_span_fields(int fs_khz, int samples);
     hbf_tb_sw_event_default();
     set_field("probe", 3);
     set_field("lines", 3);
-    set_field("samples", 16384);
+    set_field("samples", samples);
     set_field("fs_khz", fs_khz);
     set_field("fnum", 29);
     set_field("tx_mode", int'(TX_PLANE));
@@ -876,7 +905,7 @@
   // The checker accepts the moving-aperture event at a span of exactly 2,048
   // rows, refuses it one row above, and the accepted event runs with no
   // overrun flag in its line headers.
-  task automatic test_span_moving();
+  task automatic run_moving_span(string name, int samples);
     int low = 38000;
     int high = 40000;
     int span;
@@ -885,35 +914,47 @@
     prepare_wide(128);
     while (high - low > 1) begin
       int middle = (low + high) / 2;
-      moving_span_fields(middle);
+      moving_span_fields(middle, samples);
       write_current(0);
       apply_writes();
       span = hbf_model_event_span(0);
       if (span > 2048) high = middle;
       else low = middle;
     end
-    moving_span_fields(high);
+    moving_span_fields(high, samples);
     write_current(0);
     apply_writes();
     above = hbf_model_event_span(0);
-    moving_span_fields(low);
+    moving_span_fields(low, samples);
     write_current(0);
     apply_writes();
     span = hbf_model_event_span(0);
-    $display("span: %0d kHz gives %0d rows, %0d kHz gives %0d", low, span, high, above);
-    check(span == 2048, $sformatf("span: no sample rate gives 2048 rows, nearest %0d", span));
-    check(above > 2048 && above <= 2052, $sformatf("span: just above the limit is %0d", above));
+    $display("%s: %0d samples, %0d kHz gives %0d rows, %0d kHz gives %0d", name, samples, low, span,
+             high, above);
+    check(span == 2048, $sformatf("%s: no sample rate gives 2048 rows, nearest %0d", name, span));
+    check(above > 2048 && above <= 2052, $sformatf("%s: just above the limit is %0d", name, above));
 
-    moving_span_fields(high);
+    moving_span_fields(high, samples);
     write_current(0);
     expect_swap(1, 0, 0, 10);
-    moving_span_fields(low);
+    moving_span_fields(low, samples);
     write_current(0);
     start_sequence(1);
     dly_check_enable = 1'b1;
     fire();
     settle();
     expect_lines(0, 1);
+  endtask
+
+  task automatic test_span_moving();
+    run_moving_span("span_moving", 16384);
+  endtask
+
+  // The limited aperture of line 2 reaches element 0 at depth 9,614, where
+  // the span peaks. Ending the event at 10,240 samples keeps that checkpoint
+  // and stops before the windows of line 0 fall behind the ring.
+  task automatic test_aperture_limit();
+    run_moving_span("aperture_limit", 10240);
   endtask
 
   // an event whose span is the checker's limit of 2,048 rows, back to back
@@ -999,11 +1040,28 @@
       plans[4+angle].line_base = 64;
     end
     for (int entry = 6; entry < SKIP_ENTRIES; entry++) begin
-      plans[entry] = skip_plan(int'(PROBE_LINEAR), int'(TX_FOCUSED), ENGINES, 40000, 16);
+      if (ENGINES < 8) plans[entry] = skip_lagging_plan();
+      else plans[entry] = skip_plan(int'(PROBE_LINEAR), int'(TX_FOCUSED), ENGINES, 40000, 16);
       plans[entry].frame_first = entry == 6;
       plans[entry].frame_last = entry == SKIP_ENTRIES - 1;
       plans[entry].line_base = 96 + 8 * (entry - 6);
     end
+  endfunction
+
+  // At two engines the short events of one line per engine are prepared
+  // about as fast as their triggers come, so the last frame of the reduced
+  // table has lines that outpace the engines instead. Two lines per engine
+  // at 20 MS/s near element 5, off the axis of a transmit focused in front
+  // of the array centre, read fewer rows than the engines take sample
+  // periods, so triggers a few rows after those rows fall behind.
+  function automatic event_plan_t skip_lagging_plan();
+    event_plan_t plan = skip_plan(int'(PROBE_LINEAR), int'(TX_FOCUSED), 2 * ENGINES, 20000, 256);
+    plan.fnum = 128;
+    plan.line_pos0 = 5 * 256;
+    plan.line_pos_step = 2 * 256;
+    plan.tx_origin_x = 0;
+    plan.tx_source_x = 0;
+    return plan;
   endfunction
 
   // Triggers follow the rows of the event before by a few rows, and never
@@ -1129,6 +1187,8 @@
       "span_limit": test_span_limit();
       "ring_span": test_ring_span();
       "span_moving": test_span_moving();
+      "aperture_limit": test_aperture_limit();
+      "probe_change": test_probe_change();
       default: found = 1'b0;
     endcase
   endtask
