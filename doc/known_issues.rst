@@ -136,10 +136,6 @@ here, and on a listed point that is hit.
 
    * - Cover point
      - Reason
-   * - ``hbf_cov_geom.c_probe_every_change``
-     - at seed 1 no reduced-size test, ``random_1`` to ``random_5``
-       included, follows every probe kind with every other. ``mixed64``,
-       which does, runs at full size, where no coverage is collected
    * - ``hbf_cov_iq.c_mix_below``
      - no input reaches it. An RF sample is at least -2^23 and a cosine
        entry at most 65,536 in magnitude, so the lowest product rounds to
@@ -293,12 +289,26 @@ except those below passes there at seed 1 (``make top-NAME SIZE=reduced``):
 ``core_reset_dead``, ``desc_ring``, ``ring_wrap``, ``all_stop``,
 ``compound_inflight``, ``rate_change``, ``table_swap``, ``random_1`` to
 ``random_5``, ``resets``, ``fnum4``, ``afe_reset``, ``engine_lag``,
-``mixed64``, ``fnum05_plane``, ``entry_step``, ``dropout_40`` and
-``span_limit``. Every one of them except ``span_limit``, which checks only
+``mixed64``, ``fnum05_plane``, ``entry_step``, ``dropout_40``,
+``span_limit``, ``skip`` and ``probe_change``. Every one of them except ``span_limit``, which checks only
 the configuration checker, compares the DRAM image on the point grid with
 noise and finds it bit-exact with the model. ``entry_step`` and ``mixed64``,
 which CI runs at full size, were run at the reduced size on this tree's
 parts before their last merge and on this tree respectively.
+
+``skip`` takes its last frame from a different set of events at the reduced
+size. At full size its four short events of one line per engine are
+prepared in about 700 cycles (``unit-geom``), longer than the triggers that
+follow them. At two engines they would have two lines, prepared in about
+276 cycles, which is about the least trigger spacing of 32 rows at 40 MS/s
+(267 cycles), so the engines never fall a whole event behind and no trigger
+is skipped with a context. The reduced frame has four lines of 256 samples
+at 20 MS/s near element 5, off the axis of a transmit focused in front of
+the array centre. Each reads 149 rows, while the engines take 250 sample
+periods for it (Registers and event sequencing, Trigger spacing), so
+triggers 8 rows after those rows outpace the engines. At seed 1 (``make
+top-skip SIZE=reduced``) the run binds 28 triggers, skips 7 with a context
+and 5 with none, and the image is bit-exact.
 
 .. list-table::
    :header-rows: 1
@@ -315,15 +325,6 @@ parts before their last merge and on this tree respectively.
    * - ``ring_span``
      - its point is the full-size ring. At 32 channels no transmit angle
        reaches 2,048 rows (658 at most)
-   * - ``skip``
-     - not expressible: the test requires a trigger skipped with a context
-       and gets none (34 triggers bound, 6 found no context, image
-       bit-exact). It relies on short events whose first seeds take longer
-       than the triggers that follow them. At full size they have eight
-       lines, prepared in about 700 cycles (``unit-geom``), while at two
-       engines they have two, prepared in 276 cycles, which is about the
-       minimum trigger spacing of 32 rows at 40 MS/s (267 cycles), so the
-       engines never fall a whole event behind
 
 The delay-span rule of the checker is the full-size limit of 2,048 samples
 at both sizes, so at the reduced size it accepts events whose windows the

@@ -1095,7 +1095,7 @@ ran.
      - ``random_2`` and ``unit-geom`` for all three
    * - ``hbf_cov_geom.c_probe_every_change``
      - each probe kind has followed each other kind
-     - missed
+     - ``probe_change``
    * - ``hbf_cov_seq.c_tx_focused``, ``c_tx_plane``, ``c_tx_diverging``
      - an event of each transmit mode
      - ``random_2`` and ``unit-ctl`` for all three
