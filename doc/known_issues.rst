@@ -13,11 +13,8 @@ Failing tests
 
 Every top-level test runs on echo data of the model with noise, on the point
 grid unless the test sets its own scene. ``.ci/run`` ran every test of
-``dv/tests/top_tests.txt`` at full size and seed 1 while 21 of them still ran
-on all-zero samples, and only ``top-accuracy`` failed. Since then the
-testbench also compares the windows that start before an event's base and
-counts the compounded blocks, and no top-level test has been run at full
-size (see "Known defects").
+``dv/tests/top_tests.txt`` at its size and seed 1 on echo data, and only
+``top-accuracy`` and ``top-span_moving`` failed.
 
 .. list-table::
    :header-rows: 1
@@ -196,7 +193,14 @@ Known defects
        compounding block, so compounded events of 8 lines stalled the
        stream and the ring overwrote the windows of waiting events. This was
        seen before a read was made to wait only for the newest earlier write
-       of its own block, and has not been measured since
+       of its own block, and the events of ``throughput`` have not been run
+       at 1,500 cycles since (``make top-throughput
+       TOP_ARGS=+dram_latency=1500``). Even without a stall of its own the
+       unit cannot carry that stream at 1,500 cycles. Its 16 bursts of 64
+       bytes in flight per direction move at most 0.68 bytes per cycle,
+       while 8 RF lines at 40 MS/s need 3.84 bytes per cycle of writes and
+       as much again of compounding reads. At the 500 ns of the
+       requirements (167 cycles) they move 6.1 bytes per cycle
    * - random initial state of arrays
      - Verilator 5.052 gives every word of an unpacked array the same random
        value under ``+verilator+rand+reset+2``, so no testbench sees RAM
@@ -207,18 +211,6 @@ Known defects
        the engines are due for event ``k + 1`` less than 716 cycles (full
        size, no re-seeds) after the last engine has left event ``k - 1``,
        lanes can idle more than 64 cycles at the change to ``k + 1``
-   * - top-level tests at full size on echo data
-     - the 21 tests that ran on all-zero samples until every test was moved
-       to echo data have not been run at full size since. Seven of them need
-       the full size and have not run on echo data at all: ``lines8_40``,
-       ``lines32_10``, ``iq_full``, ``throughput``, ``axi_errors``,
-       ``delay_sweep`` and ``ring_span``. At the reduced size and seed 1
-       (``make top-NAME SIZE=reduced``) ``compound_inflight``,
-       ``ring_wrap``, ``rate_change``, ``focal_10``, ``dropout_40``,
-       ``resets`` and ``random_1`` to ``random_5`` are bit-exact with the
-       model, and ``mixed64``, ``fnum4`` and ``afe_reset`` fail as the
-       reduced-size table below says. Their full-size run times on echo
-       data, part of the CI budget, have not been measured
    * - readiness lead over lanes cut by directivity
      - the readiness bound counts the lanes inside the aperture that the
        directivity cutoff removes, so it can lead the largest weighted window
@@ -318,7 +310,7 @@ and 5 with none, and the image is bit-exact.
      - Reason
    * - ``lines8_40``, ``lines32_10``, ``throughput``, ``accuracy``,
        ``delay_sweep``, ``iq_full``, ``axi_errors``, ``geometry_sweep``,
-       ``span_moving``
+       ``span_moving``, ``aperture_limit``
      - not expressible: their events need eight engines, 32 lines or the
        full array, and the checker refuses them at two engines with the rate
        or line rule, so no context waits for a trigger
