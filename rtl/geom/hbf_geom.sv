@@ -318,8 +318,9 @@ module hbf_geom (
   hbf_geom_issue u_issue (
       .clk             (clk),
       .rst_n           (rst_n),
-      .ctl             (ctl),
-      .seed            (seed),
+      .ctx_allocated   (ctl.ctx_allocated),
+      .ctx_cfg         (ctl.ctx_cfg),
+      .loaded_block    (seed.loaded_block),
       .active          (active),
       .event_ctx       (event_ctx),
       .event_count     (event_count),
@@ -391,7 +392,7 @@ module hbf_geom (
   hbf_geom_collect u_collect (
       .clk             (clk),
       .rst_n           (rst_n),
-      .ctl             (ctl),
+      .ctx_cfg         (ctl.ctx_cfg),
       .seed            (seed),
       .event_ctx       (event_ctx),
       .event_entry     (event_entry),

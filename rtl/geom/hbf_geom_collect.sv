@@ -3,13 +3,13 @@ module hbf_geom_collect #(
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
-           hbf_ctl_if.geom                         ctl,
+    input  hbf_pkg::event_cfg_t                    ctx_cfg         [hbf_pkg::CONTEXTS],
            hbf_seed_if.geom                        seed,
-    input  hbf_pkg::ctx_t                          event_ctx       [               2],
-    input  logic                       [      7:0] event_entry     [               2],
-    input  logic                       [     23:0] event_half      [               2],
-    input  logic                       [LAP_W-1:0] event_lap       [               2],
-    input  logic                       [LAP_W-1:0] eng_left        [hbf_pkg::ENGINES],
+    input  hbf_pkg::ctx_t                          event_ctx       [                2],
+    input  logic                       [      7:0] event_entry     [                2],
+    input  logic                       [     23:0] event_half      [                2],
+    input  logic                       [LAP_W-1:0] event_lap       [                2],
+    input  logic                       [LAP_W-1:0] eng_left        [ hbf_pkg::ENGINES],
     input  logic                                   preparing,
     input  logic                                   prep_buffer,
     input  logic                                   result_valid,
@@ -53,7 +53,7 @@ module hbf_geom_collect #(
   logic collect_left;
 
   assign result_odd_unused = {result_odd.kind, result_odd.plane_distance};
-  assign collect_offset = ctl.ctx_cfg[event_ctx[collect_job.buffer]].delay_offset;
+  assign collect_offset = ctx_cfg[event_ctx[collect_job.buffer]].delay_offset;
   assign job_pop = result_valid && (result.kind == ITEM_TX || result.kind == ITEM_PLANE);
   assign collect_done = (collect_state == C_DONE);
   assign collect_buffer = collect_job.buffer;
@@ -102,7 +102,7 @@ module hbf_geom_collect #(
     end
     if (result_valid && result.kind == ITEM_BASE) begin
       event_base[result.tag.buffer] <=
-          (ctl.ctx_cfg[event_ctx[result.tag.buffer]].tx_mode == TX_DIVERGING) ?
+          (ctx_cfg[event_ctx[result.tag.buffer]].tx_mode == TX_DIVERGING) ?
           -(TX_W'(result.distance) <<< BASE_SHIFT) : (TX_W'(result.distance) <<< BASE_SHIFT);
     end
     if (job_pop) begin

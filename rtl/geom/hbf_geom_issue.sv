@@ -1,48 +1,49 @@
 module hbf_geom_issue #(
     localparam int unsigned TABLE_ADDR_W = $clog2(hbf_pkg::PROBES * hbf_pkg::MAX_ELEMENTS)
 ) (
-    input  logic                                                      clk,
-    input  logic                                                      rst_n,
-           hbf_ctl_if.geom                                            ctl,
-           hbf_seed_if.geom                                           seed,
-    input  logic                                                      active          [2],
-    input  hbf_pkg::ctx_t                                             event_ctx       [2],
-    input  logic                      [                          7:0] event_count     [2],
-    input  logic                      [    hbf_geom_pkg::SCALE_W-1:0] event_scale     [2],
-    input  logic signed               [      hbf_geom_pkg::DIR_W-1:0] event_sine      [2],
-    input  logic signed               [      hbf_geom_pkg::DIR_W-1:0] event_cosine    [2],
-    input  logic                      [hbf_geom_pkg::BLOCK_NUM_W-1:0] event_last_block[2],
-    input  logic                                                      preparing,
-    input  logic                                                      prep_begin,
-    input  logic                                                      prep_buffer,
-    input  logic                      [            hbf_pkg::LINE_W:0] lines_ready,
-    input  logic                                                      port_take,
-    input  logic                      [                          8:0] port_addr,
-    output logic                                                      table_read,
-    output logic                      [             TABLE_ADDR_W-1:0] table_read_addr,
-    output logic                                                      table_odd_read,
-    output logic                      [             TABLE_ADDR_W-1:0] table_odd_addr,
-    input  hbf_pkg::pos_t                                             table_x,
-    input  hbf_pkg::pos_t                                             table_z,
-    input  logic signed               [                         15:0] table_nx,
-    input  logic signed               [                         15:0] table_nz,
-    input  hbf_pkg::pos_t                                             table_odd_x,
-    input  hbf_pkg::pos_t                                             table_odd_z,
-    input  logic signed               [                         15:0] table_odd_nx,
-    input  logic signed               [                         15:0] table_odd_nz,
-    input  logic                                                      line_write,
-    input  logic                      [          hbf_pkg::LINE_W-1:0] line_index,
-    input  hbf_geom_pkg::line_const_t                                 line_const,
-    input  logic                                                      base_inject,
-    input  hbf_geom_pkg::seed_item_t                                  base_item,
-    input  logic                                                      job_pop,
-    output hbf_geom_pkg::job_t                                        job_head,
-    output logic                                                      line_read,
-    output logic                                                      select_buffer,
-    output logic                                                      item_valid,
-    output hbf_geom_pkg::seed_item_t                                  item,
-    output logic                                                      item_odd_valid,
-    output hbf_geom_pkg::seed_item_t                                  item_odd
+    input logic clk,
+    input logic rst_n,
+    input logic [hbf_pkg::CONTEXTS-1:0] ctx_allocated,
+    input hbf_pkg::event_cfg_t ctx_cfg[hbf_pkg::CONTEXTS],
+    input logic [hbf_geom_pkg::BLOCK_W-1:0] loaded_block[hbf_pkg::ENGINES][hbf_pkg::SLOTS],
+    input logic active[2],
+    input hbf_pkg::ctx_t event_ctx[2],
+    input logic [7:0] event_count[2],
+    input logic [hbf_geom_pkg::SCALE_W-1:0] event_scale[2],
+    input logic signed [hbf_geom_pkg::DIR_W-1:0] event_sine[2],
+    input logic signed [hbf_geom_pkg::DIR_W-1:0] event_cosine[2],
+    input logic [hbf_geom_pkg::BLOCK_NUM_W-1:0] event_last_block[2],
+    input logic preparing,
+    input logic prep_begin,
+    input logic prep_buffer,
+    input logic [hbf_pkg::LINE_W:0] lines_ready,
+    input logic port_take,
+    input logic [8:0] port_addr,
+    output logic table_read,
+    output logic [TABLE_ADDR_W-1:0] table_read_addr,
+    output logic table_odd_read,
+    output logic [TABLE_ADDR_W-1:0] table_odd_addr,
+    input hbf_pkg::pos_t table_x,
+    input hbf_pkg::pos_t table_z,
+    input logic signed [15:0] table_nx,
+    input logic signed [15:0] table_nz,
+    input hbf_pkg::pos_t table_odd_x,
+    input hbf_pkg::pos_t table_odd_z,
+    input logic signed [15:0] table_odd_nx,
+    input logic signed [15:0] table_odd_nz,
+    input logic line_write,
+    input logic [hbf_pkg::LINE_W-1:0] line_index,
+    input hbf_geom_pkg::line_const_t line_const,
+    input logic base_inject,
+    input hbf_geom_pkg::seed_item_t base_item,
+    input logic job_pop,
+    output hbf_geom_pkg::job_t job_head,
+    output logic line_read,
+    output logic select_buffer,
+    output logic item_valid,
+    output hbf_geom_pkg::seed_item_t item,
+    output logic item_odd_valid,
+    output hbf_geom_pkg::seed_item_t item_odd
 );
 
   import hbf_pkg::*;
@@ -118,9 +119,9 @@ module hbf_geom_issue #(
         logic [  SLOT_W-1:0] slot;
         engine = ENGINE_W'(l % ENGINES);
         slot   = SLOT_W'(l / ENGINES);
-        if (active[b] && ctl.ctx_allocated[event_ctx[b]] && started[b][l] &&
+        if (active[b] && ctx_allocated[event_ctx[b]] && started[b][l] &&
             next_block[b][l] <= event_last_block[b] && next_block[b][l] != '0 &&
-            seed.loaded_block[engine][slot] == {b[0], next_block[b][l] - 1'b1}) begin
+            loaded_block[engine][slot] == {b[0], next_block[b][l] - 1'b1}) begin
           reseed_found  = 1'b1;
           reseed_buffer = b[0];
           reseed_line   = LINE_W'(l);
@@ -242,12 +243,12 @@ module hbf_geom_issue #(
   pos_t job_source_x;
   pos_t job_source_z;
 
-  assign job_probe = ctl.ctx_cfg[event_ctx[job_buffer]].probe;
-  assign job_samples = ctl.ctx_cfg[event_ctx[job_buffer]].samples;
-  assign job_tx_mode = ctl.ctx_cfg[event_ctx[job_buffer]].tx_mode;
-  assign job_origin_x = ctl.ctx_cfg[event_ctx[job_buffer]].tx_origin_x;
-  assign job_source_x = ctl.ctx_cfg[event_ctx[job_buffer]].tx_source_x;
-  assign job_source_z = ctl.ctx_cfg[event_ctx[job_buffer]].tx_source_z;
+  assign job_probe = ctx_cfg[event_ctx[job_buffer]].probe;
+  assign job_samples = ctx_cfg[event_ctx[job_buffer]].samples;
+  assign job_tx_mode = ctx_cfg[event_ctx[job_buffer]].tx_mode;
+  assign job_origin_x = ctx_cfg[event_ctx[job_buffer]].tx_origin_x;
+  assign job_source_x = ctx_cfg[event_ctx[job_buffer]].tx_source_x;
+  assign job_source_z = ctx_cfg[event_ctx[job_buffer]].tx_source_z;
   assign job_focal = (job_block == '0) && (job_const.focal_sample != '0) &&
       (job_const.focal_sample < job_samples);
 
