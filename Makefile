@@ -55,9 +55,17 @@ UNIT_SOURCES := Makefile $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f) $(COVER_SO
 .SECONDEXPANSION:
 .PRECIOUS: $(BUILD)/unit/%/hbf_tb_unit $(BUILD)/top-%/hbf_tb_top $(BUILD)/top-%/Vhbf_tb_top.mk
 
+# a unit also depends on every file outside rtl/ that its list names, the
+# folders on its include path, and the headers that its C sources include
+UNIT_LIST = $(shell sed -e 's|//.*||' dv/unit/$1/tb.f)
+UNIT_C = $(filter %.c,$(call UNIT_LIST,$1))
+UNIT_DEPS = $(wildcard dv/unit/$1/* $(filter-out +% -f,$(call UNIT_LIST,$1)) \
+	$(patsubst +incdir+%,%/*,$(filter +incdir+%,$(call UNIT_LIST,$1))) \
+	$(if $(call UNIT_C,$1),$(shell $(CC) -MM $(call UNIT_C,$1))))
+
 # unit and reduced-size builds carry line, branch and cover-point coverage
 # with the cover modules bound into the units they contain
-$(BUILD)/unit/%/hbf_tb_unit: $(UNIT_SOURCES) $$(wildcard dv/unit/$$*/*)
+$(BUILD)/unit/%/hbf_tb_unit: $(UNIT_SOURCES) $$(call UNIT_DEPS,$$*)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary $(VFLAGS) $(COVER_FLAGS) -Irtl/pkg -f dv/unit/$*/tb.f \
 		$$(bash scripts/cover_files.sh dv/unit/$*/tb.f) --top-module hbf_tb_$* \
