@@ -20,30 +20,12 @@ module hbf_ram_1r1w #(
   localparam int unsigned MACRO_MIN_BITS = 1024;
   localparam bit USE_MACRO = WORDS * WIDTH >= MACRO_MIN_BITS;
 
-  // fakeregfile shapes; cost is the area in um2 with the 2 um placement halo
-  localparam int unsigned KINDS = 3;
-  localparam int unsigned KIND_WORDS[KINDS] = '{32, 64, 128};
-  localparam int unsigned KIND_WIDTH[KINDS] = '{46, 64, 64};
-  localparam int unsigned KIND_COST[KINDS] = '{210, 396, 465};
-
-  function automatic int unsigned cheapest_kind();
-    int unsigned best = 0;
-    int unsigned best_cost = 0;
-    for (int unsigned kind = 0; kind < KINDS; kind++) begin
-      int unsigned cost = ((WORDS + KIND_WORDS[kind] - 1) / KIND_WORDS[kind]) *
-          ((WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind]) * KIND_COST[kind];
-      if (kind == 0 || cost < best_cost) begin
-        best = kind;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
   if (USE_MACRO) begin : g_macro
-    localparam int unsigned KIND = cheapest_kind();
-    localparam int unsigned MACRO_WORDS = KIND_WORDS[KIND];
-    localparam int unsigned MACRO_WIDTH = KIND_WIDTH[KIND];
+    localparam int unsigned KIND = hbf_pkg::cheapest_macro(
+        hbf_pkg::REGFILE_FIRST, hbf_pkg::MACRO_KINDS - 1, WORDS, WIDTH
+    );
+    localparam int unsigned MACRO_WORDS = hbf_pkg::MACRO_SHAPES[KIND].words;
+    localparam int unsigned MACRO_WIDTH = hbf_pkg::MACRO_SHAPES[KIND].width;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_WORDS);
     localparam int unsigned ROWS = (WORDS + MACRO_WORDS - 1) / MACRO_WORDS;
     localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -92,7 +74,7 @@ module hbf_ram_1r1w #(
         assign row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
 
         case (KIND)
-          0: begin : g_32x46
+          hbf_pkg::REGFILE_FIRST: begin : g_32x46
             fakeregfile_32x46 u_macro (
                 .rclk     (clk),
                 .ren_in   (read_select),
@@ -105,7 +87,7 @@ module hbf_ram_1r1w #(
                 .wmask_in ('1)
             );
           end
-          1: begin : g_64x64
+          hbf_pkg::REGFILE_FIRST + 1: begin : g_64x64
             fakeregfile_64x64 u_macro (
                 .rclk     (clk),
                 .ren_in   (read_select),

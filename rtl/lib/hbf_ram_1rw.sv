@@ -18,30 +18,12 @@ module hbf_ram_1rw #(
   localparam int unsigned MACRO_MIN_BITS = 1024;
   localparam bit USE_MACRO = WORDS * WIDTH >= MACRO_MIN_BITS;
 
-  // fakeram7 shapes; cost is the area in um2 with the 2 um placement halo
-  localparam int unsigned KINDS = 9;
-  localparam int unsigned KIND_WORDS[KINDS] = '{64, 64, 64, 128, 256, 256, 2048, 64, 256};
-  localparam int unsigned KIND_WIDTH[KINDS] = '{21, 25, 28, 64, 32, 34, 39, 256, 256};
-  localparam int unsigned KIND_COST[KINDS] = '{145, 171, 186, 530, 569, 595, 4151, 1892, 3278};
-
-  function automatic int unsigned cheapest_kind();
-    int unsigned best = 0;
-    int unsigned best_cost = 0;
-    for (int unsigned kind = 0; kind < KINDS; kind++) begin
-      int unsigned cost = ((WORDS + KIND_WORDS[kind] - 1) / KIND_WORDS[kind]) *
-          ((WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind]) * KIND_COST[kind];
-      if (kind == 0 || cost < best_cost) begin
-        best = kind;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
   if (USE_MACRO) begin : g_macro
-    localparam int unsigned KIND = cheapest_kind();
-    localparam int unsigned MACRO_WORDS = KIND_WORDS[KIND];
-    localparam int unsigned MACRO_WIDTH = KIND_WIDTH[KIND];
+    localparam int unsigned KIND = hbf_pkg::cheapest_macro(
+        0, hbf_pkg::REGFILE_FIRST - 1, WORDS, WIDTH
+    );
+    localparam int unsigned MACRO_WORDS = hbf_pkg::MACRO_SHAPES[KIND].words;
+    localparam int unsigned MACRO_WIDTH = hbf_pkg::MACRO_SHAPES[KIND].width;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_WORDS);
     localparam int unsigned ROWS = (WORDS + MACRO_WORDS - 1) / MACRO_WORDS;
     localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;

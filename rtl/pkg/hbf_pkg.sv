@@ -249,4 +249,48 @@ package hbf_pkg;
     return $signed(a - b);
   endfunction
 
+  // ASAP7 macros for the RAM wrappers, the fakeram7 one-port shapes first and
+  // then the fakeregfile 1R1W shapes; cost is the area in um2 with the 2 um
+  // placement halo
+  typedef struct packed {
+    int unsigned words;
+    int unsigned width;
+    int unsigned cost;
+  } macro_shape_t;
+
+  localparam int unsigned MACRO_KINDS = 12;
+  localparam int unsigned REGFILE_FIRST = 9;
+  localparam macro_shape_t MACRO_SHAPES[MACRO_KINDS] = '{
+      '{64, 21, 145},
+      '{64, 25, 171},
+      '{64, 28, 186},
+      '{128, 64, 530},
+      '{256, 32, 569},
+      '{256, 34, 595},
+      '{2048, 39, 4151},
+      '{64, 256, 1892},
+      '{256, 256, 3278},
+      '{32, 46, 210},
+      '{64, 64, 396},
+      '{128, 64, 465}
+  };
+
+  // the first of the cheapest tilings among kinds first to last
+  function automatic int unsigned cheapest_macro(input int unsigned first, input int unsigned last,
+                                                 input int unsigned words,
+                                                 input int unsigned width);
+    int unsigned best = first;
+    int unsigned best_cost = 0;
+    for (int unsigned kind = first; kind <= last; kind++) begin
+      macro_shape_t shape = MACRO_SHAPES[kind];
+      int unsigned cost = ((words + shape.words - 1) / shape.words) *
+          ((width + shape.width - 1) / shape.width) * shape.cost;
+      if (kind == first || cost < best_cost) begin
+        best = kind;
+        best_cost = cost;
+      end
+    end
+    return best;
+  endfunction
+
 endpackage

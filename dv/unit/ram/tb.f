@@ -1,3 +1,4 @@
+rtl/pkg/hbf_pkg.sv
 rtl/lib/hbf_ram_1rw.sv
 rtl/lib/hbf_ram_1r1w.sv
 dv/unit/ram/hbf_tb_ram_1rw_port.sv

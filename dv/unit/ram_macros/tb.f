@@ -11,6 +11,7 @@ dv/lib/asap7/fakeram7_64x28.sv
 dv/lib/asap7/fakeregfile_128x64.sv
 dv/lib/asap7/fakeregfile_32x46.sv
 dv/lib/asap7/fakeregfile_64x64.sv
+rtl/pkg/hbf_pkg.sv
 rtl/lib/hbf_ram_1rw.sv
 rtl/lib/hbf_ram_1r1w.sv
 dv/unit/ram/hbf_tb_ram_1rw_port.sv
