@@ -15,6 +15,7 @@ rtl/lib/hbf_sync.sv
 rtl/lib/hbf_ram_1rw.sv
 rtl/lib/hbf_ram_1r1w.sv
 rtl/lib/hbf_ram_2clk.sv
+rtl/lib/hbf_fifo.sv
 -f rtl/ctl/ctl.f
 -f rtl/ingress/ingress.f
 -f rtl/store/store.f

@@ -1,4 +1,4 @@
-module hbf_iq_fifo #(
+module hbf_fifo #(
     parameter  int unsigned DEPTH = 32,
     parameter  int unsigned WIDTH = 64,
     localparam int unsigned PTR_W = $clog2(DEPTH)
@@ -10,14 +10,13 @@ module hbf_iq_fifo #(
     input logic [WIDTH-1:0] push_data,
 
     input logic pop,
-    output logic empty,
+    output logic [PTR_W:0] count,
     output logic [WIDTH-1:0] head
 );
 
   logic [WIDTH-1:0] mem[DEPTH];
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
-  logic [PTR_W:0] count;
 
   always_ff @(posedge clk) begin
     if (push) begin
@@ -41,7 +40,6 @@ module hbf_iq_fifo #(
     end
   end
 
-  assign empty = (count == '0);
-  assign head  = mem[read_ptr];
+  assign head = mem[read_ptr];
 
 endmodule

@@ -21,9 +21,6 @@ module hbf_out_intake
 
   // input buffer
   logic live_q;
-  strm_t in_buffer_q[IN_DEPTH];
-  logic in_write_q;
-  logic in_read_q;
   logic [1:0] in_count_q;
   logic in_push;
   logic in_pop;
@@ -32,37 +29,30 @@ module hbf_out_intake
 
   assign strm.ready = live_q && (in_count_q < 2'(IN_DEPTH));
   assign in_push = strm.valid && strm.ready;
-  assign word = in_buffer_q[in_read_q];
   assign word_valid = in_count_q != '0;
-
-  always_ff @(posedge clk) begin
-    if (in_push) begin
-      in_buffer_q[in_write_q] <= strm.data;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live_q <= 1'b0;
-      in_write_q <= 1'b0;
-      in_read_q <= 1'b0;
-      in_count_q <= '0;
     end else begin
       live_q <= 1'b1;
-      if (in_push) begin
-        in_write_q <= !in_write_q;
-      end
-      if (in_pop) begin
-        in_read_q <= !in_read_q;
-      end
-      in_count_q <= in_count_q + 2'(in_push) - 2'(in_pop);
     end
   end
 
+  hbf_fifo #(
+      .DEPTH(IN_DEPTH),
+      .WIDTH($bits(strm_t))
+  ) u_in_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (in_push),
+      .push_data(strm.data),
+      .pop      (in_pop),
+      .count    (in_count_q),
+      .head     (word)
+  );
+
   // job queue
-  job_t job_buffer_q[JOB_DEPTH];
-  logic [JOB_PTR_W-1:0] job_write_q;
-  logic [JOB_PTR_W-1:0] job_read_q;
   logic [JOB_PTR_W:0] job_count_q;
   logic job_room;
   logic job_push;
@@ -72,29 +62,19 @@ module hbf_out_intake
   assign job_room = job_count_q < (JOB_PTR_W + 1)'(JOB_DEPTH);
   assign job_pop = jobs.valid && jobs.ready;
   assign jobs.valid = job_count_q != '0;
-  assign jobs.job = job_buffer_q[job_read_q];
 
-  always_ff @(posedge clk) begin
-    if (job_push) begin
-      job_buffer_q[job_write_q] <= job_new;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      job_write_q <= '0;
-      job_read_q  <= '0;
-      job_count_q <= '0;
-    end else begin
-      if (job_push) begin
-        job_write_q <= job_write_q + 1'b1;
-      end
-      if (job_pop) begin
-        job_read_q <= job_read_q + 1'b1;
-      end
-      job_count_q <= job_count_q + (JOB_PTR_W + 1)'(job_push) - (JOB_PTR_W + 1)'(job_pop);
-    end
-  end
+  hbf_fifo #(
+      .DEPTH(JOB_DEPTH),
+      .WIDTH($bits(job_t))
+  ) u_job_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (job_push),
+      .push_data(job_new),
+      .pop      (job_pop),
+      .count    (job_count_q),
+      .head     (jobs.job)
+  );
 
   // event and frame state
   logic event_accept_q;
