@@ -674,6 +674,53 @@ static double below_rms(double signal, double error)
   return 10.0 * log10(signal / error);
 }
 
+/* every known RF sample of every line in the depths measured, with the line
+ * walker stepped to it; the walker steps through the skipped depths as well,
+ * because it tracks by differences */
+struct sample_walk {
+  struct line_walker walker;
+  const struct hbf_trigger *trigger;
+  int first_depth;
+  int depth_end;
+  int line;
+  int end;
+  int64_t n;
+};
+
+static void sample_walk_start(struct sample_walk *walk, const struct hbf_trigger *trigger, int first_depth, int depth_count)
+{
+  walk->trigger = trigger;
+  walk->first_depth = first_depth;
+  walk->depth_end = first_depth + depth_count;
+  walk->line = -1;
+  walk->end = 0;
+  walk->n = 0;
+}
+
+static int sample_walk_next(struct sample_walk *walk)
+{
+  const struct hbf_trigger *trigger = walk->trigger;
+
+  for (;;) {
+    walk->n++;
+    while (walk->n >= walk->end) {
+      if (++walk->line >= trigger->lines)
+        return 0;
+      walk->end = walk->depth_end < trigger->rf_length[walk->line] ? walk->depth_end : trigger->rf_length[walk->line];
+      walk->n = 0;
+      walker_start(&walk->walker, trigger, walk->line);
+    }
+    walker_step(&walk->walker, walk->n);
+    if (walk->n >= walk->first_depth && !trigger->rf_unknown[walk->line][walk->n])
+      return 1;
+  }
+}
+
+static int lane_measured(const struct sample_walk *walk, int channel)
+{
+  return walk->walker.weight[channel] && channel_enabled(walk->trigger, channel);
+}
+
 /* The RF error against the double-precision delay-and-sum, split into
  * three parts that add up to it: the delay step (the exact echo at the
  * applied delays), the interpolator (the loaded table, with its rows mixed
@@ -682,58 +729,52 @@ static double below_rms(double signal, double error)
  * that rms and parts[5] the peak of the unrounded echo. */
 int hbf_event_accuracy_parts(struct hbf_trigger *trigger, int first_depth, int depth_count, double *parts)
 {
-  static struct line_walker walker;
+  static struct sample_walk walk;
+  const struct line_walker *walker = &walk.walker;
   double gain = 2.0 / ldexp(1.0, (int)trigger->event.rf_shift);
   double scale = 1.0 / ldexp(1.0, (int)trigger->event.rf_shift);
   double signal = 0.0;
   double error[4] = {0.0, 0.0, 0.0, 0.0};
   long count = 0;
-  int line;
   int part;
 
   if (!trigger->computed || !trigger->has_event || trigger->event.out_iq)
     return 0;
   exact_rows_ready(trigger);
-  for (line = 0; line < trigger->lines; line++) {
-    int end = first_depth + depth_count < trigger->rf_length[line] ? first_depth + depth_count : trigger->rf_length[line];
-    int64_t n;
+  sample_walk_start(&walk, trigger, first_depth, depth_count);
+  while (sample_walk_next(&walk)) {
+    int line = walk.line;
+    int64_t n = walk.n;
+    double exact = 0.0;
+    double stepped = 0.0;
+    double filtered = 0.0;
+    double output;
     int e;
 
-    walker_start(&walker, trigger, line);
-    for (n = 0; n < end; n++) {
-      double exact = 0.0;
-      double stepped = 0.0;
-      double filtered = 0.0;
-      double output;
+    for (e = 0; e < walker->channels; e++) {
+      int64_t start = (walker->delay[e] >> HBF_FRAC_BITS) - HBF_WINDOW_PRE;
+      double window[HBF_TAPS];
+      int tap;
 
-      walker_step(&walker, n);
-      if (n < first_depth || trigger->rf_unknown[line][n])
+      if (!lane_measured(&walk, e))
         continue;
-      for (e = 0; e < walker.channels; e++) {
-        int64_t start = (walker.delay[e] >> HBF_FRAC_BITS) - HBF_WINDOW_PRE;
-        double window[HBF_TAPS];
-        int tap;
-
-        if (!walker.weight[e] || !channel_enabled(trigger, e))
-          continue;
-        exact += walker.weight[e] * hbf_echo_exact(&trigger->echo, e, hbf_geometry_line_delay(&trigger->geometry, line, (int)n, e));
-        stepped += walker.weight[e] * hbf_echo_exact(&trigger->echo, e, ldexp((double)walker.delay[e], -HBF_FRAC_BITS));
-        for (tap = 0; tap < HBF_TAPS; tap++)
-          window[tap] = exact_row(trigger, e, start + tap);
-        filtered += walker.weight[e] *
-                    hbf_interpolate_exact(trigger->interp, (int)(walker.delay[e] & ((1 << HBF_FRAC_BITS) - 1)), window);
-      }
-      exact *= gain;
-      stepped *= gain;
-      filtered *= scale;
-      output = trigger->rf[line][n];
-      count++;
-      signal += exact * exact;
-      error[0] += (output - exact) * (output - exact);
-      error[1] += (stepped - exact) * (stepped - exact);
-      error[2] += (filtered - stepped) * (filtered - stepped);
-      error[3] += (output - filtered) * (output - filtered);
+      exact += walker->weight[e] * hbf_echo_exact(&trigger->echo, e, hbf_geometry_line_delay(&trigger->geometry, line, (int)n, e));
+      stepped += walker->weight[e] * hbf_echo_exact(&trigger->echo, e, ldexp((double)walker->delay[e], -HBF_FRAC_BITS));
+      for (tap = 0; tap < HBF_TAPS; tap++)
+        window[tap] = exact_row(trigger, e, start + tap);
+      filtered += walker->weight[e] *
+                  hbf_interpolate_exact(trigger->interp, (int)(walker->delay[e] & ((1 << HBF_FRAC_BITS) - 1)), window);
     }
+    exact *= gain;
+    stepped *= gain;
+    filtered *= scale;
+    output = trigger->rf[line][n];
+    count++;
+    signal += exact * exact;
+    error[0] += (output - exact) * (output - exact);
+    error[1] += (stepped - exact) * (stepped - exact);
+    error[2] += (filtered - stepped) * (filtered - stepped);
+    error[3] += (output - filtered) * (output - filtered);
   }
   if (signal <= 0.0)
     return 0;
@@ -754,7 +795,8 @@ int hbf_event_accuracy_parts(struct hbf_trigger *trigger, int first_depth, int d
  * powers over the output power in dB */
 int hbf_event_delay_parts(struct hbf_trigger *trigger, int first_depth, int depth_count, double *figures)
 {
-  static struct line_walker walker;
+  static struct sample_walk walk;
+  const struct line_walker *walker = &walk.walker;
   double gain = 2.0 / ldexp(1.0, (int)trigger->event.rf_shift);
   double signal = 0.0;
   double rounded_error = 0.0;
@@ -764,57 +806,48 @@ int hbf_event_delay_parts(struct hbf_trigger *trigger, int first_depth, int dept
   double common[2] = {0.0, 0.0};
   long lanes = 0;
   long samples = 0;
-  int line;
 
   if (!trigger->computed || !trigger->has_event || trigger->event.out_iq)
     return 0;
   echo_ready(trigger);
-  for (line = 0; line < trigger->lines; line++) {
-    int end = first_depth + depth_count < trigger->rf_length[line] ? first_depth + depth_count : trigger->rf_length[line];
-    int64_t n;
+  sample_walk_start(&walk, trigger, first_depth, depth_count);
+  while (sample_walk_next(&walk)) {
+    double exact = 0.0;
+    double rounded = 0.0;
+    double weights = 0.0;
+    double mean[2] = {0.0, 0.0};
     int e;
 
-    walker_start(&walker, trigger, line);
-    for (n = 0; n < end; n++) {
-      double exact = 0.0;
-      double rounded = 0.0;
-      double weights = 0.0;
-      double mean[2] = {0.0, 0.0};
+    for (e = 0; e < walker->channels; e++) {
+      double delay;
+      double error[2];
+      double echo;
+      int kind;
 
-      walker_step(&walker, n);
-      if (n < first_depth || trigger->rf_unknown[line][n])
+      if (!lane_measured(&walk, e))
         continue;
-      for (e = 0; e < walker.channels; e++) {
-        double delay;
-        double error[2];
-        double echo;
-        int kind;
-
-        if (!walker.weight[e] || !channel_enabled(trigger, e))
-          continue;
-        delay = hbf_geometry_line_delay(&trigger->geometry, line, (int)n, e);
-        error[0] = ldexp((double)walker.delay[e], -HBF_FRAC_BITS) - delay;
-        error[1] = nearbyint(delay * 128.0) / 128.0 - delay;
-        echo = hbf_echo_exact(&trigger->echo, e, delay);
-        exact += walker.weight[e] * echo;
-        rounded += walker.weight[e] * hbf_echo_exact(&trigger->echo, e, delay + error[1]);
-        channel_power += walker.weight[e] * walker.weight[e] * echo * echo * gain * gain;
-        weights += walker.weight[e];
-        for (kind = 0; kind < 2; kind++) {
-          sum[kind] += error[kind];
-          square[kind] += error[kind] * error[kind];
-          mean[kind] += walker.weight[e] * error[kind];
-        }
-        lanes++;
+      delay = hbf_geometry_line_delay(&trigger->geometry, walk.line, (int)walk.n, e);
+      error[0] = ldexp((double)walker->delay[e], -HBF_FRAC_BITS) - delay;
+      error[1] = nearbyint(delay * 128.0) / 128.0 - delay;
+      echo = hbf_echo_exact(&trigger->echo, e, delay);
+      exact += walker->weight[e] * echo;
+      rounded += walker->weight[e] * hbf_echo_exact(&trigger->echo, e, delay + error[1]);
+      channel_power += walker->weight[e] * walker->weight[e] * echo * echo * gain * gain;
+      weights += walker->weight[e];
+      for (kind = 0; kind < 2; kind++) {
+        sum[kind] += error[kind];
+        square[kind] += error[kind] * error[kind];
+        mean[kind] += walker->weight[e] * error[kind];
       }
-      if (weights > 0.0) {
-        common[0] += (mean[0] / weights) * (mean[0] / weights);
-        common[1] += (mean[1] / weights) * (mean[1] / weights);
-        samples++;
-      }
-      signal += exact * exact * gain * gain;
-      rounded_error += (rounded - exact) * (rounded - exact) * gain * gain;
+      lanes++;
     }
+    if (weights > 0.0) {
+      common[0] += (mean[0] / weights) * (mean[0] / weights);
+      common[1] += (mean[1] / weights) * (mean[1] / weights);
+      samples++;
+    }
+    signal += exact * exact * gain * gain;
+    rounded_error += (rounded - exact) * (rounded - exact) * gain * gain;
   }
   if (signal <= 0.0 || lanes == 0)
     return 0;
