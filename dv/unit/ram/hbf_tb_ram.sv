@@ -20,7 +20,8 @@ module hbf_tb_ram;
   end
 
   for (genvar shape = 0; shape < ONE_PORT; shape++) begin : g_one_port
-    hbf_tb_ram_1rw_port #(
+    hbf_tb_ram_port #(
+        .PORTS(1),
         .WORDS(ONE_PORT_WORDS[shape]),
         .WIDTH(ONE_PORT_WIDTH[shape])
     ) u_port (
@@ -32,7 +33,8 @@ module hbf_tb_ram;
   end
 
   for (genvar shape = 0; shape < TWO_PORT; shape++) begin : g_two_port
-    hbf_tb_ram_1r1w_port #(
+    hbf_tb_ram_port #(
+        .PORTS(2),
         .WORDS(TWO_PORT_WORDS[shape]),
         .WIDTH(TWO_PORT_WIDTH[shape])
     ) u_port (
