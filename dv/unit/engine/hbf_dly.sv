@@ -15,41 +15,6 @@ module hbf_dly
     output logic [BLOCK_W-1:0] loaded_block[SLOTS]
 );
 
-  // the delay of a lane in 1/16 sample; the testbench reference uses the same rule
-  function automatic int lane_delay(input line_setup_t setup, input int channel, input int depth);
-    int centre;
-    int focal;
-    int subphase;
-    bit dir_ok;
-    if (geometry) return geometry_delay(channel, depth, subphase, dir_ok);
-    centre = int'(setup.ap_center0 >>> 16);
-    focal = (setup.focal_sample != 0 && depth >= int'(setup.focal_sample))
-        ? 16 * (int'(setup.focal_jump) - 2) : 0;
-    return int'(setup.diff2[19:0]) + 15 * depth + 3 * (channel - centre) * (channel - centre)
-        + focal;
-  endfunction
-
-  // the sub-phase of a lane in 1/128 sample, below the delay in 1/16 sample
-  function automatic int lane_subphase(input int channel, input int depth);
-    int subphase;
-    bit dir_ok;
-    if (geometry) begin
-      void'(geometry_delay(channel, depth, subphase, dir_ok));
-      return subphase;
-    end
-    return (3 * channel + 5 * depth) % 8;
-  endfunction
-
-  function automatic logic lane_dir_ok(input int channel, input int depth);
-    int subphase;
-    bit dir_ok;
-    if (geometry) begin
-      void'(geometry_delay(channel, depth, subphase, dir_ok));
-      return dir_ok;
-    end
-    return ((channel + depth) % 11) != 3;
-  endfunction
-
   logic [BLOCK_W-2:0] next_block[2][SLOTS];
 
   always_ff @(posedge clk) begin

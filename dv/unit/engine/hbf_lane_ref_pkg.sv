@@ -1,5 +1,7 @@
 package hbf_lane_ref_pkg;
 
+  import hbf_geom_pkg::*;
+
   `include "hbf_delay_ref_imports.svh"
 
   // set while the delays come from the delay reference instead of the
@@ -18,6 +20,40 @@ package hbf_lane_ref_pkg;
     subphase = frac % 8;
     dir_ok = (facing != 0);
     return index * 16 + frac / 8;
+  endfunction
+
+  // lane delay in 1/16 sample, sub-phase in 1/128 sample and directivity
+  function automatic int lane_delay(input line_setup_t setup, input int channel, input int depth);
+    int centre;
+    int focal;
+    int subphase;
+    bit dir_ok;
+    if (geometry) return geometry_delay(channel, depth, subphase, dir_ok);
+    centre = int'(setup.ap_center0 >>> 16);
+    focal = (setup.focal_sample != 0 && depth >= int'(setup.focal_sample))
+        ? 16 * (int'(setup.focal_jump) - 2) : 0;
+    return int'(setup.diff2[19:0]) + 15 * depth + 3 * (channel - centre) * (channel - centre)
+        + focal;
+  endfunction
+
+  function automatic int lane_subphase(input int channel, input int depth);
+    int subphase;
+    bit dir_ok;
+    if (geometry) begin
+      void'(geometry_delay(channel, depth, subphase, dir_ok));
+      return subphase;
+    end
+    return (3 * channel + 5 * depth) % 8;
+  endfunction
+
+  function automatic bit lane_dir_ok(input int channel, input int depth);
+    int subphase;
+    bit dir_ok;
+    if (geometry) begin
+      void'(geometry_delay(channel, depth, subphase, dir_ok));
+      return dir_ok;
+    end
+    return ((channel + depth) % 11) != 3;
   endfunction
 
   function automatic int apod_weight(
