@@ -4,6 +4,7 @@ module hbf_tb_geom;
   import hbf_geom_pkg::*;
 
   `include "hbf_delay_ref_imports.svh"
+  `include "hbf_tb_seed_check.svh"
 
   import "DPI-C" function void hbf_ref_line(
     int l,
@@ -78,52 +79,12 @@ module hbf_tb_geom;
     if (rst_n && seed.wr_valid) begin
       int line;
       line = int'(seed.wr_slot) * ENGINES + int'(seed.wr_engine);
-      for (int lane = 0; lane < LANES; lane++) begin
-        longint resid;
-        longint diff1;
-        longint proj;
-        int distance;
-        int pstep;
-        hbf_ref_rx_seed(line, int'(loaded_block_of(seed.wr_engine, seed.wr_slot)),
-                        int'(seed.wr_group) * LANES + lane, resid, diff1, distance, proj, pstep);
-        if (seed.wr_seed[lane].resid != RESID_W'(resid) || seed.wr_seed[lane].diff1 != DIFF_W'(diff1) ||
-            seed.wr_seed[lane].distance != DIST_W'(distance) || seed.wr_seed[lane].proj != PROJ_W'(proj) ||
-            seed.wr_seed[lane].proj_step != PSTEP_W'(pstep)) begin
-          $fatal(
-              1,
-              "seed row line %0d group %0d lane %0d: got q %0d r %0d g %0d p %0d ps %0d, model q %0d r %0d g %0d p %0d ps %0d",
-              line, seed.wr_group, lane, seed.wr_seed[lane].distance, seed.wr_seed[lane].resid,
-              seed.wr_seed[lane].diff1, seed.wr_seed[lane].proj, seed.wr_seed[lane].proj_step,
-              distance, resid, diff1, proj, pstep);
-        end
-      end
+      check_seed_row(line, loaded_block_of(seed.wr_engine, seed.wr_slot), int'(seed.wr_group),
+                     seed.wr_seed);
       rows_checked++;
     end
     if (rst_n && seed.setup_valid) begin
-      int line;
-      longint diff2;
-      int first_bound;
-      int focal_sample;
-      int focal_jump;
-      int entry;
-      int center0;
-      int center_step;
-      int half_step;
-      line = int'(seed.setup_slot) * ENGINES + int'(seed.setup_engine);
-      hbf_ref_setup(line, diff2, first_bound, focal_sample, focal_jump, entry, center0, center_step,
-                    half_step);
-      if (seed.setup.diff2 != DIFF2_W'(diff2) || seed.setup.first_bound != DELAY_W'(first_bound) ||
-          seed.setup.focal_sample != DEPTH_W'(focal_sample) || seed.setup.focal_jump != DELAY_W'(focal_jump) ||
-          seed.setup.entry_step != 8'(entry) || seed.setup.ap_center0 != 24'(center0) ||
-          seed.setup.ap_center_step != 24'(center_step) || seed.setup.ap_half_step != 24'(half_step)) begin
-        $fatal(
-            1,
-            "setup line %0d: got %0d %0d %0d %0d %0d %0d %0d %0d, model %0d %0d %0d %0d %0d %0d %0d %0d",
-            line, seed.setup.diff2, $signed(seed.setup.first_bound), seed.setup.focal_sample,
-            seed.setup.focal_jump, seed.setup.entry_step, $signed(seed.setup.ap_center0),
-            $signed(seed.setup.ap_center_step), seed.setup.ap_half_step, diff2, first_bound,
-            focal_sample, focal_jump, entry, center0, center_step, half_step);
-      end
+      check_setup(int'(seed.setup_slot) * ENGINES + int'(seed.setup_engine), seed.setup);
       setups_checked++;
     end
     if (rst_n && seed.done_valid) begin

@@ -2,6 +2,7 @@
 +define+HBF_ENGINES=2
 +define+HBF_BANK_WORDS=64
 +incdir+dv/unit/dly
++incdir+dv/unit/common
 rtl/pkg/hbf_pkg.sv
 rtl/pkg/hbf_geom_pkg.sv
 rtl/if/hbf_ctl_if.sv

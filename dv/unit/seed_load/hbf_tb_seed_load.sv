@@ -4,6 +4,7 @@ module hbf_tb_seed_load;
   import hbf_geom_pkg::*;
 
   `include "hbf_delay_ref_imports.svh"
+  `include "hbf_tb_seed_check.svh"
 
   import "DPI-C" function void hbf_ref_select(int b);
 
@@ -69,23 +70,8 @@ module hbf_tb_seed_load;
       int line;
       hbf_ref_select(int'(seed.wr_buf));
       line = int'(seed.wr_slot) * ENGINES + int'(seed.wr_engine);
-      for (int lane = 0; lane < LANES; lane++) begin
-        longint resid;
-        longint diff1;
-        longint proj;
-        int distance;
-        int pstep;
-        hbf_ref_rx_seed(line, pending_block[seed.wr_buf][seed.wr_engine][seed.wr_slot],
-                        int'(seed.wr_group) * LANES + lane, resid, diff1, distance, proj, pstep);
-        if (seed.wr_seed[lane].resid != RESID_W'(resid) ||
-            seed.wr_seed[lane].diff1 != DIFF_W'(diff1) ||
-            seed.wr_seed[lane].distance != DIST_W'(distance) ||
-            seed.wr_seed[lane].proj != PROJ_W'(proj) ||
-            seed.wr_seed[lane].proj_step != PSTEP_W'(pstep)) begin
-          $fatal(1, "seed row buffer %0d line %0d group %0d lane %0d differs from the model",
-                 seed.wr_buf, line, seed.wr_group, lane);
-        end
-      end
+      check_seed_row(line, pending_block[seed.wr_buf][seed.wr_engine][seed.wr_slot],
+                     int'(seed.wr_group), seed.wr_seed);
       rows_checked++;
       if (skip_cycle != 0 && cycle > skip_cycle + DLY_LAT + 3 && !event_prepared[SKIPPED] &&
           seed.wr_buf == 1'(SKIPPED % 2) && seed.wr_engine == '0) begin

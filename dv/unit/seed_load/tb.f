@@ -1,4 +1,5 @@
 +incdir+dv/unit/dly
++incdir+dv/unit/common
 rtl/pkg/hbf_pkg.sv
 rtl/pkg/hbf_geom_pkg.sv
 rtl/if/hbf_ctl_if.sv
