@@ -935,8 +935,8 @@ the build folder.
        same function written with an assignment counted the ten calls that
        took the arm. Each of these arms is counted instead by a cover point
        on its condition (below), which fails the target like any other
-   * - ``cheapest_kind`` of the RAM wrappers and ``build_seed_table`` of
-       ``hbf_apod``
+   * - ``cheapest_macro`` of ``hbf_pkg``, which the RAM wrappers call, and
+       ``build_seed_table`` of ``hbf_apod``
      - constant functions that set a localparam, which Verilator evaluates
        while it elaborates, so their lines never count at run time
    * - the ``default`` arms of the state machines of ``hbf_geom``,
