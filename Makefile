@@ -59,9 +59,10 @@ UNIT_SOURCES := Makefile $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f) $(COVER_SO
 # folders on its include path, and the headers that its C sources include
 UNIT_LIST = $(shell sed -e 's|//.*||' dv/unit/$1/tb.f)
 UNIT_C = $(filter %.c,$(call UNIT_LIST,$1))
-UNIT_DEPS = $(wildcard dv/unit/$1/* $(filter-out +% -f,$(call UNIT_LIST,$1)) \
+UNIT_DEPS = $(patsubst $(CURDIR)/%,%,$(abspath $(wildcard dv/unit/$1/* \
+	$(filter-out +% -f,$(call UNIT_LIST,$1)) \
 	$(patsubst +incdir+%,%/*,$(filter +incdir+%,$(call UNIT_LIST,$1))) \
-	$(if $(call UNIT_C,$1),$(shell $(CC) -MM $(call UNIT_C,$1))))
+	$(if $(call UNIT_C,$1),$(shell $(CC) -MM $(call UNIT_C,$1))))))
 
 # unit and reduced-size builds carry line, branch and cover-point coverage
 # with the cover modules bound into the units they contain
