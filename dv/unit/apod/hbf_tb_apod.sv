@@ -1,6 +1,7 @@
 module hbf_tb_apod;
 
   import hbf_pkg::*;
+  import hbf_tb_table_pkg::*;
 
   localparam int unsigned LATENCY = 13;
   localparam int unsigned WATCHDOG = 400000;
@@ -91,22 +92,12 @@ module hbf_tb_apod;
     return in_aperture ? window_model[index] : 0;
   endfunction
 
-  task automatic write_table(input table_e id, input int index, input logic [31:0] data);
-    @(negedge clk);
-    ctl_bus.tbl_valid = 1'b1;
-    ctl_bus.tbl_id = id;
-    ctl_bus.tbl_index = TBL_INDEX_W'(index);
-    ctl_bus.tbl_data = data;
-    @(negedge clk);
-    ctl_bus.tbl_valid = 1'b0;
-  endtask
-
   task automatic load_tables(input int pass);
     for (int i = 0; i < WINDOW_ENTRIES; i++) begin
       int value;
       value = ($urandom_range(0, 7) == 0) ? 0 : $urandom_range(1, 65535);
       window_model[i] = value;
-      write_table(TBL_WINDOW, i, (32'($urandom) & 32'hffff_0000) | 32'(value));
+      write_table(ctl_bus, clk, TBL_WINDOW, i, (32'($urandom) & 32'hffff_0000) | 32'(value));
     end
     for (int p = 0; p < PROBES; p++) begin
       int value;
@@ -117,10 +108,10 @@ module hbf_tb_apod;
         default: value = $urandom_range(0, 3);
       endcase
       count_model[p] = value;
-      write_table(TBL_PROBE, p * 4 + 1, 32'(value));
+      write_table(ctl_bus, clk, TBL_PROBE, p * 4 + 1, 32'(value));
       // other probe fields must not change the count
-      write_table(TBL_PROBE, p * 4, 32'($urandom_range(0, 255)));
-      write_table(TBL_PROBE, p * 4 + 2, 32'($urandom_range(0, 255)));
+      write_table(ctl_bus, clk, TBL_PROBE, p * 4, 32'($urandom_range(0, 255)));
+      write_table(ctl_bus, clk, TBL_PROBE, p * 4 + 2, 32'($urandom_range(0, 255)));
     end
   endtask
 

@@ -1,6 +1,7 @@
 module hbf_tb_engine;
 
   import hbf_pkg::*;
+  import hbf_tb_table_pkg::*;
   import hbf_geom_pkg::*;
   import hbf_lane_ref_pkg::*;
 
@@ -296,26 +297,15 @@ module hbf_tb_engine;
     end
   endtask
 
-  // table writes
-  task automatic write_table(input table_e id, input int index, input logic [31:0] data);
-    @(negedge clk);
-    ctl_bus.tbl_valid = 1'b1;
-    ctl_bus.tbl_id = id;
-    ctl_bus.tbl_index = TBL_INDEX_W'(index);
-    ctl_bus.tbl_data = data;
-    @(negedge clk);
-    ctl_bus.tbl_valid = 1'b0;
-  endtask
-
   task automatic load_tables();
     for (int i = 0; i < 256; i++) begin
       window[i] = (i < 6 || i > 249) ? 0 : $urandom_range(1, 65535);
-      write_table(TBL_WINDOW, i, 32'(window[i]));
+      write_table(ctl_bus, clk, TBL_WINDOW, i, 32'(window[i]));
     end
     load_set(0);
     if (!late_set1) load_set(1);
     set1_loaded = !late_set1;
-    write_table(TBL_PROBE, 1, 32'd128);
+    write_table(ctl_bus, clk, TBL_PROBE, 1, 32'd128);
   endtask
 
   task automatic load_set(input int k);
@@ -323,7 +313,8 @@ module hbf_tb_engine;
       for (int t = 0; t < 8; t++) begin
         coef[k][p][t] = $urandom_range(0, 4095) - 2048 + ((t == 3) ? 16384 - 1024 * p : 0) +
             ((t == 4) ? 1024 * p : 0);
-        write_table(TBL_INTERP, k * INTERP_SET_STRIDE + p * 8 + t, 32'(coef[k][p][t] & 16'hffff));
+        write_table(ctl_bus, clk, TBL_INTERP, k * INTERP_SET_STRIDE + p * 8 + t,
+                    32'(coef[k][p][t] & 16'hffff));
       end
     end
   endtask

@@ -16,4 +16,5 @@ dv/unit/engine/hbf_dly.sv
 -f rtl/engine/engine.f
 -f rtl/engine/engine_chk.f
 dv/unit/dly/hbf_delay_ref.c
+dv/unit/common/hbf_tb_table_pkg.sv
 dv/unit/engine/hbf_tb_engine.sv

@@ -1,6 +1,7 @@
 module hbf_tb_geom;
 
   import hbf_pkg::*;
+  import hbf_tb_table_pkg::*;
   import hbf_geom_pkg::*;
 
   `include "hbf_delay_ref_imports.svh"
@@ -189,16 +190,6 @@ module hbf_tb_geom;
     end
   end
 
-  task automatic table_write(input table_e id, input int index, input int data);
-    @(negedge clk);
-    ctl.tbl_valid = 1'b1;
-    ctl.tbl_id = id;
-    ctl.tbl_index = TBL_INDEX_W'(index);
-    ctl.tbl_data = data;
-    @(negedge clk);
-    ctl.tbl_valid = 1'b0;
-  endtask
-
   int probe_kind;
   int probe_count;
   int probe_pitch;
@@ -210,10 +201,10 @@ module hbf_tb_geom;
     probe_pitch  = pitch;
     probe_radius = radius;
     hbf_ref_probe(kind, count, pitch, radius);
-    table_write(TBL_PROBE, PROBE * 4 + 0, kind);
-    table_write(TBL_PROBE, PROBE * 4 + 1, count);
-    table_write(TBL_PROBE, PROBE * 4 + 2, pitch);
-    table_write(TBL_PROBE, PROBE * 4 + 3, radius);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 0, kind);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 1, count);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 2, pitch);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 3, radius);
     for (int e = 0; e < MAX_ELEMENTS; e++) begin
       int x;
       int z;
@@ -233,10 +224,10 @@ module hbf_tb_geom;
         nz = 32767;
       end
       hbf_ref_element(e, x, z, nx, nz);
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 0, x);
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 1, z);
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 2, nx);
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 3, nz);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 0, x);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 1, z);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 2, nx);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 3, nz);
     end
   endtask
 

@@ -12,4 +12,5 @@ rtl/lib/hbf_ram_1r1w.sv
 -f rtl/dly/dly_chk.f
 dv/unit/dly/hbf_delay_ref.c
 dv/unit/common/hbf_tb_prep_monitor.sv
+dv/unit/common/hbf_tb_table_pkg.sv
 dv/unit/geom/hbf_tb_geom.sv

@@ -1,6 +1,7 @@
 module hbf_tb_geom_reduced;
 
   import hbf_pkg::*;
+  import hbf_tb_table_pkg::*;
   import hbf_geom_pkg::*;
 
   `include "hbf_delay_ref_imports.svh"
@@ -75,29 +76,20 @@ module hbf_tb_geom_reduced;
     end
   end
 
-  task automatic table_write(input table_e id, input int index, input int data);
-    @(negedge clk);
-    ctl.tbl_valid = 1'b1;
-    ctl.tbl_id = id;
-    ctl.tbl_index = TBL_INDEX_W'(index);
-    ctl.tbl_data = data;
-    @(negedge clk);
-    ctl.tbl_valid = 1'b0;
-  endtask
-
   // a probe with more elements than the reduced build has channels
   task automatic load_probe(input int kind, input int pitch);
     hbf_ref_probe(kind, ELEMENT_COUNT, pitch, 0);
-    table_write(TBL_PROBE, PROBE * 4 + 0, kind);
-    table_write(TBL_PROBE, PROBE * 4 + 1, ELEMENT_COUNT);
-    table_write(TBL_PROBE, PROBE * 4 + 2, pitch);
-    table_write(TBL_PROBE, PROBE * 4 + 3, 0);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 0, kind);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 1, ELEMENT_COUNT);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 2, pitch);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 3, 0);
     for (int e = 0; e < MAX_ELEMENTS; e++) begin
       hbf_ref_element(e, (2 * e - ELEMENT_COUNT + 1) * pitch / 2, 0, 0, 32767);
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 0, (2 * e - ELEMENT_COUNT + 1) * pitch / 2);
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 1, 0);
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 2, 0);
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 3, 32767);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 0,
+                  (2 * e - ELEMENT_COUNT + 1) * pitch / 2);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 1, 0);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 2, 0);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 3, 32767);
     end
   endtask
 

@@ -11,4 +11,5 @@ rtl/lib/hbf_ram_1r1w.sv
 -f rtl/geom/geom.f
 -f rtl/geom/geom_chk.f
 dv/unit/dly/hbf_delay_ref.c
+dv/unit/common/hbf_tb_table_pkg.sv
 dv/unit/geom_reduced/hbf_tb_geom_reduced.sv

@@ -3,6 +3,7 @@ module hbf_tb_interp;
   timeunit 1ns; timeprecision 1ps;
 
   import hbf_pkg::*;
+  import hbf_tb_table_pkg::*;
 
   localparam int unsigned LATENCY = 6;
   localparam int unsigned WATCHDOG = 200000;
@@ -86,19 +87,9 @@ module hbf_tb_interp;
     endcase
   endfunction
 
-  task automatic write_table(input table_e id, input int index, input logic [31:0] data);
-    @(negedge clk);
-    ctl_bus.tbl_valid = 1'b1;
-    ctl_bus.tbl_id = id;
-    ctl_bus.tbl_index = TBL_INDEX_W'(index);
-    ctl_bus.tbl_data = data;
-    @(negedge clk);
-    ctl_bus.tbl_valid = 1'b0;
-  endtask
-
   // the upper half of the word is noise that must be ignored
   task automatic write_coef(input int set, input int index, input int value);
-    write_table(TBL_INTERP, set * INTERP_SET_STRIDE + index,
+    write_table(ctl_bus, clk, TBL_INTERP, set * INTERP_SET_STRIDE + index,
                 (32'($urandom) & 32'hffff_0000) | 32'(value & 16'hffff));
     coef_model[set][index/TAPS][index%TAPS] = 32'(signed'(16'(value)));
   endtask
@@ -138,15 +129,15 @@ module hbf_tb_interp;
 
     // the gaps past each set, the words past both sets and other tables'
     // words are ignored
-    write_table(TBL_INTERP, TABLE_WORDS, 32'h7fff);
-    write_table(TBL_INTERP, INTERP_SET_STRIDE - 1, 32'h7fff);
-    write_table(TBL_INTERP, INTERP_SET_STRIDE + TABLE_WORDS + 8, 32'h7fff);
-    write_table(TBL_INTERP, INTERP_SETS * INTERP_SET_STRIDE + $urandom_range(0, TABLE_WORDS - 1),
-                32'h7fff);
-    write_table(TBL_INTERP, (1 << TBL_INDEX_W) - 1 - $urandom_range(0, TABLE_WORDS - 1),
-                32'h7fff);
-    write_table(TBL_WINDOW, $urandom_range(0, TABLE_WORDS - 1), 32'h7fff);
-    write_table(TBL_IQ, TABLE_WORDS - 1 - $urandom_range(0, 7), 32'h4000);
+    write_table(ctl_bus, clk, TBL_INTERP, TABLE_WORDS, 32'h7fff);
+    write_table(ctl_bus, clk, TBL_INTERP, INTERP_SET_STRIDE - 1, 32'h7fff);
+    write_table(ctl_bus, clk, TBL_INTERP, INTERP_SET_STRIDE + TABLE_WORDS + 8, 32'h7fff);
+    write_table(ctl_bus, clk, TBL_INTERP,
+                INTERP_SETS * INTERP_SET_STRIDE + $urandom_range(0, TABLE_WORDS - 1), 32'h7fff);
+    write_table(ctl_bus, clk, TBL_INTERP,
+                (1 << TBL_INDEX_W) - 1 - $urandom_range(0, TABLE_WORDS - 1), 32'h7fff);
+    write_table(ctl_bus, clk, TBL_WINDOW, $urandom_range(0, TABLE_WORDS - 1), 32'h7fff);
+    write_table(ctl_bus, clk, TBL_IQ, TABLE_WORDS - 1 - $urandom_range(0, 7), 32'h4000);
   endtask
 
   function automatic void reset_model();

@@ -1,6 +1,7 @@
 module hbf_tb_seed_load;
 
   import hbf_pkg::*;
+  import hbf_tb_table_pkg::*;
   import hbf_geom_pkg::*;
 
   `include "hbf_delay_ref_imports.svh"
@@ -254,16 +255,6 @@ module hbf_tb_seed_load;
     end
   end
 
-  task automatic table_write(input table_e id, input int index, input int data);
-    @(negedge clk);
-    ctl.tbl_valid = 1'b1;
-    ctl.tbl_id = id;
-    ctl.tbl_index = TBL_INDEX_W'(index);
-    ctl.tbl_data = data;
-    @(negedge clk);
-    ctl.tbl_valid = 1'b0;
-  endtask
-
   task automatic load_probe(input int count, input int pitch);
     for (int b = 0; b < 2; b++) begin
       hbf_ref_select(b);
@@ -272,15 +263,15 @@ module hbf_tb_seed_load;
         hbf_ref_element(e, (2 * e - 127) * pitch / 2, 0, 0, 32767);
       end
     end
-    table_write(TBL_PROBE, PROBE * 4 + 0, PROBE_LINEAR);
-    table_write(TBL_PROBE, PROBE * 4 + 1, count);
-    table_write(TBL_PROBE, PROBE * 4 + 2, pitch);
-    table_write(TBL_PROBE, PROBE * 4 + 3, 0);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 0, PROBE_LINEAR);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 1, count);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 2, pitch);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 3, 0);
     for (int e = 0; e < MAX_ELEMENTS; e++) begin
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 0, (2 * e - 127) * pitch / 2);
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 1, 0);
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 2, 0);
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 3, 32767);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 0, (2 * e - 127) * pitch / 2);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 1, 0);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 2, 0);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 3, 32767);
     end
   endtask
 
