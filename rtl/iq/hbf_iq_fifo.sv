@@ -14,34 +14,21 @@ module hbf_iq_fifo #(
     output logic [WIDTH-1:0] head
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
-  logic [PTR_W-1:0] write_ptr;
-  logic [PTR_W-1:0] read_ptr;
   logic [PTR_W:0] count;
 
-  always_ff @(posedge clk) begin
-    if (push) begin
-      mem[write_ptr] <= push_data;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_ptr <= '0;
-      read_ptr <= '0;
-      count <= '0;
-    end else begin
-      if (push) begin
-        write_ptr <= write_ptr + 1'b1;
-      end
-      if (pop) begin
-        read_ptr <= read_ptr + 1'b1;
-      end
-      count <= count + (PTR_W + 1)'(push) - (PTR_W + 1)'(pop);
-    end
-  end
-
   assign empty = (count == '0);
-  assign head  = mem[read_ptr];
+
+  hbf_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data(push_data),
+      .pop      (pop),
+      .count    (count),
+      .head     (head)
+  );
 
 endmodule

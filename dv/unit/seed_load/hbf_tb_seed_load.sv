@@ -1,9 +1,11 @@
 module hbf_tb_seed_load;
 
   import hbf_pkg::*;
+  import hbf_tb_table_pkg::*;
   import hbf_geom_pkg::*;
 
   `include "hbf_delay_ref_imports.svh"
+  `include "hbf_tb_seed_check.svh"
 
   import "DPI-C" function void hbf_ref_select(int b);
 
@@ -69,23 +71,8 @@ module hbf_tb_seed_load;
       int line;
       hbf_ref_select(int'(seed.wr_buf));
       line = int'(seed.wr_slot) * ENGINES + int'(seed.wr_engine);
-      for (int lane = 0; lane < LANES; lane++) begin
-        longint resid;
-        longint diff1;
-        longint proj;
-        int distance;
-        int pstep;
-        hbf_ref_rx_seed(line, pending_block[seed.wr_buf][seed.wr_engine][seed.wr_slot],
-                        int'(seed.wr_group) * LANES + lane, resid, diff1, distance, proj, pstep);
-        if (seed.wr_seed[lane].resid != RESID_W'(resid) ||
-            seed.wr_seed[lane].diff1 != DIFF_W'(diff1) ||
-            seed.wr_seed[lane].distance != DIST_W'(distance) ||
-            seed.wr_seed[lane].proj != PROJ_W'(proj) ||
-            seed.wr_seed[lane].proj_step != PSTEP_W'(pstep)) begin
-          $fatal(1, "seed row buffer %0d line %0d group %0d lane %0d differs from the model",
-                 seed.wr_buf, line, seed.wr_group, lane);
-        end
-      end
+      check_seed_row(line, pending_block[seed.wr_buf][seed.wr_engine][seed.wr_slot],
+                     int'(seed.wr_group), seed.wr_seed);
       rows_checked++;
       if (skip_cycle != 0 && cycle > skip_cycle + DLY_LAT + 3 && !event_prepared[SKIPPED] &&
           seed.wr_buf == 1'(SKIPPED % 2) && seed.wr_engine == '0) begin
@@ -268,16 +255,6 @@ module hbf_tb_seed_load;
     end
   end
 
-  task automatic table_write(input table_e id, input int index, input int data);
-    @(negedge clk);
-    ctl.tbl_valid = 1'b1;
-    ctl.tbl_id = id;
-    ctl.tbl_index = TBL_INDEX_W'(index);
-    ctl.tbl_data = data;
-    @(negedge clk);
-    ctl.tbl_valid = 1'b0;
-  endtask
-
   task automatic load_probe(input int count, input int pitch);
     for (int b = 0; b < 2; b++) begin
       hbf_ref_select(b);
@@ -286,15 +263,15 @@ module hbf_tb_seed_load;
         hbf_ref_element(e, (2 * e - 127) * pitch / 2, 0, 0, 32767);
       end
     end
-    table_write(TBL_PROBE, PROBE * 4 + 0, PROBE_LINEAR);
-    table_write(TBL_PROBE, PROBE * 4 + 1, count);
-    table_write(TBL_PROBE, PROBE * 4 + 2, pitch);
-    table_write(TBL_PROBE, PROBE * 4 + 3, 0);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 0, PROBE_LINEAR);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 1, count);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 2, pitch);
+    write_table(ctl, clk, TBL_PROBE, PROBE * 4 + 3, 0);
     for (int e = 0; e < MAX_ELEMENTS; e++) begin
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 0, (2 * e - 127) * pitch / 2);
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 1, 0);
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 2, 0);
-      table_write(TBL_ELEMENT, PROBE * 512 + e * 4 + 3, 32767);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 0, (2 * e - 127) * pitch / 2);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 1, 0);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 2, 0);
+      write_table(ctl, clk, TBL_ELEMENT, PROBE * 512 + e * 4 + 3, 32767);
     end
   endtask
 
