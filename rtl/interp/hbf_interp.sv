@@ -18,10 +18,8 @@ module hbf_interp
   localparam int unsigned TAP_SEL_W = $clog2(TAPS);
   localparam int unsigned COEF_FRAC_W = 14;
   localparam int unsigned OUT_FRAC_W = 1;
-  localparam int unsigned DIFF_W = COEF_W + 1;
   localparam int unsigned BLEND_W = COEF_W + SUBPHASE_W;
   localparam int unsigned PRODUCT_W = SAMPLE_W + BLEND_W;
-  localparam int unsigned HALF_W = PRODUCT_W + 2;
   localparam int unsigned SUM_W = PRODUCT_W + 3;
   localparam int unsigned SHIFT = COEF_FRAC_W - OUT_FRAC_W + SUBPHASE_W;
   localparam int unsigned SET_ENTRIES = INTERP_ROWS * TAPS;
@@ -30,15 +28,9 @@ module hbf_interp
   localparam int unsigned STAGES = 6;
 
   typedef logic signed [COEF_W-1:0] coef_t;
-  typedef logic signed [DIFF_W-1:0] diff_t;
-  typedef logic signed [BLEND_W-1:0] blend_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
-  typedef logic signed [HALF_W-1:0] half_t;
   typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic [SUBPHASE_W-1:0] subphase_t;
 
   localparam coef_t UNIT_COEF = coef_t'(1 << COEF_FRAC_W);
-  localparam sum_t ROUND = sum_t'(1) <<< (SHIFT - 1);
   localparam sum_t OUT_MAX = sum_t'(2 ** (INTERP_W - 1) - 1);
   localparam sum_t OUT_MIN = -sum_t'(2 ** (INTERP_W - 1));
 
@@ -55,8 +47,6 @@ module hbf_interp
   // unpacked array the flow infers a memory past its 4,096-bit limit.
   coef_t [INTERP_SETS-1:0][INTERP_ROWS-1:0][TAPS-1:0] set_coef;
   coef_t [INTERP_ROWS-1:0][TAPS-1:0] coef;
-  coef_t [LANES-1:0][TAPS-1:0] coef_low;
-  coef_t [LANES-1:0][TAPS-1:0] coef_high;
 
   // table write decode
   assign write_set = ctl.tbl_index[TBL_INDEX_W-1:SET_SHIFT];
@@ -88,28 +78,11 @@ module hbf_interp
     end
   end
 
-  // the set is chosen once for the engine, then rows p and p + 1 per lane
+  // the set is chosen once for the engine, the rows per lane
   assign coef = set_coef[in_set];
 
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      for (int t = 0; t < TAPS; t++) begin
-        coef_low[l][t]  = coef[row[l]][t];
-        coef_high[l][t] = coef[row[l]+row_t'(1)][t];
-      end
-    end
-  end
-
   logic [STAGES-1:0] valid_q;
-  coef_t [LANES-1:0][TAPS-1:0] base_q;
-  diff_t [LANES-1:0][TAPS-1:0] diff_q;
-  subphase_t [LANES-1:0] sub_q;
-  sample_t [LANES-1:0][TAPS-1:0] data_q;
-  blend_t [LANES-1:0][TAPS-1:0] blend_q;
-  sample_t [LANES-1:0][TAPS-1:0] blend_data_q;
-  product_t [LANES-1:0][TAPS-1:0] product_q;
-  half_t [LANES-1:0][1:0] half_q;
-  sum_t [LANES-1:0] sum_q;
+  sum_t [ LANES-1:0] sum_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -119,39 +92,26 @@ module hbf_interp
     end
   end
 
+  // The lanes are separate modules so that synthesis maps sixteen small
+  // netlists. As one module the flow spent over an hour in technology mapping.
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    hbf_interp_lane #(
+        .ROW_SEL_W(ROW_SEL_W),
+        .SUM_W    (SUM_W),
+        .SHIFT    (SHIFT)
+    ) u_lane (
+        .clk     (clk),
+        .coef    (coef),
+        .row     (row[l]),
+        .subphase(in_frac[l][SUBPHASE_W-1:0]),
+        .data    (in_data[l]),
+        .sum     (sum_q[l])
+    );
+  end
+
+  // scale and saturate
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      // row p of the selected set and its difference to row p + 1
-      for (int t = 0; t < TAPS; t++) begin
-        base_q[l][t] <= coef_low[l][t];
-        diff_q[l][t] <= diff_t'(coef_high[l][t]) - diff_t'(coef_low[l][t]);
-        data_q[l][t] <= in_data[l][t];
-      end
-      sub_q[l] <= in_frac[l][SUBPHASE_W-1:0];
-
-      // blend: 8 * low + s * (high - low) may wrap in the partial terms,
-      // but the sum is exact because (8 - s) * low + s * high fits BLEND_W
-      for (int t = 0; t < TAPS; t++) begin
-        blend_q[l][t] <= (blend_t'(base_q[l][t]) <<< SUBPHASE_W)
-            + blend_t'(diff_q[l][t]) * blend_t'(sub_q[l]);
-        blend_data_q[l][t] <= data_q[l][t];
-      end
-
-      // taps
-      for (int t = 0; t < TAPS; t++) begin
-        product_q[l][t] <= product_t'(blend_q[l][t]) * product_t'(blend_data_q[l][t]);
-      end
-
-      // two adder levels
-      for (int h = 0; h < 2; h++) begin
-        half_q[l][h] <= (half_t'(product_q[l][4*h]) + half_t'(product_q[l][4*h+1]))
-            + (half_t'(product_q[l][4*h+2]) + half_t'(product_q[l][4*h+3]));
-      end
-
-      // last level with the rounding constant
-      sum_q[l] <= sum_t'(half_q[l][0]) + sum_t'(half_q[l][1]) + ROUND;
-
-      // scale and saturate
       out_sample[l] <= saturate(sum_q[l] >>> SHIFT);
     end
   end

@@ -1,1 +1,2 @@
+rtl/interp/hbf_interp_lane.sv
 rtl/interp/hbf_interp.sv
