@@ -264,6 +264,81 @@ Interfaces between units
 Table writes are broadcast on ``hbf_ctl_if`` one word per cycle, with no
 backpressure, and each unit keeps its own copy of the tables it uses.
 
+Register boundary
+-----------------
+
+Every signal of an interface between units is driven from a register of its
+driving unit, except the signals below. These leave logic that follows the
+driver's last register, so a path through them has logic on both sides of
+the interface and its period is shared. The receiving side of each is given
+as register, where the signal enters a register with at most the enable and
+reset gating in front of it, or as logic. The same holds for the connections
+between the four parts of an engine, which run through the engine's own
+pipeline registers except where listed. Any new signal or change of driver
+must keep to this table, because the synthesis constraints of each unit are
+taken from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 25 25
+
+   * - Interface
+     - Signals with logic at the driver
+     - Driver
+     - Receiving side
+   * - ``hbf_sched_if``
+     - ``issue_frame_start``, ``issue_read``
+     - ``hbf_timebase``, decoded from its cycle counter
+     - register in the engine sequencer
+   * - ``hbf_sched_if``
+     - ``ring_write``, ``ring_read``
+     - ``hbf_timebase``, decoded from its cycle counter
+     - register in ``hbf_store`` (``ring_write``). No unit uses
+       ``ring_read``
+   * - ``hbf_ctl_if``
+     - ``loss_cycles``
+     - ``hbf_ctl``
+     - logic in ``hbf_ingress``
+   * - ``hbf_ctl_if``
+     - ``prep_valid``
+     - ``hbf_ctl``, the pending flag of the preparation pointer
+     - logic in ``hbf_geom``
+   * - ``hbf_evt_if``
+     - ``core_trigger``
+     - ``hbf_ingress``
+     - not used by ``hbf_ctl``
+   * - ``hbf_ring_if``, store to crossbar
+     - ``rsp_data``, ``rsp_status``
+     - ``hbf_store``, the bank read data selected after the RAM
+     - logic in ``hbf_xbar``
+   * - ``hbf_ring_if``, crossbar to engines
+     - ``committed_row``
+     - ``hbf_xbar``, which passes the register of ``hbf_store`` through
+     - logic in the engine sequencer
+   * - ``hbf_strm_if``, ``hbf_iq`` to ``hbf_out``
+     - ``valid``, ``data``
+     - ``hbf_iq``, the head of its output FIFO
+     - logic in ``hbf_out`` (``valid``), register (``data``)
+   * - ``hbf_strm_if``, ``hbf_iq`` to ``hbf_out``
+     - ``ready``
+     - ``hbf_out``, from its intake count
+     - logic in ``hbf_iq``
+   * - ``hbf_dly_if``
+     - ``seed_valid``, ``seed_block``, ``setup_valid``, ``setup``
+     - ``hbf_dly``, the entry of the buffer and slot asked for
+     - logic in the engine sequencer, and through the engine's selection
+       by slot, registers in ``hbf_apod`` (``in_center0``,
+       ``in_center_step``, ``in_half_step``)
+   * - engine sequencer inputs
+     - ``end_valid``, ``credit_drop``
+     - logic of the engine at its emit stage
+     - logic in the engine sequencer
+
+The ports of the block itself are timed by the constraints of the top.
+There, the AXI4-Lite ``arready``, ``awready`` and ``wready`` are driven by
+logic in ``hbf_ctl``, and the AXI4 ``wvalid``, ``wdata`` and ``wlast`` by
+logic in ``hbf_out``.
+
 Output stream
 -------------
 

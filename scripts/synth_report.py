@@ -57,6 +57,9 @@ def unit_figures(reports):
         paths.append(match.groups())
     if not any(path[0] == "clock" for path in paths):
         fail(f"no clock in the timing summary of {reports}")
+    if any(path[0] == "clock" and path[2] is not None for path in paths) and \
+            not any(path[0] == "unit" for path in paths):
+        fail(f"no unit paths in the timing summary of {reports}")
     return cells, area, macros, paths
 
 
