@@ -149,20 +149,19 @@ ORFS = TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK)
 
 # Bottom-up: every unit of hbf_top alone at full size, the engine through its
-# four parts, and each unit once however often it is instantiated. The flow's
-# slang frontend cannot black-box a module with interface ports, so the top and
-# the engine's own pipeline registers are not synthesized as such.
+# four parts, and each unit once however often it is instantiated, then the
+# top and the engines' own logic with every unit as a black box.
 # The units are listed roughly from the shortest run to the longest.
 SYNTH_UNITS := hbf_timebase hbf_engine_seq hbf_sum hbf_out hbf_interp hbf_apod hbf_ctl \
   hbf_ingress hbf_xbar hbf_iq hbf_store hbf_dly hbf_geom
 SYNTH_PARALLEL ?= 2
 
-.PHONY: synth
+.PHONY: synth synth-top
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	-$(MAKE) --no-print-directory -k -j$(SYNTH_PARALLEL) $(addprefix synth-unit-,$(SYNTH_UNITS))
-	python3 scripts/synth_report.py --units $(SYN_WORK) $(SYNTH_UNITS)
+	-$(MAKE) --no-print-directory -k -j$(SYNTH_PARALLEL) synth-top $(addprefix synth-unit-,$(SYNTH_UNITS))
+	python3 scripts/synth_report.py --units $(SYN_WORK) $(SYNTH_UNITS) hbf_top_shell
 
 # one unit alone at full size, such as synth-unit-hbf_iq
 synth-unit-%:
@@ -171,6 +170,24 @@ synth-unit-%:
 	$(ORFS) HBF_UNIT=$* run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) \
 		RUN_LOG_NAME_STEM=1_3_synth_timing
 	python3 scripts/synth_report.py $(SYN_WORK)/reports/asap7/$*/base
+
+# The top with the units black-boxed after elaboration, flat, timed by OpenSTA
+# alone because OpenROAD cannot link a cell without LEF. Each unit is modelled
+# by the port budgets of its own run.
+SHELL_ORFS = $(ORFS) DESIGN_NICKNAME=hbf_top_shell SYNTH_HIERARCHICAL=0 \
+	SYNTH_CANONICALIZE_TCL=$(abspath syn/blackbox_units.tcl)
+SHELL_DIR = asap7/hbf_top_shell/base
+
+synth-top:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	$(SHELL_ORFS) $(SYN_WORK)/results/$(SHELL_DIR)/1_2_yosys.v
+	mkdir -p $(SYN_WORK)/reports/$(SHELL_DIR)
+	RESULTS_DIR=$(SYN_WORK)/results/$(SHELL_DIR) REPORTS_DIR=$(SYN_WORK)/reports/$(SHELL_DIR) \
+		HBF_SYN_DIR=$(abspath syn) DESIGN_NAME=hbf_top SDC_FILE=$(abspath syn/constraint.sdc) \
+		LIB_FILES="$$($(SHELL_ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+		/usr/bin/time -f 'Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB.' \
+		sta -no_splash -exit $(abspath syn/shell_timing.tcl) > $(SYN_WORK)/logs/$(SHELL_DIR)/1_3_shell_timing.log 2>&1
+	python3 scripts/synth_report.py $(SYN_WORK)/reports/$(SHELL_DIR)
 
 # layout with the stock flow, unit by unit from the same config and SDC as
 # synth-unit-NAME, outside CI; SIZE=reduced builds a unit at the reduced size

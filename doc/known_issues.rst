@@ -249,10 +249,11 @@ Known defects
 Synthesis timing
 ----------------
 
-``make synth`` synthesizes every unit alone at full size (ASAP7, slow
-corner, 3,000 ps, before placement, data pins only). Every unit that
-finished meets 3,000 ps (see the synthesis page, "Results"). What the run
-does not time:
+``make synth`` synthesizes every unit alone at full size and the top with
+the units as black boxes (ASAP7, slow corner, 3,000 ps, before placement,
+data pins only), with port delays taken from the register boundary of each
+interface. Every unit with figures on this RTL meets 3,000 ps (see the
+synthesis page, "Results"). What is still open:
 
 .. list-table::
    :header-rows: 1
@@ -260,25 +261,19 @@ does not time:
 
    * - Part
      - Reason
-   * - the top level and the engine's own pipeline registers
-     - the slang frontend refuses a black box with interface ports, so
-       neither is synthesized with its units as black boxes. The top holds
-       wiring only. The whole engine takes about 110 minutes, and an earlier
-       run of it missed by 2,533 ps through one unbuffered tracker RAM
-       address net that has since been registered per lane
-   * - paths across a unit interface
-     - every port of a unit gets the same budget of 600 ps outside the unit,
-       because the specification does not state the register boundary of
-       each interface. A path with logic on both sides is timed in two
-       halves of 2,400 ps each, not as a whole
-   * - ``hbf_interp``, ``hbf_ctl``, ``hbf_ingress``, ``hbf_xbar``,
-       ``hbf_iq``, ``hbf_store``, ``hbf_dly``, ``hbf_geom``
-     - not finished in the first ``make synth`` run when its figures were
-       taken. ``hbf_interp`` (the selection of the coefficient set once per
-       engine included) and ``hbf_ctl`` were still in ABC after about 40
-       minutes on the shared machine. The earlier single-unit figures of
-       ``hbf_dly``, ``hbf_geom``, ``hbf_xbar`` and ``hbf_iq`` met
-       3,000 ps, ``hbf_geom`` before its pipelined preparation
+   * - ``hbf_ctl``
+     - does not synthesize. ``depth_table`` of ``hbf_ctl_span_limits``
+       (32 lines of 150 bits) is inferred as a memory of 4,800 bits, past
+       the flow's limit of 4,096 bits, and the flow stops before technology
+       mapping. ``make synth`` fails until it is packed or placed behind the
+       RAM wrapper. Its ABC run time is not known on this RTL
+   * - ``make synth`` as a whole
+     - not run from a clean clone on this RTL. The unit figures come from
+       single-unit runs (see the synthesis page, "Results")
+   * - the units' timing models in ``make synth-top``
+     - each black box carries the port budgets of its unit, not its own
+       timing. A path across an interface is covered only if both units
+       meet their budgets and the top meets the models
 
 Reduced size
 ------------
@@ -352,11 +347,10 @@ Not built
        signals inside it (verification page, "Continuous integration"), so
        the eight engines are still verilated and compiled one by one
    * - ``make synth``
-     - bottom-up, every unit alone at full size, two at a time. The first
-       complete run had finished ``hbf_timebase``, ``hbf_engine_seq``,
-       ``hbf_out``, ``hbf_sum`` and ``hbf_apod``, each meeting 3,000 ps, and
-       was still running the others (see "Synthesis timing"). The top and
-       the engine as a whole are not synthesized
+     - bottom-up, every unit alone at full size, two at a time, then the top
+       with the units as black boxes. It fails on ``hbf_ctl``, which does not
+       synthesize (see "Synthesis timing"), and has not been run from a
+       clean clone on this RTL
    * - ``make pnr``
      - lays out ``hbf_timebase``, ``hbf_engine_seq`` and ``hbf_apod`` at full
        size and ``hbf_sum`` at the reduced size. Only ``hbf_engine_seq`` has a

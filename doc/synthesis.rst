@@ -13,22 +13,34 @@ synthesized alone with ``make synth-unit-NAME`` and ``syn/unit.sdc``, and
 timed at the slow corner at 3,000 ps with ``syn/synth_timing.tcl``. A unit
 that is instantiated several times, such as the engine, is synthesized once.
 The engine is synthesized through its four parts (``hbf_engine_seq``,
-``hbf_dly``, ``hbf_apod`` and ``hbf_interp``), because a run of the whole
-engine takes about 110 minutes. The runs are independent, and
-``SYNTH_PARALLEL`` of them (2 by default) run side by side. The flow itself
-runs serially inside each, because make runs the flow's two-target synthesis
-rule twice when the two share job slots. ``scripts/synth_report.py`` then
-prints one row per unit (cells, area, macros, worst setup slack with the
-worst path's start and end, run time and peak memory) and fails on a missing
+``hbf_dly``, ``hbf_apod`` and ``hbf_interp``). ``make synth-top`` then
+synthesizes the top with every unit as a black box, which leaves the top's
+wiring and the engines' own logic between their parts (``hbf_engine_delay``,
+the tag pipeline and the slot selection), and times it against the units'
+port budgets. The runs are independent, and ``SYNTH_PARALLEL`` of them (2 by
+default) run side by side. The flow itself runs serially inside each,
+because make runs the flow's two-target synthesis rule twice when the two
+share job slots. ``scripts/synth_report.py`` then prints one row per unit and
+one for the top (cells, area, macros, worst setup slack with the worst
+path's start and end, run time and peak memory) and fails on a missing
 report, an unparsed line or negative slack. A unit that does not finish
 leaves no report, so it fails the run.
 
-The top level is not synthesized with the units as black boxes, because the
-slang frontend refuses a black box with interface ports ("interface port on
-blackbox instance unsupported"). ``hbf_top`` holds no logic of its own beyond
-the wiring of its flat ports to the interfaces. The engine's own pipeline
-registers between its parts (``hbf_engine_delay`` and the registered
-schedule and commands) are not synthesized for the same reason.
+The slang frontend refuses a black box with interface ports ("interface port
+on blackbox instance unsupported"), so ``make synth-top`` lets slang
+elaborate the whole design, where every interface becomes flat ports, and
+``syn/blackbox_units.tcl`` turns the unit modules into black boxes
+afterwards. It runs in the canonicalization step of the flow through
+``SYNTH_CANONICALIZE_TCL``, and also writes the port declarations of the
+black boxes. The top is synthesized flat (``SYNTH_HIERARCHICAL=0``), because
+the flow's hierarchy pass refuses a black box without a cost. OpenROAD cannot
+link a cell that has no LEF, so ``syn/shell_timing.tcl`` times the netlist in
+OpenSTA alone. It first writes a liberty cell for every black box, whose
+arcs carry the port budgets of ``syn/unit.sdc``. An input of a unit must be
+reached by the input delay that the unit's own run assumed, and an output
+of a unit is reached when the unit's output delay leaves the rest of the
+period. A direct wire between two units therefore has a slack of exactly
+zero, and a negative slack there means that the two units' budgets disagree.
 
 Unit ports take the interfaces' default parameters, so some port widths
 differ from the unit's use in ``hbf_top``. The reduced size is selected by
@@ -146,87 +158,111 @@ The exceptions and their reasons are:
 A unit synthesized or laid out alone is constrained by ``syn/unit.sdc``.
 Its ports are timed against ``core_clk``, and ``hbf_ingress`` also gets the
 AFE frame clocks, port delays and exceptions of the top from
-``syn/afe.sdc``, which both SDC files read. The neighbours of a unit hang on
-the same balanced clock tree, so they launch and capture about one tree
-insertion delay after the ideal edge. The minimum delays carry that budget
-(200 ps), or every registered input of a unit fails hold once its own clock
-tree is built. Before the tree is built, the synthesis timing checks setup
-only.
+``syn/afe.sdc``, which both SDC files read. The maximum delay of each port
+follows the register boundary of its signal (see the block design,
+"Register boundary"), which ``syn/boundary.tcl`` lists per unit. A side that
+registers the signal needs 600 ps and leaves the rest of the period to the
+other side, and a signal with logic on both sides gives each side half the
+period. ``syn/unit.sdc`` stops with an error if a listed port is missing.
 
 .. list-table::
    :header-rows: 1
 
-   * - Ports of a unit alone
-     - Reference
-     - Maximum
-     - Minimum
-   * - core inputs
-     - ``core_clk``
+   * - Port of a unit alone
+     - Maximum delay
+   * - input from a register of the neighbour, and any input not listed
      - 600 ps
-     - 250 ps (insertion budget plus 50 ps)
-   * - core outputs
-     - ``core_clk``
+   * - input from logic of the neighbour, into a register of this unit
+     - 2,400 ps
+   * - input from logic of the neighbour, into logic of this unit
+     - 1,500 ps
+   * - output from a register, and any output not listed
+     - 2,400 ps
+   * - output from logic, into a register of the neighbour
      - 600 ps
-     - -150 ps (50 ps less the insertion budget)
+   * - output from logic, into logic of the neighbour
+     - 1,500 ps
+   * - AXI4-Lite and AXI4 ports and ``irq`` of the block
+     - 600 ps, as at the top
 
-Every port of a unit gets the same budget. The specification does not yet
-state the register boundary of each unit interface, so a path with logic on
-both sides of an interface is timed on each side against 2,400 ps and not
-as a whole.
+The neighbours of a unit hang on the same balanced clock tree, so they
+launch and capture about one tree insertion delay after the ideal edge.
+Every port therefore keeps its own minimum delay with that budget (200 ps):
+250 ps on inputs (the budget plus 50 ps) and -150 ps on outputs (50 ps less
+the budget), or every registered input of a unit fails hold once its own
+clock tree is built. Before the tree is built, the synthesis timing checks
+setup only.
+
+Because a registered output is given only 600 ps, the worst path of a unit
+whose logic is short is often the path from its output register to the
+port.
 
 Results
 -------
 
-``make synth`` was run in a clean clone of this tree on the shared
-development machine (8 cores, load average about 30), two units at a time.
-The units below finished and meet 3,000 ps at the slow corner (WC) before
-placement, data pins only. Run time and peak memory are summed and taken
-over the flow's synthesis steps and the timing step of each unit.
+``make synth`` has not been run as a whole on this RTL. The figures below
+come from ``make synth-unit-NAME`` runs on this RTL, on the shared
+development machine at a load average of about 30. The netlists of
+``hbf_timebase``, ``hbf_engine_seq``, ``hbf_apod``, ``hbf_out`` and
+``hbf_sum`` were made before the port budgets changed and were timed again
+with the timing step of the same target and the present ``syn/unit.sdc``.
+The flow's synthesis takes only the clock period from the SDC, so a new run
+gives the same netlist. Every unit below meets 3,000 ps at the slow corner
+(WC) before placement, data pins only.
 
 .. list-table::
    :header-rows: 1
+   :widths: 16 10 10 18 46
 
    * - Unit
      - Cells
      - Area (um2)
      - Macros
      - Worst setup slack, path
-     - Run time, peak memory
    * - ``hbf_timebase``
      - 73
      - 11.0
      - none
-     - +2,142.8 ps, ``ring_cycle`` to the ``sched.ring_write`` output
-       (5 cells)
-     - 1.1 min, 0.3 GB
+     - +463.3 ps, ``issue_cycle`` to the ``sched.issue_k`` output
+       (2 cells)
    * - ``hbf_engine_seq``
-     - 4,145
-     - 508.6
+     - 4,522
+     - 571.2
      - none
-     - +1,554.0 ps, the ``setup`` input to the bound register ``bound_2``
-       (20 cells)
-     - 2.4 min, 0.3 GB
+     - +492.8 ps, the ``eng_ctx`` register to its output (1 cell)
+   * - ``hbf_apod``
+     - 32,353
+     - 9,621.0
+     - 16 ``fakeram7_256x32``
+     - +502.0 ps, the last ``valid_q`` register to ``out_valid`` (1 cell)
    * - ``hbf_out``
      - 48,474
      - 12,981.5
      - 24 ``fakeregfile_64x64``, 4 ``fakeregfile_128x64``
-     - +1,297.2 ps, the line stride in ``ctl.glb`` to the line offset product
-       of ``u_xfer/u_guard`` (25 cells)
-     - 11.8 min, 0.4 GB
+     - +493.4 ps, the descriptor write index register of ``u_intake`` to
+       ``ctl.out_desc_write_index`` (1 cell)
    * - ``hbf_sum``
      - 60,000
      - 9,101.3
      - none
-     - +1,558.9 ps, the event shift in ``ctl.ctx_cfg`` to the rounding
-       register of an engine (19 cells)
-     - 18.2 min, 0.4 GB
+     - +464.3 ps, the stream data register of ``u_merge`` to ``strm.data``
+       (2 cells)
 
-The run had not finished the other units when these figures were taken.
-``hbf_interp`` and ``hbf_ctl`` were in the flow's technology mapping (ABC)
-after about 40 minutes, ``hbf_ctl`` on the unrolled CORDIC of its copy of
-the line unit, and ``hbf_ingress``, ``hbf_xbar``, ``hbf_iq``, ``hbf_store``,
-``hbf_dly`` and ``hbf_geom`` had not started. Earlier runs of single units
-at full size, on the RTL of their time:
+In every unit above the worst path is an output register driving its port
+against the 600 ps left by the neighbour. The worst paths into logic are
++1,161.5 ps in ``hbf_apod`` (``ctl.tbl_valid`` to the enable of a window
+macro, 6 cells), +1,297.2 ps in ``hbf_out`` (the line stride in ``ctl.glb``
+to the line offset product of ``u_xfer/u_guard``, 25 cells) and +1,558.9 ps
+in ``hbf_sum`` (the event shift in ``ctl.ctx_cfg`` to the rounding register
+of an engine, 19 cells), as before the change of budgets. ``hbf_out``
+receives ``strm.data`` from logic of ``hbf_iq`` and leaves it 600 ps, and
+meets that by +526.6 ps.
+
+``hbf_ctl`` does not synthesize on this RTL. The flow stops before
+technology mapping because ``depth_table`` of ``hbf_ctl_span_limits`` is
+inferred as a memory of 4,800 bits (32 lines of 150 bits), past its limit
+of 4,096 bits. Earlier runs of single units at full size, on the RTL of
+their time and with the earlier uniform budget of 600 ps per port:
 
 .. list-table::
    :header-rows: 1
