@@ -174,9 +174,10 @@ synth-unit-%:
 # The top with the units black-boxed after elaboration, flat, timed by OpenSTA
 # alone because OpenROAD cannot link a cell without LEF. Each unit is modelled
 # by the port budgets of its own run.
-SHELL_ORFS = $(ORFS) DESIGN_NICKNAME=hbf_top_shell SYNTH_HIERARCHICAL=0 \
-	SYNTH_CANONICALIZE_TCL=$(abspath syn/blackbox_units.tcl)
-SHELL_DIR = asap7/hbf_top_shell/base
+SHELL_NICKNAME = hbf_top_shell$(if $(filter reduced,$(SIZE)),_reduced)
+SHELL_ORFS = $(ORFS) DESIGN_NICKNAME=$(SHELL_NICKNAME) HBF_REDUCED_DEFINES="$(PNR_DEFINES_$(SIZE))" \
+	SYNTH_HIERARCHICAL=0 SYNTH_CANONICALIZE_TCL=$(abspath syn/blackbox_units.tcl)
+SHELL_DIR = asap7/$(SHELL_NICKNAME)/base
 
 synth-top:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }

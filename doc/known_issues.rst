@@ -267,6 +267,13 @@ synthesis page, "Results"). What is still open:
        the flow's limit of 4,096 bits, and the flow stops before technology
        mapping. ``make synth`` fails until it is packed or placed behind the
        RAM wrapper. Its ABC run time is not known on this RTL
+   * - ``hbf_interp``
+     - no figures on this RTL. Its sixteen lanes are now modules of their
+       own (``hbf_interp_lane``, 26,521 generic gates each before
+       technology mapping), so ABC maps one lane at a time instead of one
+       module of the whole unit. On the shared machine at a load average of
+       35 to 43, ABC took about 11 minutes per lane, and the run was stopped
+       in the second lane. A run at that load would take about three hours
    * - ``make synth`` as a whole
      - not run from a clean clone on this RTL. The unit figures come from
        single-unit runs (see the synthesis page, "Results")

@@ -36,11 +36,14 @@ black boxes. The top is synthesized flat (``SYNTH_HIERARCHICAL=0``), because
 the flow's hierarchy pass refuses a black box without a cost. OpenROAD cannot
 link a cell that has no LEF, so ``syn/shell_timing.tcl`` times the netlist in
 OpenSTA alone. It first writes a liberty cell for every black box, whose
-arcs carry the port budgets of ``syn/unit.sdc``. An input of a unit must be
+arcs carry the same port budgets as ``syn/unit.sdc``, from
+``syn/boundary.tcl``. An input of a unit must be
 reached by the input delay that the unit's own run assumed, and an output
 of a unit is reached when the unit's output delay leaves the rest of the
 period. A direct wire between two units therefore has a slack of exactly
 zero, and a negative slack there means that the two units' budgets disagree.
+``make synth-top SIZE=reduced`` builds the top at the reduced size, with two
+engines.
 
 Unit ports take the interfaces' default parameters, so some port widths
 differ from the unit's use in ``hbf_top``. The reduced size is selected by
