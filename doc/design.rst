@@ -294,7 +294,7 @@ taken from it.
      - ``ring_write``, ``ring_read``
      - ``hbf_timebase``, decoded from its cycle counter
      - register in ``hbf_store`` (``ring_write``). No unit uses
-       ``ring_read``
+       ``ring_read``, and ``hbf_xbar`` does not use ``ring_write``
    * - ``hbf_ctl_if``
      - ``loss_cycles``
      - ``hbf_ctl``
@@ -306,7 +306,7 @@ taken from it.
    * - ``hbf_evt_if``
      - ``core_trigger``
      - ``hbf_ingress``
-     - not used by ``hbf_ctl``
+     - ``hbf_ctl``, which does not use it
    * - ``hbf_ring_if``, store to crossbar
      - ``rsp_data``, ``rsp_status``
      - ``hbf_store``, the bank read data selected after the RAM

@@ -18,17 +18,21 @@ set boundary {
   hbf_ctl {
     ctl.loss_cycles logic logic
     ctl.prep_valid logic logic
+    evt.core_trigger register logic
   }
   hbf_ingress {
     ctl.loss_cycles logic logic
     evt.core_trigger logic register
   }
   hbf_store {
+    sched.ring_read register logic
     sched.ring_write register logic
     ring.rsp_data logic logic
     ring.rsp_status logic logic
   }
   hbf_xbar {
+    sched.ring_read register logic
+    sched.ring_write register logic
     group.rsp_data logic logic
     group.rsp_status logic logic
     engine.committed_row logic logic
