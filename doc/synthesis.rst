@@ -261,8 +261,9 @@ of an engine, 19 cells), as before the change of budgets. ``hbf_out``
 receives ``strm.data`` from logic of ``hbf_iq`` and leaves it 600 ps, and
 meets that by +526.6 ps.
 
-``make synth-top SIZE=reduced`` (two engines) gives 85,275 cells and
-14,046.7 um2 besides the black boxes, and meets 3,000 ps. Its worst slack is
+``make synth-top SIZE=reduced`` (two engines) gives 85,275 cells, the 17
+black boxes included, and 14,046.7 um2 without them, and meets 3,000 ps. Its
+worst slack is
 0.0 ps, on the direct wires between units, whose budgets add up to the
 period exactly (the first was ``irq`` from ``hbf_ctl`` to the port). The
 engines' own logic has its worst paths in the product of an interpolator
