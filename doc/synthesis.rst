@@ -263,9 +263,8 @@ meets that by +526.6 ps.
 
 ``make synth-top SIZE=reduced`` (two engines) gives 85,275 cells, the 17
 black boxes included, and 14,046.7 um2 without them, and meets 3,000 ps. Its
-worst slack is
-0.0 ps, on the direct wires between units, whose budgets add up to the
-period exactly (the first was ``irq`` from ``hbf_ctl`` to the port). The
+worst slack is 0.0 ps, on the direct wires between units, whose budgets
+add up to the period exactly (the first was ``irq`` from ``hbf_ctl`` to the port). The
 engines' own logic has its worst paths in the product of an interpolator
 sample and its weight, +1,034.2 ps from ``u_interp/out_sample`` to the
 ``product`` register (30 cells), and in the slot selection of the line
