@@ -263,19 +263,19 @@ meets that by +526.6 ps.
 
 ``make synth-top SIZE=reduced`` (two engines) gives 85,275 cells, the 17
 black boxes included, and 14,046.7 um2 without them, and meets 3,000 ps. Its
-worst slack is 0.0 ps, on the direct wires between units, whose budgets
-add up to the period exactly (the first was ``irq`` from ``hbf_ctl`` to the port). The
-engines' own logic has its worst paths in the product of an interpolator
-sample and its weight, +1,034.2 ps from ``u_interp/out_sample`` to the
-``product`` register (30 cells), and in the slot selection of the line
-setup, +719.9 ps from ``u_dly/dly.setup`` to ``u_apod/in_center0`` and
+worst slack is 0.0 ps, on the direct wires between units, whose budgets add
+up to the period exactly (the first was ``irq`` from ``hbf_ctl`` to the
+port). The engines' own logic has its worst paths in the product of an
+interpolator sample and its weight, +1,034.2 ps from ``u_interp/out_sample``
+to the ``product`` register (30 cells), and in the slot selection of the
+line setup, +719.9 ps from ``u_dly/dly.setup`` to ``u_apod/in_center0`` and
 ``in_half_step`` (6 cells). The first run of this target found four inputs
 that their units do not use, fed by logic of ``hbf_timebase`` and
 ``hbf_ingress``, whose budgets disagreed by 1,800 ps. They are listed in
 ``syn/boundary.tcl`` since. At full size, ABC was given 350,149 generic
 gates in one module, because the top is flat and holds the product
-multipliers of all eight engines, and that run was stopped after about
-20 minutes at a load average of about 40.
+multipliers of all eight engines, and that run was stopped after about 20
+minutes at a load average of about 40.
 
 ``hbf_ctl`` does not synthesize on this RTL. The flow stops before
 technology mapping because ``depth_table`` of ``hbf_ctl_span_limits`` is
