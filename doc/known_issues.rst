@@ -274,6 +274,11 @@ synthesis page, "Results"). What is still open:
        module of the whole unit. On the shared machine at a load average of
        35 to 43, ABC took about 11 minutes per lane, and the run was stopped
        in the second lane. A run at that load would take about three hours
+   * - ``make synth-top`` at full size
+     - not finished. The flat top holds the product multipliers of all
+       eight engines, and ABC was given 350,149 generic gates in one module.
+       The run was stopped after about 20 minutes at a load average of about
+       40. The reduced size (two engines) meets 3,000 ps
    * - ``make synth`` as a whole
      - not run from a clean clone on this RTL. The unit figures come from
        single-unit runs (see the synthesis page, "Results")
