@@ -277,6 +277,11 @@ gates in one module, because the top is flat and holds the product
 multipliers of all eight engines, and that run was stopped after about 20
 minutes at a load average of about 40.
 
+``hbf_interp`` has no figures on this RTL. Its lanes are modules of their
+own (``hbf_interp_lane``), so that ABC maps sixteen netlists of 26,521
+generic gates each instead of one of the whole unit, but at a load average
+of about 40 each lane took about 11 minutes and the run was stopped.
+
 ``hbf_ctl`` does not synthesize on this RTL. The flow stops before
 technology mapping because ``depth_table`` of ``hbf_ctl_span_limits`` is
 inferred as a memory of 4,800 bits (32 lines of 150 bits), past its limit
