@@ -162,7 +162,7 @@ module hbf_ctl_span_limits
 
   // special checkpoints of every line
   logic [SPECIALS-1:0] valid_table[MAX_LINES];
-  depth_t depth_table[MAX_LINES][SPECIALS];
+  depth_t kind_depth[SPECIALS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -188,17 +188,29 @@ module hbf_ctl_span_limits
         end
       end
     end
-    if (line_write) begin
-      depth_table[line_index][FOCAL_BEFORE] <= line_const.focal_sample - 1'b1;
-      depth_table[line_index][FOCAL_AFTER] <= line_const.focal_sample;
+  end
+
+  // Each kind has a table of its own, so that no table passes the flow's
+  // memory limit at 32 lines.
+  for (genvar k = 0; k < SPECIALS; k++) begin : g_depth_table
+    depth_t depth_table[MAX_LINES];
+
+    always_ff @(posedge clk) begin
+      if (k >= CROSSINGS) begin
+        if (line_write) begin
+          depth_table[line_index] <= (k == FOCAL_BEFORE) ? line_const.focal_sample - 1'b1
+                                                         : line_const.focal_sample;
+        end
+      end else if (div_done[0]) begin
+        depth_table[div_line] <= depth_t'(quotient[k]);
+      end
     end
-    if (div_done[0]) begin
-      for (int k = 0; k < CROSSINGS; k++) depth_table[div_line][k] <= depth_t'(quotient[k]);
-    end
+
+    assign kind_depth[k] = depth_table[special_line];
   end
 
   assign crossing_busy = div_active || go;
   assign special_valid = valid_table[special_line][special_kind];
-  assign special_depth = depth_table[special_line][special_kind];
+  assign special_depth = kind_depth[special_kind];
 
 endmodule
