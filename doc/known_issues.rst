@@ -156,38 +156,38 @@ Known defects
    * - Defect
      - Effect
    * - directivity in the delay-span rule
-     - the checker counts every channel inside the aperture as weighted, so
-       it can refuse an event whose weighted channels fit the ring (a phased
-       line steered beyond the directivity cutoff)
+     - the register manual now specifies the delay-span rule over the lanes
+       that the directivity cutoff weights, found with the lanes' own
+       fixed-point test (Delay-span rule, Stations), and the engine-lag rule
+       counts the readiness lead of the lanes it removes. ``make -C dv/model
+       span`` shows in C that two phased lines steered past the cutoff, which
+       the present rule refuses at 2,233 rows, are accepted at 119 rows with
+       an exact span of 77. The RTL and the register-level checker of the
+       model do not yet apply the new rule, so they still refuse such events
    * - engine rate within an event
-     - the trigger spacing now includes the engine time of each event, so
-       the engines no longer fall further behind with every event. Within
-       one event they still form one line-sample per frame however few rows
-       it reads (1,024 samples read 583 rows in ``fnum4``). An event whose
-       windows advance by fewer rows per sample than ``ceil(lines /
-       ENGINES) * fs_khz / 40,984``, over more samples than the ring margin
-       covers, reads windows that the ring has overwritten, and the checker
-       does not bound that lag. The store blocks those windows and the
-       lines carry the overrun flag. Line 0 of ``span_moving`` (16,384
-       samples at 39,727 kHz) gains about 0.25 rows of lag per depth
-       sample, and its windows are overwritten from depth 14,541 on
+     - the register manual now specifies the engine-lag rule (code 11),
+       which refuses an event whose windows an engine at its full rate,
+       delayed only by waits for data, would read after the ring overwrote
+       them, and gives the trigger spacing that its start assumes. ``make -C
+       dv/model span`` shows in C that the rule is never below the exact
+       schedule over 1,698 events at both sizes and accepts no event whose
+       exact windows would be overwritten. ``span_moving`` at 39,727 kHz
+       breaks both rules (lag 4,523 rows), and 38,414 kHz is the highest rate
+       accepted. The RTL does not yet apply the rule, so an event such as
+       ``span_moving`` is still accepted, and its lines carry the overrun flag
+       from depth 14,541 on, where the store blocks the windows
    * - delay-span rule between checkpoints
-     - the rule evaluates the span at its checkpoints only, and between them
-       the span of the lanes can exceed it (see the register manual,
-       Delay-span rule, Bound between checkpoints), so the checker can accept
-       an event whose span is a few rows above 2,048. ``make -C dv/model
-       span`` finds the rule one row below the exact span in 8 of its 96
-       events, all of 512 samples, and at most 90 rows above it, and fails
-       for that reason. Over 1,600 random single-line events the model's rule
-       was below the exact span in about 30% of them, by up to 8 rows (convex
-       plane wave, 38,578 kHz, 4,276 samples, ``steer0`` -2,692,
-       ``line_pos0`` 16,353, f-number code 30: rule 268, exact 276 from
-       depth 1,604). A 7-line linear focused event (focus at ``tx_source_x``
-       128,000, ``tx_source_z`` 367,750, 40 MS/s, 3,636 samples,
-       ``line_pos0`` 12,544, ``steer0`` -8,280, ``steer_step`` 2,760,
-       f-number code 26) is accepted at 2,048 rows while its exact span is
-       2,049 at depth 1,579. The ring holds 4,080 rows at full size, so none
-       of these windows is overwritten
+     - the register manual now specifies the rule as a bound over every depth,
+       from the chords of the delays between checkpoints and bounds on their
+       curvature (Delay-span rule, Bound between checkpoints). ``make -C
+       dv/model span`` shows in C that it is never below the exact span over
+       the 96 geometry-sweep events, 1,600 random events at both sizes and
+       the quoted cases, at most SWEEP_SPAN rows above it over the sweep. The
+       7-line linear focused event that the present rule accepts at 2,048 rows
+       (exact span 2,049 at depth 1,579) is refused. The RTL does not yet
+       apply the new rule, so it can still accept an event whose span is a
+       few rows above 2,048. The ring holds 4,080 rows at full size, so none
+       of those windows is overwritten
    * - reset handshake of an AFE FIFO
      - an AFE domain reset alone drops its ready level for ``SYNC_STAGES +
        1`` frame edges and then runs again without waiting for the core's

@@ -300,21 +300,26 @@ that cycle's write, which covers up to 8 more rows. The banks hold ``16 * BANK_W
 counts 16 of them as never readable, so ``RING_DEPTH`` is 4,080 (1,008 at the
 reduced size).
 
-The reduced size is built for layout and for tests at that size only. The
-delay-span rule of the configuration checker is the full-size limit of 2,048
-samples at both sizes, so the checker accepts events that the reduced ring
-cannot hold. A window is read at most ``span + entry_step + focal_jump + 21``
-rows behind ``W`` while the engine keeps up with the rows, where ``span`` is
-the delay span with the 8 taps. The 21 rows are 5 rows by which the readiness
-bound can lead the largest window end, 8 rows of a batch committed before
-the frame starts and 8 rows of a batch committed between the frame start and
-its request. At the reduced size an event must therefore keep
-``span + entry_step + focal_jump`` within ``RING_DEPTH - 64`` (944 rows), and
-the 43 rows left cover engine lag from output backpressure and event changes.
-An event beyond that limit runs, and lines whose windows have been
-overwritten are flagged overrun. The tests of the delay-span rule
-(``span_limit`` and ``ring_span``) run at full size only. ``CONFIG`` reports
-``GROUPS`` and ``ENGINES``, from which software tells the two builds apart.
+The reduced size is built for layout and for tests at that size only. A
+window is read at most ``lag + entry_step + 24`` rows behind ``W``, where
+``lag`` is the figure of the engine-lag rule of the configuration checker
+(Registers and event sequencing, Engine-lag rule). While the engine keeps up
+with the rows, ``lag`` is the span from the weighted window starts to the
+window ends of every lane inside the aperture, the lanes that the
+directivity cutoff removes included, because the readiness bound counts
+them. The 24 rows are 5 rows by which the readiness bound can lead the
+largest counted window end, 8 rows of a batch committed before the frame
+starts, 8 rows of a batch committed between the frame start and its request,
+and 3 rows for the spread of one depth sample over the frames of its lines.
+The checker refuses an event for which this distance can exceed
+``RING_DEPTH``, so at the reduced size it refuses events whose delay span is
+within 2,048 rows but whose windows the 1,008-row ring cannot hold. The rule
+assumes that result credits never hold the engine, and engine lag from output
+backpressure is not bounded by it. An event that is held longer runs, and
+lines whose windows have been overwritten are flagged overrun. The tests of
+the delay-span rule (``span_limit`` and ``ring_span``) run at full size only.
+``CONFIG`` reports ``GROUPS`` and ``ENGINES``, from which software tells the
+two builds apart.
 
 The store keeps the committed row ``W``, the number of rows written since the
 last core reset (modulo 2\ :sup:`ROW_W`), and the number of valid rows
@@ -346,8 +351,8 @@ plus ``BANK_WORDS`` if the result is negative, and one word further, modulo
      - at most 67 cycles, because a row that is in the buffer in the take
        cycle joins that batch
    * - ring margin over the 2,048-sample span
-     - 2,032 rows (51 us at 40 MS/s) for the readiness lag and engine
-       backpressure
+     - 2,032 rows (51 us at 40 MS/s) for the readiness lead, engine lag within
+       an event and engine backpressure
    * - block buffer
      - 16 rows of 128 channels, 28,672 flip-flops
    * - bank macros

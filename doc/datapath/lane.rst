@@ -144,8 +144,11 @@ several elements in one depth step near a convex array. A convex probe of
 0 needs a window end of 268 at depth 39, where a bound taken over the
 weighted lanes alone gives 265 with a reference three frames old. The price
 is a bound that can lead the largest weighted window end by the delay spread
-of the lanes inside the aperture that the directivity cutoff removes, and the
-ring must hold that lead on top of the delay span.
+of the lanes inside the aperture that the directivity cutoff removes. The
+delay-span rule of the configuration checker counts only weighted lanes, so
+the ring must hold that lead on top of the delay span, and the engine-lag
+rule of the checker counts it (Registers and event sequencing, Engine-lag
+rule).
 
 ``first_bound``, ``entry_step``, ``focal_sample`` and ``focal_jump`` come from
 the slot's line setup (``line_setup_t``) in ``hbf_dly_if.setup[c mod 2][s]``,

@@ -615,13 +615,13 @@ taken at that moment. A swap request while either bit is set is ignored.
 The checker walks the shadow copy twice. The first walk tests the length and
 then reads words 0, 1 and 2 of entries 0 to ``SEQ_LEN - 1`` in order, applying
 rules 1 to 9 below. It stops at the first entry that breaks one of them. The
-second walk applies the delay-span rule (code 10) to every entry before that
-one, or to every entry when the first walk found none, in increasing order,
-and stops at the first entry that breaks it. The swap is refused with the
-index of the lowest entry that breaks a rule and the lowest reason code that
-applies to that entry. Otherwise it is accepted. The first walk takes
-``3 * SEQ_LEN + 8`` cycles, and the second walk's time is given under
-`Delay-span rule`_.
+second walk applies the delay-span rule (code 10) and the engine-lag rule
+(code 11) to every entry before that one, or to every entry when the first
+walk found none, in increasing order, and stops at the first entry that
+breaks either. The swap is refused with the index of the lowest entry that
+breaks a rule and the lowest reason code that applies to that entry.
+Otherwise it is accepted. The first walk takes ``3 * SEQ_LEN + 8`` cycles,
+and the second walk's time is given under `Walk time`_.
 
 .. list-table::
    :header-rows: 1
@@ -659,7 +659,12 @@ applies to that entry. Otherwise it is accepted. The first walk takes
      - ``tx_mode`` is 3
    * - 10
      - ``SPAN``
-     - the delay span of the event exceeds 2,048 samples at a checkpoint
+     - the bound on the delay span of the event exceeds 2,048 samples
+       (`Delay-span rule`_)
+   * - 11
+     - ``LAG``
+     - an engine at its full rate can fall so far behind the ring that a
+       window is overwritten before it is read (`Engine-lag rule`_)
 
 The rate limit is the engines' frame rate, f_core x 64/65 / 8 with f_core = 333
 MHz, in kHz and rounded down. It is the same at both sizes, because a frame is
@@ -681,9 +686,9 @@ the second walk is reported in ``CHECK_SPAN``.
    * - 0x0078
      - ``CHECK_SPAN``
      - 15:0
-     - largest ``span(n)`` of the last request, over every checkpoint the
-       second walk evaluated up to and including the one at which it stopped,
-       saturated to 65535, or 0 when no checkpoint had a weighted line
+     - largest ``span(n)`` of the last request, over every interval end the
+       second walk evaluated up to and including the interval at which it
+       stopped, saturated to 65535, or 0 when no interval had a weighted line
    * -
      -
      - 21:16
@@ -699,17 +704,18 @@ Delay-span rule
 
 Every ring holds 2,048 samples of delay span plus a margin, so every window
 that the lanes of one event read at one depth sample must lie within 2,048
-rows. The checker measures that span with its own fixed-point geometry. It
-uses the event's words 0 to 9, the probe table and the element positions of
-the event's probe, and these tables must not be written while
-``SWAP_STATUS.checking`` is set. The checker keeps its own copy of them from
-the table broadcast. A reset returns its probe table to kind linear, 2
-elements, pitch 1 and radius 0, as in ``hbf_geom``, so both tables must be
-written again before the next request. The verdict is specified for entries within
-the limits of the delay computation (Delay computation, Limits) and for
-element tables that follow the probe kind, that is, linear and phased elements
-all at the ``z`` of element 0 and convex elements on the probe's circle. For
-other entries it is not specified.
+rows. The checker bounds that span from above with its own fixed-point
+geometry. It uses the event's words 0 to 9, the probe table and the element
+positions and normals of the event's probe, and these tables must not be
+written while ``SWAP_STATUS.checking`` is set. The checker keeps its own copy
+of them from the table broadcast. A reset returns its probe table to kind
+linear, 2 elements, pitch 1 and radius 0, as in ``hbf_geom``, so both tables
+must be written again before the next request. The verdict is specified for
+entries within the limits of the delay computation (Delay computation,
+Limits) and for element tables that follow the probe kind, that is, linear
+and phased elements all at the ``z`` of element 0 with the normal (0, 1), and
+convex elements on the probe's circle with radial normals. For other entries
+it is not specified.
 
 The notation is that of the delay computation and of the lane pages: ``>>`` is
 an arithmetic shift right, ``isqrt(x)`` is the largest integer whose square
@@ -722,68 +728,39 @@ as 128, ``Ex(i)`` and ``Ez(i)`` are the scaled element positions, ``Cz`` is
 ``X(-radius)`` and ``Tx``, ``Sx`` and ``Sz`` are the scaled transmit origin and
 virtual source (Delay computation, Event constants and Transmit). Every line
 ``l`` of the event has the origin ``Ox``, ``Oz``, the direction ``dx``,
-``dz`` and ``focal_sample`` of the delay computation, and ``ap_center0``,
-``ap_center_step`` and ``ap_half_step`` of its line setup. ``N`` is
-``samples``.
+``dz``, ``n2 = dx^2 + dz^2`` and ``focal_sample`` of the delay computation,
+and ``ap_center0``, ``ap_center_step`` and ``ap_half_step`` of its line setup.
+``N`` is ``samples``.
 
 Checkpoints
 ^^^^^^^^^^^
 
-The span is evaluated at every depth ``n < N`` of this list.
+The checker evaluates every line of the event at the depths below that lie in
+``0 <= n < N``, sorted and each taken once.
 
 * ``n = 256 k`` for ``k = 0, 1, ...``, and ``n = N - 1``.
-* The depth at which the aperture half-width reaches half the array,
-  ``n_half = ceil(E * 2^23 / ap_half_step)``, if ``ap_half_step > 0``.
-* For every line, the depths at which an end of its aperture reaches an
-  array end, with ``C0 = ap_center0 * 2^8``, ``cs = ap_center_step``, ``hs =
-  ap_half_step`` and ``top = (E - 1) * 2^24``. Each end is taken first while
-  the half-width grows and then at its limit of ``E * 2^23``:
+* ``n = 4 k^2`` for ``k = 1`` to ``32``. These are denser near the array,
+  where the distances curve most.
+* ``n_a - 1``, ``n_a``, ``n_half - 1`` and ``n_half``, with ``n_a =
+  ceil(2^23 / ap_half_step)`` and ``n_half = ceil(E * 2^23 / ap_half_step)``,
+  if ``ap_half_step > 0``. The half-width of the aperture is held at half an
+  element below ``n_a`` and at half the array from ``n_half`` on.
+* For every line of a focused event with ``0 < focal_sample < N``,
+  ``focal_sample - 1`` and ``focal_sample``, the two sides of the focal
+  crossing.
 
-  .. list-table::
-     :header-rows: 1
+Two neighbouring checkpoints ``n0 < n1`` bound an interval of ``h = n1 - n0``
+samples. An entry with ``N = 1`` has the single interval ``n0 = n1 = 0``. The
+span is bounded over every interval, ends included, so every depth of the
+event is covered.
 
-     * - End
-       - Start ``X0``
-       - Rate ``R``
-     * - low, growing
-       - ``C0``
-       - ``cs - hs``
-     * - high, growing
-       - ``C0``
-       - ``cs + hs``
-     * - low, limited
-       - ``C0 - E * 2^23``
-       - ``cs``
-     * - high, limited
-       - ``C0 + E * 2^23``
-       - ``cs``
+Stations
+^^^^^^^^
 
-  For each end and each level ``Y`` of ``0`` and ``top``, in that order, the
-  checkpoint is
-
-  .. code-block:: text
-
-     n = floor(|Y - X0| / |R|)     if Y - X0 and R are not 0 and have the same sign
-
-  which is the last depth at which the end has not passed the level. A depth
-  computed for one phase of the half-width is a checkpoint even when the
-  half-width is in the other phase there, because every checkpoint is
-  evaluated with the aperture of its own depth.
-* For every line of a focused event with ``0 < focal_sample < N``, both sides
-  of the focal crossing, ``focal_sample - 1`` and ``focal_sample``.
-
-At each checkpoint every line of the event is evaluated at the same depth,
-whichever line the checkpoint came from. The checkpoints are taken in this
-order: ``0, 256, ...`` in increasing depth, then ``N - 1``, then ``n_half``,
-then for line 0, 1 and so on its eight aperture depths in the order of the
-table, followed by ``focal_sample - 1`` and ``focal_sample``, each where it
-applies. A depth that appears twice is evaluated twice.
-
-Span at one depth
-^^^^^^^^^^^^^^^^^
-
-For line ``l`` at depth ``n`` the sample point and the aperture are those of
-the delay computation and of ``hbf_apod``:
+At each checkpoint ``n`` the checker forms, for every line, the sample point,
+the transmit term, the aperture and the directivity range. The sample point
+and the aperture are those of the delay computation and of ``hbf_apod``, with
+the aperture ends left unclamped:
 
 .. code-block:: text
 
@@ -791,29 +768,8 @@ the delay computation and of ``hbf_apod``:
    Pz = Oz + ((n * dz + 2^10) >> 11)
    C  = ap_center0 * 2^8 + n * ap_center_step
    H  = max(2^23, min(n * ap_half_step, E * 2^23))
-   a  = max(0, -((H - C) >> 24))
-   b  = min(E - 1, (C + H) >> 24)
-
-Elements ``a`` to ``b`` are the aperture. A line with ``a > b`` has no
-weighted channel at this depth and is left out. Because the receive distance
-along the array has a single minimum, the largest receive distance of the
-aperture is at one of its ends. The smallest is no less than the distance
-from the sample point to the part of the array that the aperture covers. On
-a linear or phased probe that part is the segment from ``Ex(a)`` to
-``Ex(b)`` at ``Ez(0)``, so the distance is ``Pz - Ez(0)`` when ``Px`` lies
-between its ends (both ends included) and the distance to the nearer end
-otherwise. A steered phased line passes beside the array at depth, which is
-why the second case matters. On a convex probe the distance to the probe's
-circle is used.
-
-.. code-block:: text
-
-   r(i)  = isqrt((Px - Ex(i))^2 + (Pz - Ez(i))^2)
-   near  = max(0, Pz - Ez(0))                linear, phased, Px between Ex(a) and Ex(b)
-   near  = r(a)                              linear, phased, otherwise
-   near  = max(0, isqrt(Px^2 + (Pz - Cz)^2) + Cz)            convex
-   r_max = max(r(a), r(b))
-   r_min = min(r(a), r(b), near)
+   a  = -((H - C) >> 24)
+   b  = (C + H) >> 24
 
 The transmit term follows the event's mode, with ``(ts, tc) = ROT(tx_angle *
 2^15)``:
@@ -827,74 +783,307 @@ The transmit term follows the event's mode, with ``(ts, tc) = ROT(tx_angle *
    T    = q_s - base      diverging
    T    = ((Px - Tx) * ts + Pz * tc + 2^23) >> 24             plane
 
-The window rows of the line lie between
+The directivity range ``[p, s]`` holds the elements that the lanes' own test
+passes at depth ``n`` (Delay computation, Directivity). For element ``i`` the
+checker forms ``D2(n)`` and ``proj(n)`` of the lane by the closed form of the
+tracker from the seeds of block ``floor(n / 256)`` (Delay computation, Seeds
+and Tracker), ``q = R(D2(n))``, and tests ``out_dir_ok``. The passing elements
+of a probe whose element table follows its kind are contiguous around the
+element of least ``D2(n)``, so the range is found by three bisections over
+``0`` to ``E - 1``:
+
+#. The element ``m`` of least ``D2(n)``, from the sign of ``D2(n)`` of
+   ``i + 1`` less that of ``i`` (7 steps).
+#. The pivot, the first of ``m``, ``m + 1`` and ``m - 1`` that passes. When
+   none passes, the range is empty.
+#. ``s``, the highest passing element at or above the pivot, and ``p``, the
+   lowest at or below it (7 steps each, or none when the array end passes).
+
+The lanes test every element with this fixed-point arithmetic, so at a
+checkpoint the elements that lie in ``[a, b]``, in ``[p, s]`` and on the array
+are exactly the lanes that the directivity cutoff and the aperture pass. A
+lane whose window entry is zero is counted all the same.
+
+Span over an interval
+^^^^^^^^^^^^^^^^^^^^^
+
+For an interval ``[n0, n1]`` each line takes two fixed sets of elements,
+formed from its stations at both ends. The counted set ``[A0, A1]`` holds every
+element inside the aperture somewhere in the interval, and the weighted set
+``[W0, W1]`` every element that is also inside the directivity cutoff there:
 
 .. code-block:: text
 
-   I_high = (T + r_max + delay_offset * 2^10 + 2^8) >> 14
-   I_low  = (T + r_min + delay_offset * 2^10 - 2^8) >> 14
+   A0 = max(0, min(a(n0), a(n1)))
+   A1 = min(E - 1, max(b(n0), b(n1)))
+   G0 = min(p(n0), p(n1)) - 1        over the ends whose range is not empty
+   G1 = max(s(n0), s(n1)) + 1
+   W0 = max(A0, G0)
+   W1 = min(A1, G1)
 
-and over the lines that are not left out
+A line with ``A0 > A1`` is left out of the interval, and one with ``W0 > W1``
+or with both directivity ranges empty has no weighted set there. The extra
+element on each side of ``[G0, G1]`` covers an element that the rounding of
+``D2`` and ``proj`` passes inside the interval and fails at both ends.
+
+At each end ``n`` of the interval, for a set ``[i0, i1]`` of a line:
 
 .. code-block:: text
 
-   span(n) = max(I_high) - min(I_low) + 8
+   r(i)  = isqrt((Px - Ex(i))^2 + (Pz - Ez(i))^2)
+   near  = max(0, Pz - Ez(0))                      linear, phased, Px between Ex(i0) and Ex(i1)
+   near  = max(0, isqrt(Px^2 + (Pz - Cz)^2) + Cz)  convex, (Px, Pz - Cz) between the arc's ends
+   near  = min(r(i0), r(i1))                       otherwise
+   r_max = max(r(i0), r(i1))
+   r_min = min(r(i0), r(i1), near)
 
-The 8 counts the taps of the windows at both ends (rows ``I - 3`` to
-``I + 4``). The guard of 2^8 (1/64 sample) on each side covers the
-difference between ``T + r`` here and the applied delay of a lane, which
-rounds the tracked distance to 2^-5 u and the delay to 1/128 sample, so a
-lane's window row lies between ``I_low`` and ``I_high`` at a checkpoint. A depth at which every line is left out has no span. The entry
-breaks the rule when ``span(n)`` is above 2048 at any checkpoint, so a span
-of exactly 2,048 rows is accepted.
+On a convex probe the point lies between the arc's ends when ``X(i0) x P``
+and ``P x X(i1)`` are both at least zero, or both at most zero, with the same
+sign as ``X(i0) x X(i1)``, where ``X(i) = (Ex(i), Ez(i) - Cz)``, ``P = (Px, Pz
+- Cz)`` and ``u x v = ux * vz - uz * vx``.
+
+The values of the line at that end are
+
+.. code-block:: text
+
+   H_w = T + r_max(W0, W1) + 2^8 + sag_t
+   L_w = T + r_min(W0, W1) - 2^8 - sag_r - sag_s
+   H_a = T + r_max(A0, A1) + 2^8 + sag_t
+
+The guard of 2^8 on each side covers the difference between ``T + r`` here
+and the applied delay of a lane, which tracks the distance with rounded
+differences, rounds it to 2^-5 u and rounds the delay to 1/128 sample. The
+sags are how far a distance can leave its chord inside the interval (see
+`Bound between checkpoints`_):
+
+.. code-block:: text
+
+   v2     = (n2 >> 22) + 1
+   cap    = (h * (isqrt(v2) + 1) + 1) >> 1
+   sag(x) = 0                                      h <= 1
+   sag(x) = cap                                    x <= 0
+   sag(x) = min(cap, 2^j)                          otherwise
+
+where ``j >= 0`` is the least integer with ``v2 * h^2 <= 2^(j + 3) * x``.
+The distances ``x`` are lower bounds over the interval:
+
+.. code-block:: text
+
+   x_r = min(Pz(n0), Pz(n1)) - Ez(0)                           linear, phased
+   x_r = seg(0, Cz, isqrt(Px^2 + (Pz - Cz)^2) + Cz)            convex
+   x_s = seg(Sx, Sz, q_s)
+   seg(X, Z, f) = f(n0)   if (Px(n0) - X) * dx + (Pz(n0) - Z) * dz >= 0
+                = f(n1)   else if (Px(n1) - X) * dx + (Pz(n1) - Z) * dz <= 0
+                = 0       otherwise
+
+``sag_r = sag(x_r)`` for every line. In a focused event ``sag_t =
+sag(x_s)`` when ``n1 < focal_sample`` and ``sag_s = sag(x_s)`` otherwise,
+and in a diverging event ``sag_s = sag(x_s)``. The other sags are 0.
+
+Over the lines that have a weighted set, at each end
+
+.. code-block:: text
+
+   span(n) = ((max(H_w) - min(L_w)) >> 14) + 9
+
+The 9 counts the 8 taps of the windows at both ends (rows ``I - 3`` to ``I +
+4``) and one row for the floor of each delay. The entry breaks the rule when
+``span(n)`` is above 2048 at either end of any interval, so a span of exactly
+2,048 rows is accepted.
 
 Bound between checkpoints
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Between two neighbouring checkpoints neither the half-width changes phase nor
-an aperture end reaches an array end, so each end of every line
-either stays at an array end or moves at a constant rate in elements per
-sample. On a linear or phased probe the element positions are affine in the
-element index and the sample point is affine in depth, so the distance from
-the sample point to either end of the continuous aperture is a norm of an
-affine function of depth and therefore convex. The plane-wave transmit term
-is affine in depth, and the point-source terms are convex except before a
-focal crossing. When every line's ``T + r_max`` is convex and its ``T +
-r_min`` is concave over the interval, ``span(n)`` is convex there and takes
-its largest value at a checkpoint, so the rule bounds the span of every
-weighted channel and depth. That holds for plane waves on linear and phased
-probes with the sample point above the aperture.
+The sample point moves along a straight line at ``v = sqrt(n2) / 2^11`` per
+depth sample, so the distance from it to any fixed point is a convex
+function of depth with a second derivative of at most ``v^2 / d``, where
+``d`` is the distance. Over ``h`` samples such a function therefore lies
+below its chord, and above it by no more than ``v^2 h^2 / (8 d_min)``, and
+no more than ``v h / 2`` because its slope stays within ``-v`` to ``v``.
+``sag(x)`` is at least the smaller of the two, with ``x`` a lower bound of
+the distance over the interval. The plane and diverging transmit terms and
+the term after a focal crossing are convex or affine. Before the crossing the
+focused term is ``base - q_s``, which lies above its chord by at most the sag
+of ``q_s``. The focal crossing itself is a pair of checkpoints, so no
+interval holds both branches.
 
-The bound between checkpoints is not exact in these cases:
+Between two checkpoints the unclamped aperture ends ``a`` and ``b`` are the
+integer parts of affine functions of depth, and so move in one direction,
+because the breaks of the half-width are checkpoints. Every element inside
+the aperture somewhere in the interval therefore lies in ``[A0, A1]``. An
+element passes the directivity cutoff when the sample point lies in the cone
+of half-angle ``acos(dir_cos)`` about its normal. On a linear or phased probe
+all normals are equal, so the passing part of the array is the segment from
+``Px - t (Pz - Ez(0))`` to ``Px + t (Pz - Ez(0))`` with ``t`` the tangent of
+the cutoff angle, whose ends are affine in depth. On a convex probe the ends
+of the passing arc are not affine, and the rule relies on their moving in one
+direction between checkpoints, which the comparison in C (`Margin`_)
+supports but does not prove. Elements inside the cutoff somewhere in the
+interval then lie in ``[G0, G1]``, up to the rounding that the extra element
+covers, and every weighted lane of the interval lies in ``[W0, W1]``.
 
-* The lanes weight whole elements, so an aperture end lies up to one element
-  inside the continuous end, and its distance follows the steps of the
-  element index.
-* The focused transmit term before the crossing is concave, the diverging
-  term and the near distance of a convex probe are convex, and the near
-  distance beside a linear or phased aperture is convex. Each can put the
-  largest span between checkpoints, by at most the curvature of the term over
-  256 samples.
-* Convex elements lie on a circle, so a moving aperture end there is not
-  affine in depth.
-* Below ``ceil(2^23 / ap_half_step)`` the half-width is held at half an
-  element, and that depth is not a checkpoint.
+For every lane of a fixed set, its delay ``T + r(i)`` is a sum of the terms
+above, so at every depth of the interval it lies below the chord of the
+values at the ends plus ``sag_t`` and above that chord less ``sag_r +
+sag_s``. The largest delay over the set at each end is ``T + r_max``,
+because the distance from a point to the elements of a line or of an arc
+falls and then rises along the array, and the least is at least ``T +
+r_min``. The chords of ``max(H_w)`` and ``min(L_w)`` over the lines are
+affine, so their difference over the interval is largest at an end, which
+is where ``span(n)`` is evaluated. The rule is therefore an upper bound on
+the span of every weighted lane at every depth.
 
-The directivity cutoff is not applied, so every channel inside the aperture
-counts as weighted. The checker can therefore refuse an event whose weighted
-channels fit the ring (a phased line steered beyond the cutoff).
+Engine-lag rule
+~~~~~~~~~~~~~~~
+
+An engine forms one line-sample per frame and is given 64 of every 65
+frames, so each depth sample of an event takes an engine at least
+
+.. code-block:: text
+
+   rho = ceil(lines / ENGINES) * fs_khz / 40984
+
+sample periods, however few rows the windows advance. The engine also waits
+for the readiness bound (Beam engine and lanes, Start conditions), which
+keeps it behind the counted lanes. An event whose windows advance by fewer than ``rho`` rows per
+sample falls behind the ring, and the lag grows until a wait for data resets
+it. The engine-lag rule (code 11) refuses an event in which a window would be
+overwritten before it is read.
+
+The rule follows the engine on a schedule that is later than that of any
+engine of the build. The engine starts the event at most 16 sample periods
+after its trigger, which the trigger spacing ensures (`Trigger spacing`_),
+and result credits never hold it (Beam engine and lanes, Start conditions),
+as at the throughput target. It then forms every depth sample ``rho`` sample
+periods after the one before,
+unless it waits for the readiness bound of the latest line, in which case
+depth ``n`` is formed when the ring holds the counted window ends of depth
+``n``. A wait therefore resets the lag of everything before it. Over an
+interval ``[n0, n1]`` the rule carries one figure ``g``, the latest time at
+which depth ``n`` can be formed, in 2^-10 u of delay before the delay offset
+and scaled by 40984 so that ``rho`` stays an integer:
+
+.. code-block:: text
+
+   g       = 40984 * (16 * 2^14 - delay_offset * 2^10)       before the first interval
+   g       = max(g, 40984 * max(H_a(n0)))
+   lag(n0) = ceil((g - 40984 * min(L_w(n0))) / (40984 * 2^14)) + 9
+   g       = max(g + h * ceil(lines / ENGINES) * fs_khz * 2^14, 40984 * max(H_a(n1)))
+   lag(n1) = ceil((g - 40984 * min(L_w(n1))) / (40984 * 2^14)) + 9
+
+Maxima are taken over the lines with a counted set and minima over those with
+a weighted set. An end without a weighted line has no ``lag``. ``g`` is kept
+from one interval to the next. The division by the constant ``40984 * 2^14``
+is a comparison against the fixed limit below, so the hardware forms no
+quotient. When the engine keeps up with the rows, ``lag(n)`` is the span of
+the counted window ends over the weighted window starts.
+
+A window is read at most ``lag(n) + entry_step + 24`` rows behind the newest
+committed row, where ``entry_step`` is that of the line setup. The 24 rows
+are 5 rows by which the readiness bound can lead the largest counted window
+end, 16 rows of the two batches that the store commits around a frame
+(Front end, Ring store), and 3 rows for the spread of one depth sample over
+the frames of its lines. At a focal crossing the bound adds ``focal_jump``, which
+is the jump of the transmit term itself, so it leads the counted window ends
+by no more than elsewhere. The entry breaks the rule when
+
+.. code-block:: text
+
+   lag(n) + entry_step + 24 > RING_DEPTH
+
+at either end of any interval, with ``RING_DEPTH`` the readable rows of the
+build (4,080 at full size, 1,008 at the reduced size).
+
+Between checkpoints the counted window ends lie below the chord of
+``max(H_a)`` and the weighted window starts above the chord of ``min(L_w)``
+(`Bound between checkpoints`_). The latest formed time up to a depth ``n``
+inside the interval is then at most the larger of ``g(n0) + (n - n0) rho``
+and the chord of ``max(H_a)`` at ``n``, and both are affine in ``n``. Their
+difference from the chord of ``min(L_w)`` is therefore largest at an end of
+the interval, which is where ``lag`` is evaluated.
+
+The counted set holds every lane inside the aperture, including those that
+the directivity cutoff removes, because the readiness bound counts them. The
+rule therefore also covers the lead of the bound over the weighted window
+ends, which the span rule no longer holds since it counts only weighted
+lanes. At the reduced size the rule refuses every event whose windows the
+1,008-row ring cannot hold.
 
 Walk time
-^^^^^^^^^
+~~~~~~~~~
 
 The second walk reads words 0 to 9 of each entry, forms the event and line
-constants in its own copy of the line-constant unit of ``hbf_geom`` and then
-evaluates one line at one checkpoint every 4 cycles. An entry of ``L`` lines
-and ``N`` samples with ``K`` checkpoints (duplicates counted) takes at most
-``600 + 300 * L + 5 * L * K`` cycles, and ``K`` is at most
-``ceil(N / 256) + 2 + 10 * L``. For 64 entries of 32 lines and 16,384 samples
-the walk ends within 4.7 million cycles (14 ms at 333 MHz). The walk stops
-early at the first checkpoint whose span is above 2048.
+constants in its own copy of the line-constant unit of ``hbf_geom``, forms
+the stations of every line at each checkpoint and bounds each interval. One
+line takes at most 24 cycles per checkpoint, most of them in the 17 square
+roots of the directivity bisections, with both square-root units of the copy
+in use. An entry of ``L`` lines with ``K`` checkpoints takes at most ``600 +
+300 * L + 24 * L * K`` cycles, and ``K`` is at most ``ceil(N / 256) + 37 +
+2 * L``. For 64 entries of 32 lines and 16,384 samples (``K = 165``) the walk
+ends within 8.8 million cycles (26 ms at 333 MHz). The walk stops early at
+the first interval that breaks either rule.
+
+Margin
+~~~~~~
+
+``make -C dv/model span`` compares both rules with the exact figures of the
+C model, which forms the delay of every lane at every depth, takes the span
+over the weighted lanes, and runs the engine schedule above depth by depth
+with the readiness of the counted lanes with a nonzero window entry. In every
+event the rules were at or above the exact figures, and no event whose exact
+windows would be overwritten was accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events
+     - Count
+     - Span rule above exact, rows
+     - Lag rule above exact, rows
+   * - geometry sweep, full size
+     - 96
+     - SWEEP_SPAN
+     - SWEEP_LAG
+   * - random, 1 to 8 lines, full size
+     - 800
+     - FULL_SPAN
+     - FULL_LAG
+   * - random, 1 to 8 lines, reduced size
+     - 800
+     - REDUCED_SPAN
+     - REDUCED_LAG
+   * - quoted cases below
+     - 6
+     - CASES_SPAN
+     - CASES_LAG
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Span rule
+     - Exact span
+     - Verdict
+   * - convex plane wave, 38,578 kHz, 4,276 samples, ``steer0`` -2,692,
+       ``line_pos0`` 16,353, ``fnum`` 30
+     - 282
+     - 275 (depth 1,642)
+     - accepted
+   * - 7-line linear focused, focus at ``tx_source_x`` 128,000,
+       ``tx_source_z`` 367,750, 40 MS/s, 3,636 samples, ``line_pos0``
+       12,544, ``steer0`` -8,280, ``steer_step`` 2,760, ``fnum`` 26
+     - 2,049
+     - 2,049 (depth 1,579)
+     - refused, code 10
+   * - 2 phased lines steered to -70 and 70 degrees on 128 elements of 0.5
+       mm, ``dir_cos`` 28,378, plane wave, 1,100 m/s, 4,096 samples
+     - 119
+     - 77
+     - accepted
+   * - ``span_moving`` at 39,727 kHz
+     - 2,073 (lag 4,523)
+     - 2,049 (lag 4,518)
+     - refused, code 10
 
 Swap
 ----
@@ -1001,12 +1190,22 @@ samples and rate ``fs_khz`` therefore keeps every engine busy for
 
 sample periods, however few rows it reads. The rate rule keeps ``P`` at or
 below ``N``, but an event can read far fewer rows than it has samples, for example
-on lines off the axis of a focused transmit before its focus. Software must
-therefore fire the trigger of event ``k + 1`` at least ``max(R_k, P_k + 16)``
-sample periods after that of event ``k``, where ``R_k`` is the number of
-rows from the base row to the end of the event's furthest window, so that no
-line meets the data end. The 16 sample periods cover the change of event in
-the engines.
+on lines off the axis of a focused transmit before its focus. Waits for data
+can make the engines take longer than ``P``. On the schedule of the
+engine-lag rule the engines leave event ``k`` by
+
+.. code-block:: text
+
+   F = max(P, ceil((g / 40984 + delay_offset * 2^10) / 2^14) + 1)
+
+sample periods after its trigger, where ``g`` is the figure of that rule
+after its last interval. Software must therefore fire the trigger of event
+``k + 1`` at least ``max(R_k, F_k + 16)`` sample periods after that of event
+``k``, where ``R_k`` is the number of rows from the base row to the end of
+the event's furthest window, so that no line meets the data end. The 16
+sample periods cover the change of event in the engines, so every engine
+starts event ``k + 1`` within 16 sample periods of its trigger, which the
+engine-lag rule assumes.
 
 The seeds of event ``k + 1`` are prepared only after every engine has left
 event ``k - 1`` (Delay datapath, Preparation), so a run of short events also
@@ -1014,7 +1213,7 @@ needs
 
 .. code-block:: text
 
-   T(k + 1) - T(k - 1) >= P(k - 1) + ceil((33 + 250 + 71 * (L(k + 1) - 1)) / C)
+   T(k + 1) - T(k - 1) >= F(k - 1) + ceil((33 + 250 + 71 * (L(k + 1) - 1)) / C)
 
 sample periods between the triggers of events ``k - 1`` and ``k + 1``, where
 ``C`` is the number of core cycles in a sample period (8.33 at 40 MS/s) and
@@ -1022,12 +1221,13 @@ the cycle term is the 32-cycle guard and the preparation bound without
 re-seeds. At a spacing that meets both rules the delay from a trigger to the
 start of its event does not grow from one event to the next. The second rule
 matters only for short events. With 8 lines at 40 MS/s and ``N = 48``, for
-example, ``P`` is 47 and the first rule allows 63 sample periods, while the
+example, ``F`` is ``P`` (47) when the engines never wait, and the first rule
+allows 63 sample periods, while the
 second needs 141 over two events, so such a run must be spaced by 71 periods
 or the lag grows until a trigger is skipped.
 
 Triggers that come sooner are handled by the trigger rule, and the block
-never stops for them. Each trigger spaced closer than ``P_k + 16`` adds the
+never stops for them. Each trigger spaced closer than ``F_k + 16`` adds the
 shortfall to the lag of the engines, until a trigger comes while the engines
 have not yet started the newest event. That trigger is skipped, so the
 delay from a trigger to the start of its event never exceeds the time the
@@ -1051,7 +1251,7 @@ line header and in the frame descriptor's count of invalid lines, and its
 samples are undefined. The engines never wait for an
 overwritten window, so the event ends and the next one starts. Once the
 triggers keep the spacing again, the lag no longer grows. It falls by the
-amount by which each spacing exceeds ``P_k + 16``, and a trigger is skipped
+amount by which each spacing exceeds ``F_k + 16``, and a trigger is skipped
 only when the lag of the newest event is longer than the spacing to it.
 
 Data end and loss

@@ -1434,9 +1434,45 @@ static void check_deep_echo(void)
   }
 }
 
-/* the span rule against the exact span of the weighted lanes, over the
- * events of the top-level geometry sweep at both rates, both line counts and
- * both depths, with the phased lines steered 15 and 39 degrees */
+struct rule_tally {
+  int events;
+  int64_t span_excess;
+  int64_t lag_excess;
+  int64_t checkpoints;
+};
+
+/* the checker rules against every lane at every depth */
+static void check_rules(const hbf_event_t *event, const char *what, struct rule_tally *tally,
+                        struct hbf_check_result *rule, struct hbf_check_result *exact)
+{
+  char label[160];
+
+  hbf_check_event(event, rule);
+  hbf_check_exact(event, exact);
+  snprintf(label, sizeof(label), "%s, span", what);
+  expect(rule->span >= exact->span, label, (double)rule->span, (double)exact->span);
+  snprintf(label, sizeof(label), "%s, lag", what);
+  expect(rule->lag >= exact->lag, label, (double)rule->lag, (double)exact->lag);
+  snprintf(label, sizeof(label), "%s, overwritten window accepted", what);
+  expect(rule->reason != HBF_REASON_NONE || exact->overwritten < 0, label, (double)exact->overwritten, -1);
+  if (exact->span >= 0 && rule->span - exact->span > tally->span_excess)
+    tally->span_excess = rule->span - exact->span;
+  if (exact->lag >= 0 && rule->lag - exact->lag > tally->lag_excess)
+    tally->lag_excess = rule->lag - exact->lag;
+  if (rule->checkpoints > tally->checkpoints)
+    tally->checkpoints = rule->checkpoints;
+  tally->events++;
+}
+
+static void tally_report(const char *what, const struct rule_tally *tally)
+{
+  printf("%s: %d events, span rule at most %lld rows above the exact span, lag rule at most %lld rows above the "
+         "exact lag, at most %lld checkpoints\n",
+         what, tally->events, (long long)tally->span_excess, (long long)tally->lag_excess, (long long)tally->checkpoints);
+}
+
+/* the events of the top-level geometry sweep at both rates, both line
+ * counts and both depths, with the phased lines steered 15 and 39 degrees */
 static void check_span_sweep(void)
 {
   static const int source_x[3][3] = {{-5 * 8000, 0, 0}, {0, 0, 4 * 8000}, {8 * 8000, 0, 0}};
@@ -1447,10 +1483,10 @@ static void check_span_sweep(void)
   static const int first[3] = {31, 31, 31};
   const int steer_per_degree = 286;
   const int64_t span_margin = 128;
-  int64_t worst_excess = -1;
-  int events = 0;
+  struct rule_tally tally;
   int variant;
 
+  memset(&tally, 0, sizeof(tally));
   setup_block(16);
   load_probe(3, HBF_KIND_PHASED, 63, 200e-6, 0.0);
   for (variant = 0; variant < 16; variant++) {
@@ -1469,8 +1505,8 @@ static void check_span_sweep(void)
         continue;
       for (mode = 0; mode < 3; mode++) {
         hbf_event_t event = base_event();
-        int64_t rule;
-        int64_t exact;
+        struct hbf_check_result rule;
+        struct hbf_check_result exact;
         char what[112];
 
         event.probe = probe[kind];
@@ -1485,22 +1521,192 @@ static void check_span_sweep(void)
         event.tx_source_x = source_x[kind][mode];
         event.tx_source_z = source_z[kind][mode];
         event.tx_angle = tx_angle[kind] * steer_per_degree;
-        rule = hbf_span_rule(&event);
-        exact = hbf_span_exact(&event);
-        snprintf(what, sizeof(what), "span rule, probe %d mode %d, %d lines, %d kHz, %d samples, steer %d",
+        snprintf(what, sizeof(what), "sweep, probe %d mode %d, %d lines, %d kHz, %d samples, steer %d",
                  (int)event.probe, mode, lines, fs_khz, samples, steer);
-        printf("%s: rule %lld exact %lld\n", what, (long long)rule, (long long)exact);
-        expect(rule >= exact, what, (double)rule, (double)exact);
-        expect(rule <= exact + span_margin, what, (double)rule, (double)exact);
-        if (kind == 2 && exact <= 2048)
-          expect(rule <= 2048, what, (double)rule, (double)exact);
-        if (rule - exact > worst_excess)
-          worst_excess = rule - exact;
-        events++;
+        check_rules(&event, what, &tally, &rule, &exact);
+        printf("%s: span rule %lld exact %lld, lag rule %lld exact %lld\n", what, (long long)rule.span,
+               (long long)exact.span, (long long)rule.lag, (long long)exact.lag);
+        expect(rule.span <= exact.span + span_margin, what, (double)rule.span, (double)exact.span);
+        if (kind == 2 && exact.span <= 2048)
+          expect(rule.span <= 2048, what, (double)rule.span, (double)exact.span);
       }
     }
   }
-  printf("span rule: %d events, rule at most %lld rows above the exact span\n", events, (long long)worst_excess);
+  tally_report("geometry sweep", &tally);
+}
+
+static int random_between(int low, int high)
+{
+  return low + (int)(next_random() % (uint32_t)(high - low + 1));
+}
+
+/* random events of one to eight lines on every probe kind and transmit mode */
+static void check_span_random(int reduced, int count)
+{
+  static const int cutoff[4] = {0, 16384, 23170, 28378};
+  const int steer_per_degree = 286;
+  struct rule_tally tally;
+  int engines = reduced ? 2 : 8;
+  int elements = reduced ? 32 : 128;
+  int i;
+
+  memset(&tally, 0, sizeof(tally));
+  if (reduced) {
+    hbf_model_init(2, 2, 64);
+    load_tables(17);
+  } else {
+    setup_block(16);
+  }
+  load_probe(0, HBF_KIND_LINEAR, elements, 300e-6, 0.0);
+  load_probe(1, HBF_KIND_CONVEX, elements, 400e-6, 50e-3);
+  load_probe(2, HBF_KIND_PHASED, reduced ? 32 : 64, 200e-6, 0.0);
+  for (i = 0; i < count; i++) {
+    hbf_event_t event = base_event();
+    struct hbf_check_result rule;
+    struct hbf_check_result exact;
+    char what[160];
+    int probe = random_between(0, 2);
+    int lines = i % 2 ? random_between(2, 8) : 1;
+    int steer_limit = probe == 2 ? 45 : 20;
+    int last = probe == 2 ? (reduced ? 31 : 63) : elements - 1;
+
+    event.probe = probe;
+    event.tx_mode = random_between(0, 2);
+    event.lines = lines;
+    event.fs_khz = random_between(10000, 40984 / ((lines + engines - 1) / engines) < 40000 ? 40984 / ((lines + engines - 1) / engines) : 40000);
+    event.samples = random_between(16, i % 8 == 0 ? 16384 : 4096);
+    event.fnum = random_between(16, 128);
+    event.dir_cos = cutoff[random_between(0, 3)];
+    event.line_pos0 = random_between(0, last * 256);
+    event.line_pos_step = lines > 1 ? random_between(-last * 256, last * 256) / (lines - 1) : 0;
+    event.steer0 = random_between(-steer_limit, steer_limit) * steer_per_degree + random_between(-200, 200);
+    event.steer_step = lines > 1 ? (random_between(-steer_limit, steer_limit) * steer_per_degree - event.steer0) / (lines - 1) : 0;
+    event.tx_source_x = random_between(-80000, 80000);
+    event.tx_source_z = event.tx_mode == HBF_TX_DIVERGING ? -random_between(20000, 320000) : random_between(40000, 640000);
+    event.tx_angle = random_between(-20, 20) * steer_per_degree;
+    event.delay_offset = random_between(0, 3) == 0 ? random_between(-64, 256) : 0;
+    snprintf(what, sizeof(what), "%s random %d, probe %d mode %d, %d lines, %d kHz, %d samples", reduced ? "reduced" : "full",
+             i, probe, (int)event.tx_mode, lines, (int)event.fs_khz, (int)event.samples);
+    check_rules(&event, what, &tally, &rule, &exact);
+  }
+  tally_report(reduced ? "random events, reduced size" : "random events, full size", &tally);
+}
+
+static hbf_event_t moving_event(int fs_khz)
+{
+  hbf_event_t event = base_event();
+
+  event.probe = 3;
+  event.lines = 3;
+  event.samples = 16384;
+  event.fs_khz = fs_khz;
+  event.fnum = 29;
+  event.tx_mode = HBF_TX_PLANE;
+  event.tx_angle = -14901;
+  event.line_pos0 = 10954;
+  event.line_pos_step = -3718;
+  event.steer0 = 3185;
+  event.steer_step = -3665;
+  return event;
+}
+
+static void print_rules(const char *what, const struct hbf_check_result *rule, const struct hbf_check_result *exact)
+{
+  printf("%s: span rule %lld at %lld, exact %lld at %lld; lag rule %lld at %lld, exact %lld at %lld; lead %lld, ring "
+         "%lld, %d checkpoints, reason %u\n",
+         what, (long long)rule->span, (long long)rule->span_depth, (long long)exact->span, (long long)exact->span_depth,
+         (long long)rule->lag, (long long)rule->lag_depth, (long long)exact->lag, (long long)exact->lag_depth,
+         (long long)rule->lead, (long long)rule->ring_depth, rule->checkpoints, rule->reason);
+}
+
+/* the events that broke the rules at their checkpoints */
+static void check_span_cases(void)
+{
+  struct rule_tally tally;
+  struct hbf_check_result rule;
+  struct hbf_check_result exact;
+  hbf_event_t event;
+  int low = 30000;
+  int high = 39727;
+
+  memset(&tally, 0, sizeof(tally));
+  setup_block(16);
+
+  event = base_event();
+  event.probe = 1;
+  event.tx_mode = HBF_TX_PLANE;
+  event.lines = 1;
+  event.fs_khz = 38578;
+  event.samples = 4276;
+  event.steer0 = -2692;
+  event.line_pos0 = 16353;
+  event.fnum = 30;
+  check_rules(&event, "convex plane wave", &tally, &rule, &exact);
+  print_rules("convex plane wave", &rule, &exact);
+  printf("convex plane wave: the rule at its checkpoints gives %lld\n", (long long)hbf_span_rule(&event));
+
+  event = base_event();
+  event.probe = 0;
+  event.lines = 7;
+  event.tx_source_x = 128000;
+  event.tx_source_z = 367750;
+  event.samples = 3636;
+  event.line_pos0 = 12544;
+  event.steer0 = -8280;
+  event.steer_step = 2760;
+  event.fnum = 26;
+  check_rules(&event, "linear focused", &tally, &rule, &exact);
+  print_rules("linear focused", &rule, &exact);
+  printf("linear focused: the rule at its checkpoints gives %lld\n", (long long)hbf_span_rule(&event));
+  expect(rule.reason == HBF_REASON_SPAN, "linear focused above 2,048 rows refused", rule.reason, HBF_REASON_SPAN);
+
+  /* phased lines steered past the cutoff, where most of the aperture is cut */
+  load_probe(3, HBF_KIND_PHASED, 128, 500e-6, 0.0);
+  event = base_event();
+  event.probe = 3;
+  event.tx_mode = HBF_TX_PLANE;
+  event.lines = 2;
+  event.samples = 4096;
+  event.sound_mps = 1100;
+  event.fnum = 16;
+  event.steer0 = -70 * 286;
+  event.steer_step = 140 * 286;
+  event.dir_cos = 28378;
+  check_rules(&event, "phased past the cutoff", &tally, &rule, &exact);
+  print_rules("phased past the cutoff", &rule, &exact);
+  printf("phased past the cutoff: the rule at its checkpoints gives %lld\n", (long long)hbf_span_rule(&event));
+  expect(hbf_span_rule(&event) > 2048 && rule.reason == HBF_REASON_NONE, "phased past the cutoff accepted",
+         (double)rule.span, 2048);
+
+  /* the moving-aperture event of the top-level test */
+  load_probe(3, HBF_KIND_LINEAR, 128, 600e-6, 0.0);
+  event = moving_event(39727);
+  check_rules(&event, "span_moving", &tally, &rule, &exact);
+  print_rules("span_moving at 39,727 kHz", &rule, &exact);
+  expect(rule.reason == HBF_REASON_SPAN, "span_moving refused", rule.reason, HBF_REASON_SPAN);
+  expect(rule.lag + rule.lead > rule.ring_depth, "span_moving beyond the ring", (double)(rule.lag + rule.lead),
+         (double)rule.ring_depth);
+  while (high - low > 1) {
+    int middle = (low + high) / 2;
+
+    event = moving_event(middle);
+    hbf_check_event(&event, &rule);
+    if (rule.reason == HBF_REASON_NONE)
+      low = middle;
+    else
+      high = middle;
+  }
+  event = moving_event(low);
+  check_rules(&event, "span_moving accepted", &tally, &rule, &exact);
+  print_rules("span_moving, highest rate accepted", &rule, &exact);
+  printf("span_moving: highest rate accepted %d kHz\n", low);
+  event = moving_event(39727);
+  hbf_check_exact(&event, &exact);
+  printf("span_moving at 39,727 kHz: windows overwritten from depth %lld\n", (long long)exact.overwritten);
+  event = moving_event(high);
+  check_rules(&event, "span_moving refused", &tally, &rule, &exact);
+  print_rules("span_moving, lowest rate refused", &rule, &exact);
+  tally_report("quoted cases", &tally);
 }
 
 int main(int argc, char **argv)
@@ -1508,7 +1714,12 @@ int main(int argc, char **argv)
   if (argc > 1 && strcmp(argv[1], "accuracy") == 0) {
     check_accuracy(argc > 2 && strcmp(argv[2], "long") == 0);
   } else if (argc > 1 && strcmp(argv[1], "span") == 0) {
+    int count = argc > 2 ? atoi(argv[2]) : 800;
+
+    check_span_cases();
     check_span_sweep();
+    check_span_random(0, count);
+    check_span_random(1, count);
   } else {
     check_rounding();
     check_isqrt();

@@ -390,6 +390,25 @@ int hbf_event_rows(struct hbf_trigger *trigger);
 int64_t hbf_exact_span(const struct hbf_fixed_event *fixed, const uint16_t *window, int channels);
 int64_t hbf_span_rule(const hbf_event_t *event);
 int64_t hbf_span_exact(const hbf_event_t *event);
+
+/* checker rules of the delay span and the engine lag, and the same figures
+ * from every lane at every depth */
+#define HBF_CHECK_REASON_LAG 11u
+
+struct hbf_check_result {
+  int64_t span;
+  int64_t span_depth;
+  int64_t lag;
+  int64_t lag_depth;
+  int64_t lead;
+  int64_t ring_depth;
+  int64_t overwritten;
+  int checkpoints;
+  unsigned reason;
+};
+
+void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result);
+void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result);
 double hbf_event_accuracy(struct hbf_trigger *trigger, int first_depth, int depth_count);
 double hbf_event_delay_error(struct hbf_trigger *trigger);
 int hbf_event_accuracy_parts(struct hbf_trigger *trigger, int first_depth, int depth_count, double *parts);

@@ -1,0 +1,605 @@
+#include <stdlib.h>
+#include <string.h>
+
+#include "hbf_model_core.h"
+
+#define RATE_LIMIT_KHZ 40984
+#define ROW ((int64_t)1 << 14)
+#define GUARD ((int64_t)1 << 8)
+#define LAG_START_ROWS 16
+#define LAG_RING_LEAD 24
+#define SHALLOW_POINTS 32
+
+static int64_t isqrt_wide(__int128 value)
+{
+  unsigned __int128 rest = value < 0 ? 0 : (unsigned __int128)value;
+  unsigned __int128 root = 0;
+  unsigned __int128 bit = (unsigned __int128)1 << 124;
+
+  while (bit > rest)
+    bit >>= 2;
+  while (bit) {
+    if (rest >= root + bit) {
+      rest -= root + bit;
+      root = (root >> 1) + bit;
+    } else {
+      root >>= 1;
+    }
+    bit >>= 2;
+  }
+  return (int64_t)root;
+}
+
+static int64_t hypot_fixed(int64_t x, int64_t z)
+{
+  return isqrt_wide((__int128)x * x + (__int128)z * z);
+}
+
+static int64_t ceil_divide(int64_t numerator, int64_t denominator)
+{
+  if (numerator >= 0)
+    return (numerator + denominator - 1) / denominator;
+  return -((-numerator) / denominator);
+}
+
+/* one line at one checkpoint */
+struct station {
+  int64_t px;
+  int64_t pz;
+  int64_t transmit;
+  int64_t source;
+  int64_t aperture_low;
+  int64_t aperture_high;
+  int64_t direction_low;
+  int64_t direction_high;
+};
+
+static int64_t lane_squared(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, int64_t n, int e)
+{
+  struct hbf_track track;
+
+  hbf_track_at(line, n, fixed->ex[e], fixed->ez[e], fixed->nx[e], fixed->nz[e], &track);
+  return track.squared;
+}
+
+static int lane_direction_ok(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, int64_t n, int e)
+{
+  struct hbf_track track;
+
+  hbf_track_at(line, n, fixed->ex[e], fixed->ez[e], fixed->nx[e], fixed->nz[e], &track);
+  return hbf_direction_ok(fixed, &track);
+}
+
+/* elements that pass the lanes' directivity test, by bisection from the
+ * element of least tracked squared distance */
+static void direction_range(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, int64_t n,
+                            int64_t *first, int64_t *last)
+{
+  int elements = fixed->elements_capped;
+  int low = 0;
+  int high = elements - 1;
+  int pivot = -1;
+  int candidate;
+
+  *first = 1;
+  *last = 0;
+  if (elements <= 0)
+    return;
+  while (low < high) {
+    int middle = (low + high) / 2;
+
+    if (lane_squared(fixed, line, n, middle + 1) < lane_squared(fixed, line, n, middle))
+      low = middle + 1;
+    else
+      high = middle;
+  }
+
+  /* the least squared distance can sit one element off after rounding */
+  for (candidate = low; candidate <= low + 1 && pivot < 0; candidate++)
+    if (candidate < elements && lane_direction_ok(fixed, line, n, candidate))
+      pivot = candidate;
+  if (pivot < 0 && low > 0 && lane_direction_ok(fixed, line, n, low - 1))
+    pivot = low - 1;
+  if (pivot < 0)
+    return;
+
+  /* upper end */
+  low = pivot;
+  high = elements - 1;
+  if (lane_direction_ok(fixed, line, n, high)) {
+    low = high;
+  } else {
+    while (high - low > 1) {
+      int middle = (low + high) / 2;
+
+      if (lane_direction_ok(fixed, line, n, middle))
+        low = middle;
+      else
+        high = middle;
+    }
+  }
+  *last = low;
+
+  /* lower end */
+  low = 0;
+  high = pivot;
+  if (lane_direction_ok(fixed, line, n, low)) {
+    high = low;
+  } else {
+    while (high - low > 1) {
+      int middle = (low + high) / 2;
+
+      if (lane_direction_ok(fixed, line, n, middle))
+        high = middle;
+      else
+        low = middle;
+    }
+  }
+  *first = high;
+}
+
+static void station_at(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, int64_t n,
+                       struct station *station)
+{
+  int64_t elements = fixed->elements_capped;
+  int64_t centre = line->ap_center0 * 256 + n * line->ap_center_step;
+  int64_t half = n * line->ap_half_step;
+  int64_t base = hypot_fixed(fixed->sx - fixed->tx, fixed->sz);
+
+  station->px = hbf_point_x(line, n);
+  station->pz = hbf_point_z(line, n);
+  station->source = hypot_fixed(station->px - fixed->sx, station->pz - fixed->sz);
+  if (fixed->tx_mode == HBF_TX_PLANE)
+    station->transmit = (int64_t)(((__int128)(station->px - fixed->tx) * fixed->ts + (__int128)station->pz * fixed->tc +
+                                   ((int64_t)1 << 23)) >> 24);
+  else if (fixed->tx_mode == HBF_TX_DIVERGING)
+    station->transmit = station->source - base;
+  else if (n < line->focal_sample)
+    station->transmit = base - station->source;
+  else
+    station->transmit = base + station->source;
+
+  if (half > elements * ((int64_t)1 << 23))
+    half = elements * ((int64_t)1 << 23);
+  if (half < ((int64_t)1 << 23))
+    half = (int64_t)1 << 23;
+  station->aperture_low = -((half - centre) >> 24);
+  station->aperture_high = (centre + half) >> 24;
+
+  direction_range(fixed, line, n, &station->direction_low, &station->direction_high);
+}
+
+static __int128 cross(int64_t ax, int64_t az, int64_t bx, int64_t bz)
+{
+  return (__int128)ax * bz - (__int128)az * bx;
+}
+
+/* the ray from the circle's centre through the sample point meets the arc
+ * of elements first to last */
+static int convex_between(const struct hbf_fixed_event *fixed, int64_t px, int64_t pz, int64_t first, int64_t last)
+{
+  __int128 arc = cross(fixed->ex[first], fixed->ez[first] - fixed->cz, fixed->ex[last], fixed->ez[last] - fixed->cz);
+  __int128 to_first = cross(fixed->ex[first], fixed->ez[first] - fixed->cz, px, pz - fixed->cz);
+  __int128 to_last = cross(px, pz - fixed->cz, fixed->ex[last], fixed->ez[last] - fixed->cz);
+
+  if (arc >= 0)
+    return to_first >= 0 && to_last >= 0;
+  return to_first <= 0 && to_last <= 0;
+}
+
+/* largest and least receive distance over elements first to last */
+static void receive_extremes(const struct hbf_fixed_event *fixed, int64_t px, int64_t pz, int64_t first, int64_t last,
+                             int64_t *largest, int64_t *least)
+{
+  int64_t r_first = hypot_fixed(px - fixed->ex[first], pz - fixed->ez[first]);
+  int64_t r_last = hypot_fixed(px - fixed->ex[last], pz - fixed->ez[last]);
+  int64_t near;
+
+  if (fixed->kind == HBF_KIND_CONVEX && convex_between(fixed, px, pz, first, last))
+    near = hypot_fixed(px, pz - fixed->cz) + fixed->cz;
+  else if (fixed->kind != HBF_KIND_CONVEX && fixed->ex[first] <= px && px <= fixed->ex[last])
+    near = pz - fixed->ez[0];
+  else
+    near = r_first < r_last ? r_first : r_last;
+  if (near < 0)
+    near = 0;
+  *largest = r_first > r_last ? r_first : r_last;
+  *least = r_first < r_last ? r_first : r_last;
+  if (near < *least)
+    *least = near;
+}
+
+/* least distance from (x, z) to the sample points between two checkpoints,
+ * 0 when the nearest point lies strictly inside */
+static int64_t segment_distance(const struct hbf_fixed_line *line, const struct station *first, const struct station *last,
+                                int64_t x, int64_t z, int64_t first_distance, int64_t last_distance)
+{
+  __int128 along_first = (__int128)(first->px - x) * line->dx + (__int128)(first->pz - z) * line->dz;
+  __int128 along_last = (__int128)(last->px - x) * line->dx + (__int128)(last->pz - z) * line->dz;
+
+  if (along_first >= 0)
+    return first_distance;
+  if (along_last <= 0)
+    return last_distance;
+  return 0;
+}
+
+/* how far a distance from a fixed point can fall below its chord over h
+ * samples, as a power of two no less than v^2 h^2 / (8 rho), at most v h / 2 */
+static int64_t chord_sag(const struct hbf_fixed_line *line, int64_t h, int64_t rho)
+{
+  int64_t speed2 = (line->n2 >> 22) + 1;
+  int64_t cap = (h * (isqrt_wide(speed2) + 1) + 1) / 2;
+  __int128 need = (__int128)speed2 * h * h;
+  int64_t sag = 1;
+
+  if (h <= 1)
+    return 0;
+  if (rho <= 0)
+    return cap;
+  while ((__int128)8 * rho * sag < need && sag < cap)
+    sag *= 2;
+  return sag < cap ? sag : cap;
+}
+
+static int compare_depth(const void *a, const void *b)
+{
+  int64_t x = *(const int64_t *)a;
+  int64_t y = *(const int64_t *)b;
+
+  return (x > y) - (x < y);
+}
+
+static void add_point(int64_t *points, int *count, int64_t n, int64_t samples)
+{
+  if (n >= 0 && n < samples)
+    points[(*count)++] = n;
+}
+
+/* checkpoints of an entry, sorted, each once */
+static int checkpoints(const struct hbf_fixed_event *fixed, int64_t samples, int64_t *points)
+{
+  int64_t elements = fixed->elements_capped;
+  int64_t half_step = fixed->lines > 0 ? fixed->line[0].ap_half_step : 0;
+  int lines = fixed->lines < HBF_MAX_LINES ? fixed->lines : HBF_MAX_LINES;
+  int count = 0;
+  int unique = 0;
+  int64_t n;
+  int k;
+  int l;
+  int i;
+
+  for (n = 0; n < samples; n += 256)
+    add_point(points, &count, n, samples);
+  add_point(points, &count, samples - 1, samples);
+  for (k = 1; k <= SHALLOW_POINTS; k++)
+    add_point(points, &count, 4 * (int64_t)k * k, samples);
+  if (half_step > 0) {
+    n = ceil_divide((int64_t)1 << 23, half_step);
+    add_point(points, &count, n - 1, samples);
+    add_point(points, &count, n, samples);
+    n = ceil_divide(elements << 23, half_step);
+    add_point(points, &count, n - 1, samples);
+    add_point(points, &count, n, samples);
+  }
+
+  for (l = 0; l < lines; l++) {
+    const struct hbf_fixed_line *line = &fixed->line[l];
+
+    if (fixed->tx_mode == HBF_TX_FOCUSED && line->focal_sample > 0 && line->focal_sample < samples) {
+      add_point(points, &count, line->focal_sample - 1, samples);
+      add_point(points, &count, line->focal_sample, samples);
+    }
+  }
+
+  qsort(points, (size_t)count, sizeof(*points), compare_depth);
+  for (i = 0; i < count; i++)
+    if (unique == 0 || points[i] != points[unique - 1])
+      points[unique++] = points[i];
+  return unique;
+}
+
+static void hull(int64_t low0, int64_t high0, int64_t low1, int64_t high1, int64_t *low, int64_t *high)
+{
+  if (low0 > high0) {
+    *low = low1;
+    *high = high1;
+  } else if (low1 > high1) {
+    *low = low0;
+    *high = high0;
+  } else {
+    *low = low0 < low1 ? low0 : low1;
+    *high = high0 > high1 ? high0 : high1;
+  }
+}
+
+/* end-of-interval values, 2^-10 u before the delay offset */
+struct extremes {
+  int weighted;
+  int counted;
+  int64_t weighted_high;
+  int64_t weighted_low;
+  int64_t counted_high;
+};
+
+static void extremes_keep(struct extremes *x, int weighted, int64_t high, int64_t low, int64_t counted_high)
+{
+  if (weighted) {
+    if (!x->weighted || high > x->weighted_high)
+      x->weighted_high = high;
+    if (!x->weighted || low < x->weighted_low)
+      x->weighted_low = low;
+    x->weighted = 1;
+  }
+  if (!x->counted || counted_high > x->counted_high)
+    x->counted_high = counted_high;
+  x->counted = 1;
+}
+
+static int64_t lag_rows(int64_t engine, int64_t low)
+{
+  return ceil_divide(engine - (int64_t)RATE_LIMIT_KHZ * low, (int64_t)RATE_LIMIT_KHZ * ROW) + 9;
+}
+
+/* readiness lead of the line setup and the store's margins */
+static int64_t ring_lead(const struct hbf_fixed_event *fixed)
+{
+  int64_t pitch = (fixed->pitch * fixed->scale + ((int64_t)1 << 23)) >> 24;
+
+  return ((pitch >> 14) + 2 < 255 ? (pitch >> 14) + 2 : 255) + LAG_RING_LEAD;
+}
+
+static void lag_keep(struct hbf_check_result *result, int64_t lag, int64_t n)
+{
+  if (lag > result->lag) {
+    result->lag = lag;
+    result->lag_depth = n;
+  }
+}
+
+void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
+{
+  struct hbf_fixed_event *fixed = calloc(1, sizeof(*fixed));
+  int64_t samples = event->samples > 0 ? event->samples : 1;
+  int lines = event->lines < HBF_MAX_LINES ? (int)event->lines : HBF_MAX_LINES;
+  int64_t *points = malloc((size_t)(samples / 256 + 64 + HBF_MAX_LINES * 2) * sizeof(*points));
+  struct station *stations;
+  int64_t per_engine = (event->lines + hbf.engines - 1) / hbf.engines;
+  int64_t engine_step = per_engine * event->fs_khz * ROW;
+  int64_t engine;
+  int count;
+  int k;
+  int l;
+
+  if (!fixed || !points)
+    abort();
+  memset(result, 0, sizeof(*result));
+  result->span = -1;
+  result->lag = -1;
+  hbf_fixed_setup(fixed, event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
+  count = checkpoints(fixed, samples, points);
+  result->checkpoints = count;
+  stations = malloc((size_t)count * (size_t)(lines > 0 ? lines : 1) * sizeof(*stations));
+  if (!stations)
+    abort();
+  for (k = 0; k < count; k++)
+    for (l = 0; l < lines; l++)
+      station_at(fixed, &fixed->line[l], points[k], &stations[k * lines + l]);
+
+  /* the engine starts at most LAG_START_ROWS rows after the trigger */
+  engine = (int64_t)RATE_LIMIT_KHZ * (LAG_START_ROWS * ROW - fixed->delay_offset * 1024);
+
+  for (k = 0; k < count; k++) {
+    int last = k + 1 < count ? k + 1 : k;
+    int64_t depth[2] = {points[k], points[last]};
+    int64_t h = depth[1] - depth[0];
+    struct extremes at[2];
+    int side;
+
+    memset(at, 0, sizeof(at));
+    for (l = 0; l < lines; l++) {
+      const struct hbf_fixed_line *line = &fixed->line[l];
+      const struct station *ends[2] = {&stations[k * lines + l], &stations[last * lines + l]};
+      int64_t counted_low;
+      int64_t counted_high;
+      int64_t direction_low;
+      int64_t direction_high;
+      int64_t weighted_low;
+      int64_t weighted_high;
+      int64_t rho;
+      int64_t sag_high = 0;
+      int64_t sag_low;
+
+      /* the unclamped aperture ends are affine between checkpoints */
+      hull(ends[0]->aperture_low, ends[0]->aperture_high, ends[1]->aperture_low, ends[1]->aperture_high, &counted_low,
+           &counted_high);
+      if (counted_low < 0)
+        counted_low = 0;
+      if (counted_high > fixed->elements_capped - 1)
+        counted_high = fixed->elements_capped - 1;
+      if (counted_low > counted_high)
+        continue;
+
+      /* one element either side covers a cutoff that rounding moves */
+      hull(ends[0]->direction_low, ends[0]->direction_high, ends[1]->direction_low, ends[1]->direction_high,
+           &direction_low, &direction_high);
+      if (direction_low <= direction_high) {
+        direction_low--;
+        direction_high++;
+      }
+      weighted_low = counted_low > direction_low ? counted_low : direction_low;
+      weighted_high = counted_high < direction_high ? counted_high : direction_high;
+
+      /* receive distances are convex in depth */
+      if (fixed->kind == HBF_KIND_CONVEX) {
+        int64_t first = hypot_fixed(ends[0]->px, ends[0]->pz - fixed->cz) + fixed->cz;
+        int64_t second = hypot_fixed(ends[1]->px, ends[1]->pz - fixed->cz) + fixed->cz;
+
+        rho = segment_distance(line, ends[0], ends[1], 0, fixed->cz, first, second);
+      } else {
+        rho = (ends[0]->pz < ends[1]->pz ? ends[0]->pz : ends[1]->pz) - fixed->ez[0];
+      }
+      sag_low = chord_sag(line, h, rho);
+
+      /* transmit: convex after the focus and diverging, concave before */
+      if (fixed->tx_mode != HBF_TX_PLANE) {
+        rho = segment_distance(line, ends[0], ends[1], fixed->sx, fixed->sz, ends[0]->source, ends[1]->source);
+        if (fixed->tx_mode == HBF_TX_FOCUSED && depth[1] < line->focal_sample)
+          sag_high = chord_sag(line, h, rho);
+        else
+          sag_low += chord_sag(line, h, rho);
+      }
+
+      for (side = 0; side < 2; side++) {
+        const struct station *s = ends[side];
+        int64_t largest;
+        int64_t least;
+        int64_t counted;
+        int64_t high = 0;
+        int64_t low = 0;
+
+        receive_extremes(fixed, s->px, s->pz, counted_low, counted_high, &counted, &least);
+        if (weighted_low <= weighted_high) {
+          receive_extremes(fixed, s->px, s->pz, weighted_low, weighted_high, &largest, &least);
+          high = s->transmit + largest + GUARD + sag_high;
+          low = s->transmit + least - GUARD - sag_low;
+        }
+        extremes_keep(&at[side], weighted_low <= weighted_high, high, low, s->transmit + counted + GUARD + sag_high);
+      }
+    }
+
+    /* span: affine between the two ends once the sag is added */
+    for (side = 0; side < 2; side++) {
+      if (at[side].weighted) {
+        int64_t span = ((at[side].weighted_high - at[side].weighted_low) >> 14) + 9;
+
+        if (span > result->span) {
+          result->span = span;
+          result->span_depth = depth[side];
+        }
+      }
+    }
+
+    /* engine at full rate from its start, reset by each wait */
+    if (at[0].counted && (int64_t)RATE_LIMIT_KHZ * at[0].counted_high > engine)
+      engine = (int64_t)RATE_LIMIT_KHZ * at[0].counted_high;
+    if (at[0].weighted)
+      lag_keep(result, lag_rows(engine, at[0].weighted_low), depth[0]);
+    engine += h * engine_step;
+    if (at[1].counted && (int64_t)RATE_LIMIT_KHZ * at[1].counted_high > engine)
+      engine = (int64_t)RATE_LIMIT_KHZ * at[1].counted_high;
+    if (at[1].weighted)
+      lag_keep(result, lag_rows(engine, at[1].weighted_low), depth[1]);
+    if (last == k)
+      break;
+  }
+
+  result->lead = ring_lead(fixed);
+  result->ring_depth = 16 * (hbf.bank_words - 1);
+
+  if (result->span > (int64_t)HBF_SPAN_LIMIT)
+    result->reason = HBF_REASON_SPAN;
+  else if (result->lag >= 0 && result->lag + result->lead > result->ring_depth)
+    result->reason = HBF_CHECK_REASON_LAG;
+  free(stations);
+  free(points);
+  free(fixed);
+}
+
+/* the same figures from every lane at every depth */
+void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
+{
+  struct hbf_fixed_event *fixed = calloc(1, sizeof(*fixed));
+  int64_t samples = event->samples > 0 ? event->samples : 1;
+  int lines = event->lines < HBF_MAX_LINES ? (int)event->lines : HBF_MAX_LINES;
+  int64_t *weighted_high = malloc((size_t)samples * sizeof(int64_t));
+  int64_t *weighted_low = malloc((size_t)samples * sizeof(int64_t));
+  int64_t *counted_high = malloc((size_t)samples * sizeof(int64_t));
+  static struct hbf_track track[HBF_MAX_CHANNELS];
+  struct hbf_track source;
+  int64_t per_engine = (event->lines + hbf.engines - 1) / hbf.engines;
+  int64_t engine_step = per_engine * event->fs_khz;
+  int64_t engine;
+  int64_t lag;
+  int64_t n;
+  int channels;
+  int l;
+  int e;
+
+  if (!fixed || !weighted_high || !weighted_low || !counted_high)
+    abort();
+  memset(result, 0, sizeof(*result));
+  result->span = -1;
+  result->lag = -1;
+  hbf_fixed_setup(fixed, event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
+  channels = hbf.channels < fixed->element_count ? hbf.channels : fixed->element_count;
+  for (n = 0; n < samples; n++) {
+    weighted_high[n] = INT64_MIN;
+    weighted_low[n] = INT64_MAX;
+    counted_high[n] = INT64_MIN;
+  }
+
+  for (l = 0; l < lines; l++) {
+    const struct hbf_fixed_line *line = &fixed->line[l];
+
+    for (n = 0; n < samples; n++) {
+      struct hbf_aperture aperture;
+      int64_t transmit;
+
+      if (n % 256 == 0) {
+        hbf_seed(line, n, fixed->sx, fixed->sz, 0, 0, &source);
+        for (e = 0; e < channels; e++)
+          hbf_seed(line, n, fixed->ex[e], fixed->ez[e], fixed->nx[e], fixed->nz[e], &track[e]);
+      } else {
+        hbf_advance(line, &source);
+        for (e = 0; e < channels; e++)
+          hbf_advance_state(line, &track[e]);
+      }
+      transmit = hbf_transmit(fixed, line, n, &source);
+      hbf_aperture_at(fixed, line, n, &aperture);
+      for (e = 0; e < channels; e++) {
+        int64_t row;
+
+        if (!hbf_aperture_inside(&aperture, e))
+          continue;
+        track[e].distance = hbf_distance_root(track[e].squared);
+        if (!hbf_aperture_weight(&aperture, hbf.window, e, 1))
+          continue;
+        row = hbf_applied_delay(fixed, transmit, track[e].distance) >> HBF_FRAC_BITS;
+        if (row > counted_high[n])
+          counted_high[n] = row;
+        if (!hbf_direction_ok(fixed, &track[e]))
+          continue;
+        if (row > weighted_high[n])
+          weighted_high[n] = row;
+        if (row < weighted_low[n])
+          weighted_low[n] = row;
+      }
+    }
+  }
+
+  /* rows scaled by the rate limit, so that the engine step is exact */
+  result->lead = ring_lead(fixed);
+  result->ring_depth = 16 * (hbf.bank_words - 1);
+  result->overwritten = -1;
+  engine = (int64_t)RATE_LIMIT_KHZ * (LAG_START_ROWS - engine_step);
+  for (n = 0; n < samples; n++) {
+    engine += engine_step;
+    if (counted_high[n] != INT64_MIN && (int64_t)RATE_LIMIT_KHZ * counted_high[n] > engine)
+      engine = (int64_t)RATE_LIMIT_KHZ * counted_high[n];
+    if (weighted_high[n] < weighted_low[n])
+      continue;
+    if (weighted_high[n] - weighted_low[n] + 8 > result->span) {
+      result->span = weighted_high[n] - weighted_low[n] + 8;
+      result->span_depth = n;
+    }
+    lag = ceil_divide(engine - (int64_t)RATE_LIMIT_KHZ * weighted_low[n], RATE_LIMIT_KHZ) + 8;
+    lag_keep(result, lag, n);
+    if (result->overwritten < 0 && lag + result->lead > result->ring_depth)
+      result->overwritten = n;
+  }
+  free(weighted_high);
+  free(weighted_low);
+  free(counted_high);
+  free(fixed);
+}
