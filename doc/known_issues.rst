@@ -170,7 +170,7 @@ Known defects
        delayed only by waits for data, would read after the ring overwrote
        them, and gives the trigger spacing that its start assumes. ``make -C
        dv/model span`` shows in C that the rule is never below the exact
-       schedule over 1,698 events at both sizes and accepts no event whose
+       schedule over 1,702 events at both sizes and accepts no event whose
        exact windows would be overwritten. ``span_moving`` at 39,727 kHz
        breaks both rules (lag 4,523 rows), and 38,414 kHz is the highest rate
        accepted. The RTL does not yet apply the rule, so an event such as
@@ -182,7 +182,7 @@ Known defects
        curvature (Delay-span rule, Bound between checkpoints). ``make -C
        dv/model span`` shows in C that it is never below the exact span over
        the 96 geometry-sweep events, 1,600 random events at both sizes and
-       the quoted cases, at most SWEEP_SPAN rows above it over the sweep. The
+       the quoted cases, at most 21 rows above it over the sweep. The
        7-line linear focused event that the present rule accepts at 2,048 rows
        (exact span 2,049 at depth 1,579) is refused. The RTL does not yet
        apply the new rule, so it can still accept an event whose span is a

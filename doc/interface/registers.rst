@@ -1002,6 +1002,14 @@ and the chord of ``max(H_a)`` at ``n``, and both are affine in ``n``. Their
 difference from the chord of ``min(L_w)`` is therefore largest at an end of
 the interval, which is where ``lag`` is evaluated.
 
+The schedule does not follow a slot whose line has no counted lane, for
+example a line whose aperture has left the array. Its readiness bound keeps
+the last reference and grows by up to two rows per depth sample, so an
+engine that shares such a line with others can form their depth samples
+later than the schedule. Events whose lines keep a counted lane wherever
+another line of the same engine is weighted are not affected, and neither
+are events of at most ``ENGINES`` lines.
+
 The counted set holds every lane inside the aperture, including those that
 the directivity cutoff removes, because the readiness bound counts them. The
 rule therefore also covers the lead of the bound over the weighted window
@@ -1028,62 +1036,84 @@ Margin
 
 ``make -C dv/model span`` compares both rules with the exact figures of the
 C model, which forms the delay of every lane at every depth, takes the span
-over the weighted lanes, and runs the engine schedule above depth by depth
-with the readiness of the counted lanes with a nonzero window entry. In every
-event the rules were at or above the exact figures, and no event whose exact
-windows would be overwritten was accepted.
+over the weighted lanes, and runs the engine schedule of the lag rule depth
+by depth, waiting for the counted lanes with a nonzero window entry. The
+events are the 96 of the top-level geometry sweep, 800 random events at each
+size, half of them of one line and half of 2 to 8 lines, and the cases
+below. The random events draw the probe (linear, convex or phased), the
+transmit mode, the rate up to the rate limit, 16 to 4,096 samples (16,384 in
+one of eight), the f-number, a cutoff of 90, 60, 45 or 30 degrees, the line
+positions, the steering (up to 20 degrees, 45 on the phased probe), the
+virtual source, the plane-wave angle and in one of four the delay offset. In
+every event both rules were at or above the exact figures, and no event was
+accepted whose exact windows the ring would overwrite. The run takes about
+43 s of processor time.
 
 .. list-table::
    :header-rows: 1
 
    * - Events
      - Count
-     - Span rule above exact, rows
-     - Lag rule above exact, rows
+     - Span rule above exact, rows (median, 95%, largest)
+     - Lag rule above exact, rows (median, 95%, largest)
    * - geometry sweep, full size
      - 96
-     - SWEEP_SPAN
-     - SWEEP_LAG
-   * - random, 1 to 8 lines, full size
+     - 1, 11, 21
+     - 2, 9, 12
+   * - random, full size
      - 800
-     - FULL_SPAN
-     - FULL_LAG
-   * - random, 1 to 8 lines, reduced size
+     - 3, 14, 88
+     - 4, 13, 51
+   * - random, reduced size
      - 800
-     - REDUCED_SPAN
-     - REDUCED_LAG
-   * - quoted cases below
-     - 6
-     - CASES_SPAN
-     - CASES_LAG
+     - 3, 10, 85
+     - 3, 11, 84
+
+The largest margins are on the convex probe, where the least distance over
+an arc of elements is bounded by the distance to the whole circle when the
+sample point lies beside the arc. Of the random events, 8 at full size were
+refused by the span rule and 3 at the reduced size by the lag rule, and each
+of the 6 whose exact windows would be overwritten was among them.
 
 .. list-table::
    :header-rows: 1
 
    * - Event
-     - Span rule
-     - Exact span
+     - Rules (span, lag)
+     - Exact (span, lag)
      - Verdict
-   * - convex plane wave, 38,578 kHz, 4,276 samples, ``steer0`` -2,692,
-       ``line_pos0`` 16,353, ``fnum`` 30
-     - 282
-     - 275 (depth 1,642)
+   * - convex plane wave (128 elements of 0.4 mm, radius 50 mm), 38,578 kHz,
+       4,276 samples, ``steer0`` -2,692, ``line_pos0`` 16,353, ``fnum`` 30
+     - 282, 283
+     - 275, 275
      - accepted
-   * - 7-line linear focused, focus at ``tx_source_x`` 128,000,
-       ``tx_source_z`` 367,750, 40 MS/s, 3,636 samples, ``line_pos0``
-       12,544, ``steer0`` -8,280, ``steer_step`` 2,760, ``fnum`` 26
-     - 2,049
-     - 2,049 (depth 1,579)
+   * - 7-line linear focused (128 elements of 0.3 mm), focus at
+       ``tx_source_x`` 128,000, ``tx_source_z`` 367,750, 40 MS/s, 3,636
+       samples, ``line_pos0`` 12,544, ``steer0`` -8,280, ``steer_step``
+       2,760, ``fnum`` 26
+     - 2,049, 2,202
+     - 2,049, 2,201
      - refused, code 10
-   * - 2 phased lines steered to -70 and 70 degrees on 128 elements of 0.5
-       mm, ``dir_cos`` 28,378, plane wave, 1,100 m/s, 4,096 samples
-     - 119
-     - 77
+   * - 2 phased lines steered to -70 and 70 degrees (128 elements of 0.5
+       mm), ``dir_cos`` 28,378, plane wave, 1,100 m/s, 4,096 samples
+     - 119, 2,548
+     - 77, 2,480
      - accepted
    * - ``span_moving`` at 39,727 kHz
-     - 2,073 (lag 4,523)
-     - 2,049 (lag 4,518)
+     - 2,073, 4,523
+     - 2,049, 4,518
      - refused, code 10
+   * - ``span_moving`` at 38,414 kHz
+     - 2,014, 4,040
+     - 1,981, 4,031
+     - accepted
+
+The rule at its former checkpoints gave 268, 2,048, 2,233 and 2,048 rows for
+the first four. ``span_moving`` is accepted up to 38,414 kHz, where its lag
+plus ``entry_step`` and the 24 rows is exactly 4,080, and at 39,727 kHz the
+exact schedule overwrites windows of line 0 from depth 14,481 on. The
+top-level test saw them blocked from depth 14,541, so the schedule is later
+than the engine by about 15 rows there.
 
 Swap
 ----

@@ -389,8 +389,8 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
   /* the engine starts at most LAG_START_ROWS rows after the trigger */
   engine = (int64_t)RATE_LIMIT_KHZ * (LAG_START_ROWS * ROW - fixed->delay_offset * 1024);
 
-  for (k = 0; k < count; k++) {
-    int last = k + 1 < count ? k + 1 : k;
+  for (k = 0; k < (count > 1 ? count - 1 : 1); k++) {
+    int last = count > 1 ? k + 1 : k;
     int64_t depth[2] = {points[k], points[last]};
     int64_t h = depth[1] - depth[0];
     struct extremes at[2];
@@ -490,8 +490,6 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
       engine = (int64_t)RATE_LIMIT_KHZ * at[1].counted_high;
     if (at[1].weighted)
       lag_keep(result, lag_rows(engine, at[1].weighted_low), depth[1]);
-    if (last == k)
-      break;
   }
 
   result->lead = ring_lead(fixed);
@@ -582,7 +580,7 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
   result->lead = ring_lead(fixed);
   result->ring_depth = 16 * (hbf.bank_words - 1);
   result->overwritten = -1;
-  engine = (int64_t)RATE_LIMIT_KHZ * (LAG_START_ROWS - engine_step);
+  engine = (int64_t)RATE_LIMIT_KHZ * LAG_START_ROWS - engine_step;
   for (n = 0; n < samples; n++) {
     engine += engine_step;
     if (counted_high[n] != INT64_MIN && (int64_t)RATE_LIMIT_KHZ * counted_high[n] > engine)

@@ -1439,7 +1439,22 @@ struct rule_tally {
   int64_t span_excess;
   int64_t lag_excess;
   int64_t checkpoints;
+  int span_refused;
+  int lag_refused;
+  int overwritten;
+  int span_count;
+  int lag_count;
+  int64_t span_excesses[1024];
+  int64_t lag_excesses[1024];
 };
+
+static int compare_excess(const void *a, const void *b)
+{
+  int64_t x = *(const int64_t *)a;
+  int64_t y = *(const int64_t *)b;
+
+  return (x > y) - (x < y);
+}
 
 /* the checker rules against every lane at every depth */
 static void check_rules(const hbf_event_t *event, const char *what, struct rule_tally *tally,
@@ -1449,26 +1464,45 @@ static void check_rules(const hbf_event_t *event, const char *what, struct rule_
 
   hbf_check_event(event, rule);
   hbf_check_exact(event, exact);
+  printf("%s: span rule %lld exact %lld, lag rule %lld exact %lld, reason %u\n", what, (long long)rule->span,
+         (long long)exact->span, (long long)rule->lag, (long long)exact->lag, rule->reason);
   snprintf(label, sizeof(label), "%s, span", what);
   expect(rule->span >= exact->span, label, (double)rule->span, (double)exact->span);
   snprintf(label, sizeof(label), "%s, lag", what);
   expect(rule->lag >= exact->lag, label, (double)rule->lag, (double)exact->lag);
   snprintf(label, sizeof(label), "%s, overwritten window accepted", what);
   expect(rule->reason != HBF_REASON_NONE || exact->overwritten < 0, label, (double)exact->overwritten, -1);
+  if (exact->span >= 0 && tally->span_count < 1024)
+    tally->span_excesses[tally->span_count++] = rule->span - exact->span;
+  if (exact->lag >= 0 && tally->lag_count < 1024)
+    tally->lag_excesses[tally->lag_count++] = rule->lag - exact->lag;
   if (exact->span >= 0 && rule->span - exact->span > tally->span_excess)
     tally->span_excess = rule->span - exact->span;
   if (exact->lag >= 0 && rule->lag - exact->lag > tally->lag_excess)
     tally->lag_excess = rule->lag - exact->lag;
+  tally->span_refused += rule->reason == HBF_REASON_SPAN;
+  tally->lag_refused += rule->reason == HBF_CHECK_REASON_LAG;
+  tally->overwritten += exact->overwritten >= 0;
   if (rule->checkpoints > tally->checkpoints)
     tally->checkpoints = rule->checkpoints;
   tally->events++;
 }
 
-static void tally_report(const char *what, const struct rule_tally *tally)
+static void tally_report(const char *what, struct rule_tally *tally)
 {
+  qsort(tally->span_excesses, (size_t)tally->span_count, sizeof(int64_t), compare_excess);
+  qsort(tally->lag_excesses, (size_t)tally->lag_count, sizeof(int64_t), compare_excess);
+  if (tally->span_count > 0 && tally->lag_count > 0)
+    printf("%s: rows above the exact span, median %lld, 95th percentile %lld; above the exact lag, median %lld, 95th "
+           "percentile %lld\n",
+           what, (long long)tally->span_excesses[tally->span_count / 2],
+           (long long)tally->span_excesses[tally->span_count * 95 / 100], (long long)tally->lag_excesses[tally->lag_count / 2],
+           (long long)tally->lag_excesses[tally->lag_count * 95 / 100]);
   printf("%s: %d events, span rule at most %lld rows above the exact span, lag rule at most %lld rows above the "
-         "exact lag, at most %lld checkpoints\n",
-         what, tally->events, (long long)tally->span_excess, (long long)tally->lag_excess, (long long)tally->checkpoints);
+         "exact lag, at most %lld checkpoints, %d refused for the span, %d for the lag, %d with exact windows "
+         "overwritten\n",
+         what, tally->events, (long long)tally->span_excess, (long long)tally->lag_excess, (long long)tally->checkpoints,
+         tally->span_refused, tally->lag_refused, tally->overwritten);
 }
 
 /* the events of the top-level geometry sweep at both rates, both line
@@ -1524,8 +1558,6 @@ static void check_span_sweep(void)
         snprintf(what, sizeof(what), "sweep, probe %d mode %d, %d lines, %d kHz, %d samples, steer %d",
                  (int)event.probe, mode, lines, fs_khz, samples, steer);
         check_rules(&event, what, &tally, &rule, &exact);
-        printf("%s: span rule %lld exact %lld, lag rule %lld exact %lld\n", what, (long long)rule.span,
-               (long long)exact.span, (long long)rule.lag, (long long)exact.lag);
         expect(rule.span <= exact.span + span_margin, what, (double)rule.span, (double)exact.span);
         if (kind == 2 && exact.span <= 2048)
           expect(rule.span <= 2048, what, (double)rule.span, (double)exact.span);
