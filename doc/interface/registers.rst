@@ -1047,7 +1047,7 @@ positions, the steering (up to 20 degrees, 45 on the phased probe), the
 virtual source, the plane-wave angle and in one of four the delay offset. In
 every event both rules were at or above the exact figures, and no event was
 accepted whose exact windows the ring would overwrite. The run takes about
-43 s of processor time.
+a minute of processor time.
 
 .. list-table::
    :header-rows: 1

@@ -1541,6 +1541,7 @@ static void check_span_sweep(void)
         hbf_event_t event = base_event();
         struct hbf_check_result rule;
         struct hbf_check_result exact;
+        int64_t walker_span;
         char what[112];
 
         event.probe = probe[kind];
@@ -1558,6 +1559,8 @@ static void check_span_sweep(void)
         snprintf(what, sizeof(what), "sweep, probe %d mode %d, %d lines, %d kHz, %d samples, steer %d",
                  (int)event.probe, mode, lines, fs_khz, samples, steer);
         check_rules(&event, what, &tally, &rule, &exact);
+        walker_span = hbf_span_exact(&event);
+        expect(exact.span == walker_span, "exact span of both walkers", (double)exact.span, (double)walker_span);
         expect(rule.span <= exact.span + span_margin, what, (double)rule.span, (double)exact.span);
         if (kind == 2 && exact.span <= 2048)
           expect(rule.span <= 2048, what, (double)rule.span, (double)exact.span);
