@@ -48,22 +48,21 @@ The test pulse is a Gaussian-modulated cosine with a fractional bandwidth of
 the top-level accuracy cases in the model alone, without RTL simulation, and
 ``accuracy-long`` the cases of ``+long``.
 
-``make -C dv/model span`` compares the delay-span rule and the engine-lag
-rule of the register manual, as prototyped in the model, with the exact
-figures of the lanes. The exact span is, at every depth of the event, the
-largest window row less the smallest over every channel that the aperture
-and the directivity cutoff weight, plus the 8 taps, and the exact lag comes
-from the engine schedule of the lag rule run depth by depth. It takes the
-events of ``geometry_sweep`` and of its ``+heavy`` set at 10 and 40 MS/s,
-with 3 and 7 lines and 512 and 16,384 samples, and the phased events steered
-39 degrees at both depths as well (96 events), 800 random events at each
-size and the cases of the register manual's margin table. Over the sweep
-the exact span must also equal that of the model's own lane walker. Both
-rules must
-never be below the exact figures, no event whose exact windows would be
-overwritten may be accepted, and over the 96 sweep events the span rule must
-stay within 128 rows of the exact span. It runs outside CI. The register-level
-checker of the model and the RTL still apply the former rule.
+``make -C dv/model span`` compares the delay-span rule and the engine-lag rule
+of the register manual, as prototyped in the model, with the exact figures of
+the lanes. The exact span is, at every depth of the event, the largest window
+row less the smallest over every channel that the aperture and the directivity
+cutoff weight, plus the 8 taps, and the exact lag comes from the engine
+schedule of the lag rule run depth by depth. It takes the events of
+``geometry_sweep`` and of its ``+heavy`` set at 10 and 40 MS/s, with 3 and 7
+lines and 512 and 16,384 samples, and the phased events steered 39 degrees at
+both depths as well (96 events), 800 random events at each size and the cases
+of the register manual's margin table. Over the sweep the exact span must also
+equal that of the model's own lane walker. Both rules must never be below the
+exact figures, no event whose exact windows would be overwritten may be
+accepted, and over the 96 sweep events the span rule must stay within 128 rows
+of the exact span. It runs outside CI. The register-level checker of the model
+and the RTL still apply the former rule.
 
 Unless a test sets its own scene, every top-level test runs on the point grid
 of the model (points every 5 mm from 5 to 150 mm deep, 2,000 codes peak) with
