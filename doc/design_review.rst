@@ -618,6 +618,45 @@ through the model's rule and exact span and through the stated timing.
      - Listed in the known defects (readiness lead over lanes cut by
        directivity).
      - ``unit-engine``
+   * - S5
+     - The engine-lag rule accepts an event whose windows the ring
+       overwrites when an engine also holds a line without counted lanes.
+       Full size, linear probe of 64 elements of 0.3 mm, plane wave at 60
+       degrees (``tx_angle`` 17,157), 9 lines at 10 MS/s, 16,384 samples,
+       ``line_pos0`` 2,560, ``line_pos_step`` 3,072, ``fnum`` 48,
+       ``dir_cos`` 16,384 and ``delay_offset`` 0. Line 8 (element 106) has
+       no lane inside its aperture at any depth, so its readiness bound
+       grows by one row per depth sample from its ``first_bound`` of 216 and
+       paces engine 0, while the windows of line 0 advance by 0.75 row per
+       depth sample. The rule gives a lag of 163 and accepts. With the bound
+       of the lane page at its least latency (``A_n = n - 1``, no commit
+       delay) the lag of line 0 reaches 4,361 rows, and windows are
+       overwritten from depth 15,152 when the next trigger comes more than
+       15,400 sample periods later, as at the end of a sequence.
+     - high
+     - Open. The rule must follow the bound of such a slot. At an interval
+       end where a line of an engine with more than one line has no counted
+       set, its last ``H_a`` (``first_bound`` before the first) plus two
+       rows per depth sample since then should enter ``max(H_a)``.
+     - None. The exact schedule of ``make -C dv/model span`` waits only for
+       counted lanes, so it cannot show this case.
+   * - S6
+     - At the reduced size the rule forms its element sets over ``E`` = 128
+       elements of a 128-element probe, while only elements 0 to 31 have
+       lanes. Linear probe of 128 elements of 0.5 mm, plane wave at 45
+       degrees (``tx_angle`` 12,868), 2 lines at 40 MS/s, 2,000 samples,
+       ``line_pos0`` 2,560, ``line_pos_step`` 28,160, ``fnum`` 16,
+       ``dir_cos`` 0 and ``delay_offset`` 9,456. Line 1 (element 120) has no
+       lane inside its aperture, yet the rule counts the elements under it
+       and refuses with code 11 at a lag of 1,422. The exact lag is 300, so
+       the event fits the 1,008-row ring by 670 rows, far above the largest
+       margin of 84 given for random reduced events.
+     - low
+     - Open. The sets and the bisections should run over elements 0 to
+       ``min(E, CHANNELS) - 1``, the elements with lanes as in the line
+       setup, while ``n_half`` keeps ``E`` because the half-width saturates
+       there. Low because the reduced build serves layout and tests only.
+     - None. The random reduced events use probes of 32 elements.
 
 The coverage argument of the readiness bound, phased lines steered 45
 degrees at 16,384 samples in all three transmit modes, the flags of a line
