@@ -619,27 +619,35 @@ through the model's rule and exact span and through the stated timing.
        directivity).
      - ``unit-engine``
    * - S5
-     - The engine-lag rule accepts an event whose windows the ring
-       overwrites when an engine also holds a line without counted lanes.
-       Full size, linear probe of 64 elements of 0.3 mm, plane wave at 60
-       degrees (``tx_angle`` 17,157), 9 lines at 10 MS/s, 16,384 samples,
-       ``line_pos0`` 2,560, ``line_pos_step`` 3,072, ``fnum`` 48,
-       ``dir_cos`` 16,384 and ``delay_offset`` 0. Line 8 (element 106) has
-       no lane inside its aperture at any depth, so its readiness bound
-       grows by one row per depth sample from its ``first_bound`` of 216 and
-       paces engine 0, while the windows of line 0 advance by 0.75 row per
-       depth sample. The rule gives a lag of 163 and accepts. With the bound
-       of the lane page at its least latency (``A_n = n - 1``, no commit
-       delay) the lag of line 0 reaches 4,361 rows, and windows are
-       overwritten from depth 15,152 when the next trigger comes more than
-       15,400 sample periods later, as at the end of a sequence.
+     - The engine-lag rule does not follow the readiness bound of a line
+       while it has no counted lane, and that bound grows from
+       ``first_bound`` by a row per depth sample. One line is enough, which
+       contradicts the statement that events of at most ``ENGINES`` lines
+       are not affected. Full size, linear probe of 2 elements of 1 mm,
+       plane wave at 0 degrees, 1 line at 40 MS/s, 4,500 samples,
+       ``line_pos0`` -19,558, ``steer0`` 20,016, ``fnum`` 16 and ``dir_cos``
+       0. The line starts 76 mm beside the array and reaches it near depth
+       4,170. With a ``first_bound`` of 2,015 the engine cannot form depth
+       4,169 before row 6,213, and the windows at row 1,426 are overwritten
+       by then. The rule gives a lag of 2,788 and accepts. A probe of 128
+       elements of 0.3 mm (``line_pos0`` -32,000, ``fnum`` 128, 8,000
+       samples) gives 3,053 against 4,049, which with its lead of 33 rows
+       passes the ring from depth 4,811. When an engine shares a line that
+       never has a counted lane (9 lines at 10 MS/s, 64 elements of 0.3 mm,
+       plane wave at 60 degrees, ``line_pos0`` 2,560, ``line_pos_step``
+       3,072, ``fnum`` 48, ``dir_cos`` 16,384, 16,384 samples), line 0
+       reaches a lag of 4,361 against the rule's 163, and windows are
+       overwritten from depth 15,152 unless the next trigger ends line 8
+       first. Every figure takes the bound at its least latency
+       (``A_n = n - 1``, no commit delay).
      - high
-     - Open. The rule must follow the bound of such a slot. At an interval
-       end where a line of an engine with more than one line has no counted
-       set, its last ``H_a`` (``first_bound`` before the first) plus two
-       rows per depth sample since then should enter ``max(H_a)``.
+     - Open. Before the first counted station of a line and after its
+       last, the rule must add the line's bound (``first_bound`` or the last
+       ``H_a``, plus a row per depth sample and the ``n - A_n`` term) to
+       ``max(H_a)``. The figure ``F`` of the trigger spacing follows from
+       it.
      - None. The exact schedule of ``make -C dv/model span`` waits only for
-       counted lanes, so it cannot show this case.
+       counted lanes, so it cannot show these cases.
    * - S6
      - At the reduced size the rule forms its element sets over ``E`` = 128
        elements of a 128-element probe, while only elements 0 to 31 have
@@ -657,6 +665,41 @@ through the model's rule and exact span and through the stated timing.
        setup, while ``n_half`` keeps ``E`` because the half-width saturates
        there. Low because the reduced build serves layout and tests only.
      - None. The random reduced events use probes of 32 elements.
+   * - S7
+     - The span rule misses the weighted lanes of a line whose directivity
+       cone crosses the array between two checkpoints, because the range is
+       empty at both ends and the line then has no weighted set. Full size,
+       linear probe of 2 elements of 1 mm, plane wave at 0 degrees, 2 lines
+       at 40 MS/s, 4,600 samples, ``fnum`` 16, ``dir_cos`` 32,760,
+       ``line_pos0`` -18,022, ``line_pos_step`` 18,150, ``steer0`` 17,157
+       and ``steer_step`` -17,157. Line 0 passes over the array between the
+       checkpoints 4,096 and 4,352, and its lanes are weighted from depth
+       4,173 to 4,334. The rule gives a span of 11 and accepts, while the
+       exact span is 2,175 at depth 4,334. The affine ends of the cone do
+       not help, because the hull is formed over non-empty ranges only.
+     - high
+     - Open. When both ranges of a line are empty, the checker must find
+       on which side of the array the cone lies at each end (for example
+       from the element of least ``D2`` and the sign of ``proj``), and take
+       the whole counted set when the sides differ. The lag rule then
+       follows, since its ``min(L_w)`` has the same gap.
+     - None
+   * - S8
+     - The C prototype takes the near distance of a linear or phased set
+       only when ``Ex(i0) <= Px <= Ex(i1)``, while the text asks for ``Px``
+       between the two. On an element table whose ``x`` falls with the
+       index it therefore never uses ``Pz - Ez(0)``. Linear probe of 128
+       elements of 0.6 mm in that order, 1,100 m/s, 40 MS/s, plane wave at
+       -52 degrees (``tx_angle`` -14,870), 2 lines, 3,300 samples,
+       ``line_pos0`` 27,648, ``line_pos_step`` -22,528, ``fnum`` 16 and
+       ``dir_cos`` 0. The prototype gives a span of 2,033 and accepts, the
+       text gives 2,100 and refuses, and the exact span is 2,087 at depth
+       2,771.
+     - medium
+     - Open. The prototype must test both orders, as the text does. The
+       RTL follows the text.
+     - None. Every table of ``make -C dv/model span`` rises with the
+       index.
 
 The coverage argument of the readiness bound, phased lines steered 45
 degrees at 16,384 samples in all three transmit modes, the flags of a line
