@@ -676,7 +676,11 @@ through the model's rule and exact span and through the stated timing.
        checkpoints 4,096 and 4,352, and its lanes are weighted from depth
        4,173 to 4,334. The rule gives a span of 11 and accepts, while the
        exact span is 2,175 at depth 4,334. The affine ends of the cone do
-       not help, because the hull is formed over non-empty ranges only.
+       not help, because the hull is formed over non-empty ranges only. The
+       gap also opens on the convex probe of 128 elements of 0.4 mm (radius
+       50 mm): with ``line_pos0`` 27,606, ``steer0`` 20,673 and ``dir_cos``
+       28,378, element 109 passes at depth 22 while none passes at the
+       checkpoints 16 and 36.
      - high
      - Open. When both ranges of a line are empty, the checker must find
        on which side of the array the cone lies at each end (for example
