@@ -42,6 +42,12 @@ static int64_t ceil_divide(int64_t numerator, int64_t denominator)
   return -((-numerator) / denominator);
 }
 
+/* elements that hold lanes */
+static int lane_elements(const struct hbf_fixed_event *fixed)
+{
+  return fixed->elements_capped < fixed->channels ? fixed->elements_capped : fixed->channels;
+}
+
 /* one line at one checkpoint */
 struct station {
   int64_t px;
@@ -70,19 +76,34 @@ static int lane_direction_ok(const struct hbf_fixed_event *fixed, const struct h
   return hbf_direction_ok(fixed, &track);
 }
 
+/* the sample point lies on the side of element m towards higher indices */
+static int element_after(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, int64_t n, int m,
+                         int elements)
+{
+  int next = m + 1 < elements ? m + 1 : m;
+  int previous = m + 1 < elements ? m : m - 1;
+  __int128 along;
+
+  if (previous < 0 || next == previous)
+    return 0;
+  along = (__int128)(hbf_point_x(line, n) - fixed->ex[m]) * (fixed->ex[next] - fixed->ex[previous]) +
+          (__int128)(hbf_point_z(line, n) - fixed->ez[m]) * (fixed->ez[next] - fixed->ez[previous]);
+  return along > 0;
+}
+
 /* elements that pass the lanes' directivity test, by bisection from the
  * element of least tracked squared distance */
 static void direction_range(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, int64_t n,
                             int64_t *first, int64_t *last)
 {
-  int elements = fixed->elements_capped;
+  int elements = lane_elements(fixed);
   int low = 0;
   int high = elements - 1;
   int pivot = -1;
   int candidate;
 
-  *first = 1;
-  *last = 0;
+  *first = 0;
+  *last = -1;
   if (elements <= 0)
     return;
   while (low < high) {
@@ -100,8 +121,12 @@ static void direction_range(const struct hbf_fixed_event *fixed, const struct hb
       pivot = candidate;
   if (pivot < 0 && low > 0 && lane_direction_ok(fixed, line, n, low - 1))
     pivot = low - 1;
-  if (pivot < 0)
+  /* an empty range keeps its place on the array as [g, g - 1] */
+  if (pivot < 0) {
+    *first = low + element_after(fixed, line, n, low, elements);
+    *last = *first - 1;
     return;
+  }
 
   /* upper end */
   low = pivot;
@@ -197,7 +222,8 @@ static void receive_extremes(const struct hbf_fixed_event *fixed, int64_t px, in
 
   if (fixed->kind == HBF_KIND_CONVEX && convex_between(fixed, px, pz, first, last))
     near = hypot_fixed(px, pz - fixed->cz) + fixed->cz;
-  else if (fixed->kind != HBF_KIND_CONVEX && fixed->ex[first] <= px && px <= fixed->ex[last])
+  else if (fixed->kind != HBF_KIND_CONVEX &&
+           ((fixed->ex[first] <= px && px <= fixed->ex[last]) || (fixed->ex[last] <= px && px <= fixed->ex[first])))
     near = pz - fixed->ez[0];
   else
     near = r_first < r_last ? r_first : r_last;
@@ -317,10 +343,33 @@ static void hull(int64_t low0, int64_t high0, int64_t low1, int64_t high1, int64
 struct extremes {
   int weighted;
   int counted;
+  int idle;
   int64_t weighted_high;
   int64_t weighted_low;
   int64_t counted_high;
+  int64_t idle_high;
 };
+
+static void engine_wait(int64_t *engine, const struct extremes *x)
+{
+  if (x->counted && (int64_t)RATE_LIMIT_KHZ * x->counted_high > *engine)
+    *engine = (int64_t)RATE_LIMIT_KHZ * x->counted_high;
+  if (x->idle && (int64_t)RATE_LIMIT_KHZ * x->idle_high > *engine)
+    *engine = (int64_t)RATE_LIMIT_KHZ * x->idle_high;
+}
+
+/* the first reference always lies before the crossing */
+static int64_t reference_jump(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, int64_t n)
+{
+  int64_t first_bound;
+  int64_t focal_jump;
+  int64_t entry_step;
+
+  if (fixed->tx_mode != HBF_TX_FOCUSED || line->focal_sample <= 0 || line->focal_sample > n)
+    return 0;
+  hbf_setup_bounds(fixed, (int)(line - fixed->line), &first_bound, &focal_jump, &entry_step);
+  return focal_jump;
+}
 
 static void extremes_keep(struct extremes *x, int weighted, int64_t high, int64_t low, int64_t counted_high)
 {
@@ -364,6 +413,7 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
   int lines = event->lines < HBF_MAX_LINES ? (int)event->lines : HBF_MAX_LINES;
   int64_t *points = malloc((size_t)(samples / 256 + 64 + HBF_MAX_LINES * 2) * sizeof(*points));
   struct station *stations;
+  int64_t reference[HBF_MAX_LINES];
   int64_t per_engine = (event->lines + hbf.engines - 1) / hbf.engines;
   int64_t engine_step = per_engine * event->fs_khz * ROW;
   int64_t engine;
@@ -385,6 +435,17 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
   for (k = 0; k < count; k++)
     for (l = 0; l < lines; l++)
       station_at(fixed, &fixed->line[l], points[k], &stations[k * lines + l]);
+
+  /* a line without a counted lane holds the engine to its last reference,
+   * taken as the largest seen so that lanes of zero weight cannot undercut it */
+  for (l = 0; l < lines; l++) {
+    int64_t first_bound;
+    int64_t focal_jump;
+    int64_t entry_step;
+
+    hbf_setup_bounds(fixed, l, &first_bound, &focal_jump, &entry_step);
+    reference[l] = (first_bound - 5) * ROW - fixed->delay_offset * 1024;
+  }
 
   /* the engine starts at most LAG_START_ROWS rows after the trigger */
   engine = (int64_t)RATE_LIMIT_KHZ * (LAG_START_ROWS * ROW - fixed->delay_offset * 1024);
@@ -415,14 +476,23 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
            &counted_high);
       if (counted_low < 0)
         counted_low = 0;
-      if (counted_high > fixed->elements_capped - 1)
-        counted_high = fixed->elements_capped - 1;
-      if (counted_low > counted_high)
-        continue;
+      if (counted_high > lane_elements(fixed) - 1)
+        counted_high = lane_elements(fixed) - 1;
+      if (counted_low > counted_high) {
+        for (side = 0; side < 2; side++) {
+          int64_t idle = reference[l] + (depth[side] + reference_jump(fixed, line, depth[side])) * ROW;
 
-      /* one element either side covers a cutoff that rounding moves */
-      hull(ends[0]->direction_low, ends[0]->direction_high, ends[1]->direction_low, ends[1]->direction_high,
-           &direction_low, &direction_high);
+          if (!at[side].idle || idle > at[side].idle_high)
+            at[side].idle_high = idle;
+          at[side].idle = 1;
+        }
+        continue;
+      }
+
+      /* an empty range at one end still bounds the cone by its place, and
+       * one element either side covers a cutoff that rounding moves */
+      direction_low = ends[0]->direction_low < ends[1]->direction_low ? ends[0]->direction_low : ends[1]->direction_low;
+      direction_high = ends[0]->direction_high > ends[1]->direction_high ? ends[0]->direction_high : ends[1]->direction_high;
       if (direction_low <= direction_high) {
         direction_low--;
         direction_high++;
@@ -465,6 +535,8 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
           low = s->transmit + least - GUARD - sag_low;
         }
         extremes_keep(&at[side], weighted_low <= weighted_high, high, low, s->transmit + counted + GUARD + sag_high);
+        if (s->transmit + counted + GUARD + sag_high - depth[side] * ROW > reference[l])
+          reference[l] = s->transmit + counted + GUARD + sag_high - depth[side] * ROW;
       }
     }
 
@@ -481,13 +553,11 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
     }
 
     /* engine at full rate from its start, reset by each wait */
-    if (at[0].counted && (int64_t)RATE_LIMIT_KHZ * at[0].counted_high > engine)
-      engine = (int64_t)RATE_LIMIT_KHZ * at[0].counted_high;
+    engine_wait(&engine, &at[0]);
     if (at[0].weighted)
       lag_keep(result, lag_rows(engine, at[0].weighted_low), depth[0]);
     engine += h * engine_step;
-    if (at[1].counted && (int64_t)RATE_LIMIT_KHZ * at[1].counted_high > engine)
-      engine = (int64_t)RATE_LIMIT_KHZ * at[1].counted_high;
+    engine_wait(&engine, &at[1]);
     if (at[1].weighted)
       lag_keep(result, lag_rows(engine, at[1].weighted_low), depth[1]);
   }
@@ -504,6 +574,26 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
   free(fixed);
 }
 
+/* elements that the rule takes as inside the cutoff over [n0, n1] */
+void hbf_check_cone(const hbf_event_t *event, int line, int64_t n0, int64_t n1, int64_t *low, int64_t *high)
+{
+  struct hbf_fixed_event *fixed = calloc(1, sizeof(*fixed));
+  struct station ends[2];
+
+  if (!fixed)
+    abort();
+  hbf_fixed_setup(fixed, event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
+  station_at(fixed, &fixed->line[line], n0, &ends[0]);
+  station_at(fixed, &fixed->line[line], n1, &ends[1]);
+  *low = ends[0].direction_low < ends[1].direction_low ? ends[0].direction_low : ends[1].direction_low;
+  *high = ends[0].direction_high > ends[1].direction_high ? ends[0].direction_high : ends[1].direction_high;
+  if (*low <= *high) {
+    (*low)--;
+    (*high)++;
+  }
+  free(fixed);
+}
+
 /* the same figures from every lane at every depth */
 void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
 {
@@ -513,6 +603,7 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
   int64_t *weighted_high = malloc((size_t)samples * sizeof(int64_t));
   int64_t *weighted_low = malloc((size_t)samples * sizeof(int64_t));
   int64_t *counted_high = malloc((size_t)samples * sizeof(int64_t));
+  int64_t *idle_high = malloc((size_t)samples * sizeof(int64_t));
   static struct hbf_track track[HBF_MAX_CHANNELS];
   struct hbf_track source;
   int64_t per_engine = (event->lines + hbf.engines - 1) / hbf.engines;
@@ -524,7 +615,7 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
   int l;
   int e;
 
-  if (!fixed || !weighted_high || !weighted_low || !counted_high)
+  if (!fixed || !weighted_high || !weighted_low || !counted_high || !idle_high)
     abort();
   memset(result, 0, sizeof(*result));
   result->span = -1;
@@ -535,14 +626,26 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
     weighted_high[n] = INT64_MIN;
     weighted_low[n] = INT64_MAX;
     counted_high[n] = INT64_MIN;
+    idle_high[n] = INT64_MIN;
   }
 
   for (l = 0; l < lines; l++) {
     const struct hbf_fixed_line *line = &fixed->line[l];
+    int64_t first_bound;
+    int64_t focal_jump;
+    int64_t entry_step;
+    int64_t reference;
+    int64_t reference_depth = 0;
+
+    /* readiness bound at its least latency, less the lead that the ring
+     * budget already holds */
+    hbf_setup_bounds(fixed, l, &first_bound, &focal_jump, &entry_step);
+    reference = first_bound - 5;
 
     for (n = 0; n < samples; n++) {
       struct hbf_aperture aperture;
       int64_t transmit;
+      int64_t line_high = INT64_MIN;
 
       if (n % 256 == 0) {
         hbf_seed(line, n, fixed->sx, fixed->sz, 0, 0, &source);
@@ -566,12 +669,26 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
         row = hbf_applied_delay(fixed, transmit, track[e].distance) >> HBF_FRAC_BITS;
         if (row > counted_high[n])
           counted_high[n] = row;
+        if (row > line_high)
+          line_high = row;
         if (!hbf_direction_ok(fixed, &track[e]))
           continue;
         if (row > weighted_high[n])
           weighted_high[n] = row;
         if (row < weighted_low[n])
           weighted_low[n] = row;
+      }
+
+      if (line_high != INT64_MIN) {
+        reference = line_high;
+        reference_depth = n;
+      } else {
+        int64_t idle = reference + n - reference_depth;
+
+        if (reference_depth < line->focal_sample && line->focal_sample <= n)
+          idle += focal_jump;
+        if (idle > idle_high[n])
+          idle_high[n] = idle;
       }
     }
   }
@@ -585,6 +702,8 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
     engine += engine_step;
     if (counted_high[n] != INT64_MIN && (int64_t)RATE_LIMIT_KHZ * counted_high[n] > engine)
       engine = (int64_t)RATE_LIMIT_KHZ * counted_high[n];
+    if (idle_high[n] != INT64_MIN && (int64_t)RATE_LIMIT_KHZ * idle_high[n] > engine)
+      engine = (int64_t)RATE_LIMIT_KHZ * idle_high[n];
     if (weighted_high[n] < weighted_low[n])
       continue;
     if (weighted_high[n] - weighted_low[n] + 8 > result->span) {
@@ -599,5 +718,6 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
   free(weighted_high);
   free(weighted_low);
   free(counted_high);
+  free(idle_high);
   free(fixed);
 }

@@ -1744,6 +1744,158 @@ static void check_span_cases(void)
   tally_report("quoted cases", &tally);
 }
 
+static void load_falling_probe(int probe, int elements, double pitch)
+{
+  int e;
+
+  load_probe(probe, HBF_KIND_LINEAR, elements, pitch, 0.0);
+  for (e = 0; e < 128; e++)
+    write_register(HBF_TBL_ELEMENT(probe, e, HBF_ELEMENT_X), (unsigned)position_code(((elements - 1) / 2.0 - e) * pitch));
+}
+
+static hbf_event_t review_event(int probe, int lines, int samples, int fnum, int dir_cos)
+{
+  hbf_event_t event = base_event();
+
+  event.probe = probe;
+  event.tx_mode = HBF_TX_PLANE;
+  event.lines = lines;
+  event.samples = samples;
+  event.fnum = fnum;
+  event.dir_cos = dir_cos;
+  event.line_pos0 = 0;
+  event.line_pos_step = 0;
+  return event;
+}
+
+static void expect_refused(const char *what, const struct hbf_check_result *rule, unsigned reason)
+{
+  char label[160];
+
+  snprintf(label, sizeof(label), "%s refused", what);
+  expect(rule->reason == reason, label, rule->reason, reason);
+}
+
+/* every element that the lanes pass between two checkpoints lies in the
+ * rule's cone set */
+static void check_cone(const char *what, const hbf_event_t *event, int64_t n0, int64_t n1)
+{
+  struct hbf_fixed_event *fixed = calloc(1, sizeof(*fixed));
+  int64_t low;
+  int64_t high;
+  int64_t passed = 0;
+  int64_t outside = 0;
+  int64_t n;
+  int e;
+
+  if (!fixed)
+    abort();
+  hbf_fixed_setup(fixed, event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
+  hbf_check_cone(event, 0, n0, n1, &low, &high);
+  for (n = n0; n <= n1; n++)
+    for (e = 0; e < fixed->elements_capped && e < fixed->channels; e++) {
+      struct hbf_track track;
+
+      hbf_track_at(&fixed->line[0], n, fixed->ex[e], fixed->ez[e], fixed->nx[e], fixed->nz[e], &track);
+      if (!hbf_direction_ok(fixed, &track))
+        continue;
+      passed++;
+      if (e < low || e > high) {
+        outside++;
+        printf("%s: element %d passes at depth %lld outside %lld to %lld\n", what, e, (long long)n, (long long)low,
+               (long long)high);
+      }
+    }
+  printf("%s: %lld passes between depths %lld and %lld, cone set %lld to %lld\n", what, (long long)passed, (long long)n0,
+         (long long)n1, (long long)low, (long long)high);
+  expect(passed > 0, what, (double)passed, 1);
+  expect(outside == 0, what, (double)outside, 0);
+  free(fixed);
+}
+
+/* the failing cases of the review of the span and lag rules */
+static void check_review_cases(void)
+{
+  struct rule_tally tally;
+  struct hbf_check_result rule;
+  struct hbf_check_result exact;
+  hbf_event_t event;
+
+  memset(&tally, 0, sizeof(tally));
+  setup_block(16);
+
+  /* lines that reach the array from beside it */
+  load_probe(3, HBF_KIND_LINEAR, 2, 1e-3, 0.0);
+  event = review_event(3, 1, 4500, 16, 0);
+  event.line_pos0 = -19558;
+  event.steer0 = 20016;
+  check_rules(&event, "lag_beside_two_elements", &tally, &rule, &exact);
+  print_rules("lag_beside_two_elements", &rule, &exact);
+  expect(exact.overwritten >= 0, "lag_beside_two_elements overwritten", (double)exact.overwritten, 0);
+  expect_refused("lag_beside_two_elements", &rule, HBF_CHECK_REASON_LAG);
+
+  load_probe(3, HBF_KIND_LINEAR, 128, 300e-6, 0.0);
+  event = review_event(3, 1, 8000, 128, 0);
+  event.line_pos0 = -32000;
+  event.steer0 = 20016;
+  check_rules(&event, "lag_beside_linear", &tally, &rule, &exact);
+  print_rules("lag_beside_linear", &rule, &exact);
+
+  load_probe(3, HBF_KIND_LINEAR, 64, 300e-6, 0.0);
+  event = review_event(3, 9, 16384, 48, 16384);
+  event.fs_khz = 10000;
+  event.tx_angle = 17157;
+  event.line_pos0 = 2560;
+  event.line_pos_step = 3072;
+  check_rules(&event, "lag_shared_line", &tally, &rule, &exact);
+  print_rules("lag_shared_line", &rule, &exact);
+  expect(exact.overwritten >= 0, "lag_shared_line overwritten", (double)exact.overwritten, 0);
+  expect_refused("lag_shared_line", &rule, HBF_CHECK_REASON_LAG);
+
+  /* directivity cones that cross the array between checkpoints */
+  load_probe(3, HBF_KIND_LINEAR, 2, 1e-3, 0.0);
+  event = review_event(3, 2, 4600, 16, 32760);
+  event.line_pos0 = -18022;
+  event.line_pos_step = 18150;
+  event.steer0 = 17157;
+  event.steer_step = -17157;
+  check_rules(&event, "cone_across_linear", &tally, &rule, &exact);
+  print_rules("cone_across_linear", &rule, &exact);
+  expect(exact.span > 2048, "cone_across_linear above 2,048 rows", (double)exact.span, 2048);
+  expect_refused("cone_across_linear", &rule, HBF_REASON_SPAN);
+
+  event = review_event(1, 1, 2048, 16, 28378);
+  event.line_pos0 = 27606;
+  event.steer0 = 20673;
+  check_cone("cone_across_convex", &event, 16, 36);
+
+  /* near distance on a table whose x falls with the index */
+  load_falling_probe(3, 128, 600e-6);
+  event = review_event(3, 2, 3300, 16, 0);
+  event.sound_mps = 1100;
+  event.tx_angle = -14870;
+  event.line_pos0 = 27648;
+  event.line_pos_step = -22528;
+  check_rules(&event, "span_falling_table", &tally, &rule, &exact);
+  print_rules("span_falling_table", &rule, &exact);
+  expect(exact.span > 2048, "span_falling_table above 2,048 rows", (double)exact.span, 2048);
+  expect_refused("span_falling_table", &rule, HBF_REASON_SPAN);
+
+  /* elements without lanes at the reduced size */
+  hbf_model_init(2, 2, 64);
+  load_tables(17);
+  load_probe(0, HBF_KIND_LINEAR, 128, 500e-6, 0.0);
+  event = review_event(0, 2, 2000, 16, 0);
+  event.tx_angle = 12868;
+  event.line_pos0 = 2560;
+  event.line_pos_step = 28160;
+  event.delay_offset = 9456;
+  check_rules(&event, "span_reduced_lanes", &tally, &rule, &exact);
+  print_rules("span_reduced_lanes", &rule, &exact);
+  expect(rule.span <= exact.span + 128, "span_reduced_lanes within 128 rows", (double)rule.span, (double)exact.span);
+  tally_report("review cases", &tally);
+}
+
 int main(int argc, char **argv)
 {
   if (argc > 1 && strcmp(argv[1], "accuracy") == 0) {
@@ -1752,6 +1904,7 @@ int main(int argc, char **argv)
     int count = argc > 2 ? atoi(argv[2]) : 800;
 
     check_span_cases();
+    check_review_cases();
     check_span_sweep();
     check_span_random(0, count);
     check_span_random(1, count);
