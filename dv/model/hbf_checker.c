@@ -436,8 +436,7 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
     for (l = 0; l < lines; l++)
       station_at(fixed, &fixed->line[l], points[k], &stations[k * lines + l]);
 
-  /* a line without a counted lane holds the engine to its last reference,
-   * taken as the largest seen so that lanes of zero weight cannot undercut it */
+  /* a line without a counted lane holds the engine to its last reference */
   for (l = 0; l < lines; l++) {
     int64_t first_bound;
     int64_t focal_jump;
@@ -535,7 +534,7 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
           low = s->transmit + least - GUARD - sag_low;
         }
         extremes_keep(&at[side], weighted_low <= weighted_high, high, low, s->transmit + counted + GUARD + sag_high);
-        if (s->transmit + counted + GUARD + sag_high - depth[side] * ROW > reference[l])
+        if (side == 0 || s->transmit + counted + GUARD + sag_high - depth[side] * ROW > reference[l])
           reference[l] = s->transmit + counted + GUARD + sag_high - depth[side] * ROW;
       }
     }

@@ -1661,7 +1661,7 @@ static void check_span_cases(void)
   struct hbf_check_result rule;
   struct hbf_check_result exact;
   hbf_event_t event;
-  int low = 30000;
+  int low = 10000;
   int high = 39727;
 
   memset(&tally, 0, sizeof(tally));
@@ -1734,7 +1734,10 @@ static void check_span_cases(void)
   event = moving_event(low);
   check_rules(&event, "span_moving accepted", &tally, &rule, &exact);
   print_rules("span_moving, highest rate accepted", &rule, &exact);
-  printf("span_moving: highest rate accepted %d kHz\n", low);
+  if (rule.reason == HBF_REASON_NONE)
+    printf("span_moving: highest rate accepted %d kHz\n", low);
+  else
+    printf("span_moving: refused at every rate from %d kHz\n", low);
   event = moving_event(39727);
   hbf_check_exact(&event, &exact);
   printf("span_moving at 39,727 kHz: windows overwritten from depth %lld\n", (long long)exact.overwritten);
