@@ -163,6 +163,11 @@ static void direction_range(const struct hbf_fixed_event *fixed, const struct hb
   *first = high;
 }
 
+static int on_array(const struct hbf_fixed_event *fixed, const struct station *station)
+{
+  return station->aperture_high >= 0 && station->aperture_low <= lane_elements(fixed) - 1;
+}
+
 static void station_at(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, int64_t n,
                        struct station *station)
 {
@@ -358,14 +363,14 @@ static void engine_wait(int64_t *engine, const struct extremes *x)
     *engine = (int64_t)RATE_LIMIT_KHZ * x->idle_high;
 }
 
-/* the first reference always lies before the crossing */
-static int64_t reference_jump(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, int64_t n)
+static int64_t reference_jump(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, int64_t from,
+                              int64_t n)
 {
   int64_t first_bound;
   int64_t focal_jump;
   int64_t entry_step;
 
-  if (fixed->tx_mode != HBF_TX_FOCUSED || line->focal_sample <= 0 || line->focal_sample > n)
+  if (fixed->tx_mode != HBF_TX_FOCUSED || line->focal_sample <= from || line->focal_sample > n)
     return 0;
   hbf_setup_bounds(fixed, (int)(line - fixed->line), &first_bound, &focal_jump, &entry_step);
   return focal_jump;
@@ -383,6 +388,21 @@ static void extremes_keep(struct extremes *x, int weighted, int64_t high, int64_
   if (!x->counted || counted_high > x->counted_high)
     x->counted_high = counted_high;
   x->counted = 1;
+}
+
+/* readiness bound of a line without lanes at both ends of an interval */
+static void idle_keep(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, struct extremes *at,
+                      const int64_t *depth, int64_t reference, int64_t reference_depth)
+{
+  int side;
+
+  for (side = 0; side < 2; side++) {
+    int64_t idle = reference + (depth[side] + reference_jump(fixed, line, reference_depth, depth[side])) * ROW;
+
+    if (!at[side].idle || idle > at[side].idle_high)
+      at[side].idle_high = idle;
+    at[side].idle = 1;
+  }
 }
 
 static int64_t lag_rows(int64_t engine, int64_t low)
@@ -414,6 +434,7 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
   int64_t *points = malloc((size_t)(samples / 256 + 64 + HBF_MAX_LINES * 2) * sizeof(*points));
   struct station *stations;
   int64_t reference[HBF_MAX_LINES];
+  int64_t reference_depth[HBF_MAX_LINES];
   int64_t per_engine = (event->lines + hbf.engines - 1) / hbf.engines;
   int64_t engine_step = per_engine * event->fs_khz * ROW;
   int64_t engine;
@@ -444,6 +465,7 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
 
     hbf_setup_bounds(fixed, l, &first_bound, &focal_jump, &entry_step);
     reference[l] = (first_bound - 5) * ROW - fixed->delay_offset * 1024;
+    reference_depth[l] = 0;
   }
 
   /* the engine starts at most LAG_START_ROWS rows after the trigger */
@@ -469,6 +491,7 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
       int64_t rho;
       int64_t sag_high = 0;
       int64_t sag_low;
+      int64_t latest = 0;
 
       /* the unclamped aperture ends are affine between checkpoints */
       hull(ends[0]->aperture_low, ends[0]->aperture_high, ends[1]->aperture_low, ends[1]->aperture_high, &counted_low,
@@ -478,13 +501,7 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
       if (counted_high > lane_elements(fixed) - 1)
         counted_high = lane_elements(fixed) - 1;
       if (counted_low > counted_high) {
-        for (side = 0; side < 2; side++) {
-          int64_t idle = reference[l] + (depth[side] + reference_jump(fixed, line, depth[side])) * ROW;
-
-          if (!at[side].idle || idle > at[side].idle_high)
-            at[side].idle_high = idle;
-          at[side].idle = 1;
-        }
+        idle_keep(fixed, line, at, depth, reference[l], reference_depth[l]);
         continue;
       }
 
@@ -534,9 +551,18 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
           low = s->transmit + least - GUARD - sag_low;
         }
         extremes_keep(&at[side], weighted_low <= weighted_high, high, low, s->transmit + counted + GUARD + sag_high);
-        if (side == 0 || s->transmit + counted + GUARD + sag_high - depth[side] * ROW > reference[l])
-          reference[l] = s->transmit + counted + GUARD + sag_high - depth[side] * ROW;
+        if (side == 0 || s->transmit + counted + GUARD + sag_high - depth[side] * ROW > latest)
+          latest = s->transmit + counted + GUARD + sag_high - depth[side] * ROW;
       }
+
+      /* the aperture reaches or leaves the array inside the interval, so the
+       * line can be without lanes there under either reference */
+      if (!on_array(fixed, ends[0]) || !on_array(fixed, ends[1])) {
+        idle_keep(fixed, line, at, depth, reference[l], reference_depth[l]);
+        idle_keep(fixed, line, at, depth, latest, depth[0]);
+      }
+      reference[l] = latest;
+      reference_depth[l] = depth[0];
     }
 
     /* span: affine between the two ends once the sag is added */
@@ -637,7 +663,7 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
     int64_t reference_depth = 0;
 
     /* readiness bound at its least latency, less the lead that the ring
-     * budget already holds */
+     * budget already holds, while no lane lies inside the aperture */
     hbf_setup_bounds(fixed, l, &first_bound, &focal_jump, &entry_step);
     reference = first_bound - 5;
 
@@ -645,6 +671,7 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
       struct hbf_aperture aperture;
       int64_t transmit;
       int64_t line_high = INT64_MIN;
+      int inside = 0;
 
       if (n % 256 == 0) {
         hbf_seed(line, n, fixed->sx, fixed->sz, 0, 0, &source);
@@ -662,6 +689,7 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
 
         if (!hbf_aperture_inside(&aperture, e))
           continue;
+        inside = 1;
         track[e].distance = hbf_distance_root(track[e].squared);
         if (!hbf_aperture_weight(&aperture, hbf.window, e, 1))
           continue;
@@ -681,7 +709,7 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
       if (line_high != INT64_MIN) {
         reference = line_high;
         reference_depth = n;
-      } else {
+      } else if (!inside) {
         int64_t idle = reference + n - reference_depth;
 
         if (reference_depth < line->focal_sample && line->focal_sample <= n)
