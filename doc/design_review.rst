@@ -641,13 +641,22 @@ through the model's rule and exact span and through the stated timing.
        first. Every figure takes the bound at its least latency
        (``A_n = n - 1``, no commit delay).
      - high
-     - Open. Before the first counted station of a line and after its
-       last, the rule must add the line's bound (``first_bound`` or the last
-       ``H_a``, plus a row per depth sample and the ``n - A_n`` term) to
-       ``max(H_a)``. The figure ``F`` of the trigger spacing follows from
-       it.
-     - None. The exact schedule of ``make -C dv/model span`` waits only for
-       counted lanes, so it cannot show these cases.
+     - Fixed in the specification and the C prototype. The RTL does not
+       apply it yet. The engine-lag rule keeps a reference for every line,
+       ``first_bound`` less 5 rows and then the larger ``H_a - n`` of its
+       latest counted interval, and adds it plus a row per depth sample to
+       ``max(H_a)`` wherever the line has no counted set or its aperture
+       reaches or leaves the array (Engine-lag rule). The model's exact
+       schedule waits for the same bound where no lane lies inside the
+       aperture. On the three cases the rule now gives lags of 4,886, 4,064
+       and 4,353 against
+       exact lags of 4,866, 4,033 and 4,351, and refuses all three with
+       code 11. The exact schedule overwrites windows from depths 4,169
+       and 15,192 in the first and third. It leaves the bound's lead of
+       ``n - A_n + 1 + entry_step`` to the ring budget, as for counted
+       lines, so the second case stays 14 rows inside the ring there.
+     - ``make -C dv/model span``: ``lag_beside_two_elements``,
+       ``lag_beside_linear``, ``lag_shared_line``
    * - S6
      - At the reduced size the rule forms its element sets over ``E`` = 128
        elements of a 128-element probe, while only elements 0 to 31 have
@@ -660,11 +669,13 @@ through the model's rule and exact span and through the stated timing.
        the event fits the 1,008-row ring by 670 rows, far above the largest
        margin of 84 given for random reduced events.
      - low
-     - Open. The sets and the bisections should run over elements 0 to
-       ``min(E, CHANNELS) - 1``, the elements with lanes as in the line
-       setup, while ``n_half`` keeps ``E`` because the half-width saturates
-       there. Low because the reduced build serves layout and tests only.
-     - None. The random reduced events use probes of 32 elements.
+     - Fixed in the specification and the C prototype. The RTL does not
+       apply it yet. The sets and bisections run over elements 0 to ``M -
+       1`` with ``M = min(E, CHANNELS)``, and ``n_half`` keeps ``E``. The
+       span of the case falls from 1,363 to 128 rows (exact 121). The event
+       is still refused with code 11 (lag 2,481, exact 2,480), because
+       line 1 has no lane and its readiness bound now holds the schedule.
+     - ``make -C dv/model span``: ``span_reduced_lanes``
    * - S7
      - The span rule misses the weighted lanes of a line whose directivity
        cone crosses the array between two checkpoints, because the range is
@@ -682,12 +693,17 @@ through the model's rule and exact span and through the stated timing.
        28,378, element 109 passes at depth 22 while none passes at the
        checkpoints 16 and 36.
      - high
-     - Open. When both ranges of a line are empty, the checker must find
-       on which side of the array the cone lies at each end (for example
-       from the element of least ``D2`` and the sign of ``proj``), and take
-       the whole counted set when the sides differ. The lag rule then
-       follows, since its ``min(L_w)`` has the same gap.
-     - None
+     - Fixed in the specification and the C prototype. The RTL does not
+       apply it yet. An empty directivity range keeps its place ``y`` on the
+       array, from the element of least ``D2`` and the side of it on which
+       the sample point lies, and the interval's set runs between the
+       places at both ends (Stations, Span over an interval). Both rules
+       follow. The linear case gives a span of 2,186 (exact 2,175 at depth
+       4,333) and a lag of 4,041 (exact 4,025), and is refused with code
+       10. On the convex case element 109 passes from depth 22 to 31, and
+       the set of the interval 16 to 36 is elements 108 to 110.
+     - ``make -C dv/model span``: ``cone_across_linear``,
+       ``cone_across_convex``
    * - S8
      - The C prototype takes the near distance of a linear or phased set
        only when ``Ex(i0) <= Px <= Ex(i1)``, while the text asks for ``Px``
@@ -700,10 +716,12 @@ through the model's rule and exact span and through the stated timing.
        text gives 2,100 and refuses, and the exact span is 2,087 at depth
        2,771.
      - medium
-     - Open. The prototype must test both orders, as the text does. The
-       RTL follows the text.
-     - None. Every table of ``make -C dv/model span`` rises with the
-       index.
+     - Fixed in the specification and the C prototype. The RTL does not
+       apply it yet. The prototype tests both orders, and the text says
+       that a falling table gives the near distance of the rising one. The
+       case gives 2,100 (exact 2,087 at depth 2,771) and is refused with
+       code 10.
+     - ``make -C dv/model span``: ``span_falling_table``
 
 The coverage argument of the readiness bound, phased lines steered 45
 degrees at 16,384 samples in all three transmit modes, the flags of a line

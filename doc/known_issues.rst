@@ -159,35 +159,50 @@ Known defects
      - the register manual now specifies the delay-span rule over the lanes
        that the directivity cutoff weights, found with the lanes' own
        fixed-point test (Delay-span rule, Stations), and the engine-lag rule
-       counts the readiness lead of the lanes it removes. ``make -C dv/model
-       span`` shows in C that two phased lines steered past the cutoff, which
-       the present rule refuses at 2,233 rows, are accepted at 119 rows with
-       an exact span of 77. The RTL and the register-level checker of the
-       model do not yet apply the new rule, so they still refuse such events
+       counts the readiness lead of the lanes it removes. An empty
+       directivity range keeps its place on the array, so a cone that
+       crosses the array between two checkpoints is counted. ``make -C
+       dv/model span`` shows in C that two phased lines steered past the
+       cutoff, which the present rule refuses at 2,233 rows, are accepted at
+       119 rows with an exact span of 77, and that ``cone_across_linear`` is
+       refused at 2,186 rows (exact 2,175), where the prototype before gave
+       11. The RTL and the register-level checker of the model do not yet
+       apply the new rule, so they still refuse the first kind of event
    * - engine rate within an event
      - the register manual now specifies the engine-lag rule (code 11),
        which refuses an event whose windows an engine at its full rate,
        delayed only by waits for data, would read after the ring overwrote
-       them, and gives the trigger spacing that its start assumes. ``make -C
-       dv/model span`` shows in C that the rule is never below the exact
-       schedule over 1,702 events at both sizes and accepts no event whose
-       exact windows would be overwritten. ``span_moving`` at 39,727 kHz
-       breaks both rules (lag 4,523 rows), and 38,414 kHz is the highest rate
-       accepted. The RTL does not yet apply the rule, so an event such as
-       ``span_moving`` is still accepted, and its lines carry the overrun flag
-       from depth 14,541 on, where the store blocks the windows
+       them, and gives the trigger spacing that its start assumes. The rule
+       follows the readiness bound of a line while it has no counted lane.
+       ``make -C dv/model span`` shows in C that the rule is never below the
+       exact schedule over 1,709 events at both sizes and accepts no event
+       whose exact windows would be overwritten, and it refuses the lines
+       that reach the array from beside it (``lag_beside_two_elements``,
+       ``lag_shared_line``). ``span_moving`` at 39,727 kHz breaks both rules
+       (lag 4,523 rows), and 38,414 kHz is the highest rate accepted. The
+       exact schedule waits for that bound only where no lane lies inside
+       the aperture. The engine also holds to an older reference where every
+       lane inside the aperture has a zero window entry, which neither
+       follows. Counted that way, full random event 307 of the span check
+       would have an exact lag of 492 against the rule's 490. Found by
+       reasoning. The RTL does not yet apply the rule, so an event such as
+       ``span_moving`` is still accepted, and its lines carry the overrun
+       flag from depth 14,541 on, where the store blocks the windows
    * - delay-span rule between checkpoints
      - the register manual now specifies the rule as a bound over every depth,
        from the chords of the delays between checkpoints and bounds on their
-       curvature (Delay-span rule, Bound between checkpoints). ``make -C
-       dv/model span`` shows in C that it is never below the exact span over
-       the 96 geometry-sweep events, 1,600 random events at both sizes and
-       the quoted cases, at most 21 rows above it over the sweep. The
-       7-line linear focused event that the present rule accepts at 2,048 rows
-       (exact span 2,049 at depth 1,579) is refused. The RTL does not yet
-       apply the new rule, so it can still accept an event whose span is a
-       few rows above 2,048. The ring holds 4,080 rows at full size, so none
-       of those windows is overwritten
+       curvature (Delay-span rule, Bound between checkpoints), with the sets
+       over the elements that hold lanes and the near distance of a falling
+       element table. ``make -C dv/model span`` shows in C that it is never
+       below the exact span over the 96 geometry-sweep events, 1,600 random
+       events at both sizes, the quoted cases and the cases of the review,
+       at most 21 rows above it over the sweep. The 7-line linear focused
+       event that the present rule accepts at 2,048 rows (exact span 2,049
+       at depth 1,579) is refused, and so is ``span_falling_table`` (2,100
+       rows, exact 2,087). The RTL does not yet apply the new rule, so it
+       can still accept an event whose span is a few rows above 2,048. The
+       ring holds 4,080 rows at full size, so none of those windows is
+       overwritten
    * - reset handshake of an AFE FIFO
      - an AFE domain reset alone drops its ready level for ``SYNC_STAGES +
        1`` frame edges and then runs again without waiting for the core's
@@ -230,11 +245,14 @@ Known defects
        ``unit-engine``, more where a wide aperture of a steered line is
        mostly cut). The reduced-size ring budget of the store page allows the
        bound a lead of 5 rows, so there an event whose weighted windows fit
-       the ring can be flagged overrun. The delay-span rule counts every
-       channel inside the aperture and so covers the spread, which a rule
-       over the weighted channels alone would not. At full size the ring keeps
-       2,032 rows beyond the delay span, and ``top-ring_span`` passes with
-       this bound. Found by reasoning, not seen in a test
+       the ring can be flagged overrun. The present delay-span rule of the
+       RTL counts every channel inside the aperture and so covers the
+       spread. The engine-lag rule of the register manual counts both the
+       spread and the bound of a line without counted lanes, but still
+       allows a lead of 5 rows where the ``n - A_n`` term adds up to 4 more
+       at 40 MS/s with one slot. At full size the
+       ring keeps 2,032 rows beyond the delay span, and ``top-ring_span``
+       passes with this bound. Found by reasoning, not seen in a test
    * - size of ``hbf_out`` at the reduced size
      - 92,984 cells against 48,474 at full size, because each of the 16
        gather banks of ``hbf_out_intake`` holds 16 words of 32 bits there,

@@ -307,7 +307,8 @@ window is read at most ``lag + entry_step + 24`` rows behind ``W``, where
 with the rows, ``lag`` is the span from the weighted window starts to the
 window ends of every lane inside the aperture, the lanes that the
 directivity cutoff removes included, because the readiness bound counts
-them. The 24 rows are 5 rows by which the readiness bound can lead the
+them, and to the readiness bound of every line that has no counted lane at
+that depth. The 24 rows are 5 rows by which the readiness bound can lead the
 largest counted window end, 8 rows of a batch committed before the frame
 starts, 8 rows of a batch committed between the frame start and its request,
 and 3 rows for the spread of one depth sample over the frames of its lines.

@@ -148,7 +148,9 @@ of the lanes inside the aperture that the directivity cutoff removes. The
 delay-span rule of the configuration checker counts only weighted lanes, so
 the ring must hold that lead on top of the delay span, and the engine-lag
 rule of the checker counts it (Registers and event sequencing, Engine-lag
-rule).
+rule). A line without a counted lane keeps its reference, so its bound grows
+by one row per depth sample once ``A_n`` advances, and the engine-lag rule
+follows that bound as well.
 
 ``first_bound``, ``entry_step``, ``focal_sample`` and ``focal_jump`` come from
 the slot's line setup (``line_setup_t``) in ``hbf_dly_if.setup[c mod 2][s]``,

@@ -724,13 +724,17 @@ does not exceed ``x``, and every other operation is exact. Distances are in
 is 2^14.
 
 For the entry's probe, ``E`` is the element count with values above 128 taken
-as 128, ``Ex(i)`` and ``Ez(i)`` are the scaled element positions, ``Cz`` is
-``X(-radius)`` and ``Tx``, ``Sx`` and ``Sz`` are the scaled transmit origin and
-virtual source (Delay computation, Event constants and Transmit). Every line
-``l`` of the event has the origin ``Ox``, ``Oz``, the direction ``dx``,
-``dz``, ``n2 = dx^2 + dz^2`` and ``focal_sample`` of the delay computation,
-and ``ap_center0``, ``ap_center_step`` and ``ap_half_step`` of its line setup.
-``N`` is ``samples``.
+as 128, and ``M = min(E, CHANNELS)`` is the number of elements that hold
+lanes, as in the line setup (Delay computation, Line setup). The element sets
+below lie in ``0`` to ``M - 1``, while the aperture terms keep ``E`` because
+the half-width of ``hbf_apod`` saturates at half the whole array. ``Ex(i)``
+and ``Ez(i)`` are the scaled element positions, ``Cz`` is ``X(-radius)`` and
+``Tx``, ``Sx`` and ``Sz`` are the scaled transmit origin and virtual source
+(Delay computation, Event constants and Transmit). Every line ``l`` of the
+event has the origin ``Ox``, ``Oz``, the direction ``dx``, ``dz``, ``n2 = dx^2
++ dz^2`` and ``focal_sample`` of the delay computation, and ``ap_center0``,
+``ap_center_step`` and ``ap_half_step`` of its line setup. ``N`` is
+``samples``.
 
 Checkpoints
 ^^^^^^^^^^^
@@ -790,14 +794,26 @@ tracker from the seeds of block ``floor(n / 256)`` (Delay computation, Seeds
 and Tracker), ``q = R(D2(n))``, and tests ``out_dir_ok``. The passing elements
 of a probe whose element table follows its kind are contiguous around the
 element of least ``D2(n)``, so the range is found by three bisections over
-``0`` to ``E - 1``:
+``0`` to ``M - 1``:
 
 #. The element ``m`` of least ``D2(n)``, from the sign of ``D2(n)`` of
    ``i + 1`` less that of ``i`` (7 steps).
 #. The pivot, the first of ``m``, ``m + 1`` and ``m - 1`` that passes. When
-   none passes, the range is empty.
+   none passes, the range is empty (below).
 #. ``s``, the highest passing element at or above the pivot, and ``p``, the
    lowest at or below it (7 steps each, or none when the array end passes).
+
+An empty range keeps its place on the array. It is written ``[y, y - 1]``,
+where ``y`` is the number of elements on the low-index side of the cone:
+
+.. code-block:: text
+
+   y = m + 1   if (Px - Ex(m)) * (Ex(j + 1) - Ex(j)) + (Pz - Ez(m)) * (Ez(j + 1) - Ez(j)) > 0
+   y = m       otherwise
+
+with ``j = m`` below ``M - 1`` and ``j = M - 2`` at the last element, and
+``y = 0`` when ``M = 1``. The test asks whether the sample point lies beside
+``m`` towards higher indices, whichever way the table runs.
 
 The lanes test every element with this fixed-point arithmetic, so at a
 checkpoint the elements that lie in ``[a, b]``, in ``[p, s]`` and on the array
@@ -815,27 +831,35 @@ element inside the aperture somewhere in the interval, and the weighted set
 .. code-block:: text
 
    A0 = max(0, min(a(n0), a(n1)))
-   A1 = min(E - 1, max(b(n0), b(n1)))
-   G0 = min(p(n0), p(n1)) - 1        over the ends whose range is not empty
+   A1 = min(M - 1, max(b(n0), b(n1)))
+   G0 = min(p(n0), p(n1)) - 1        if min(p(n0), p(n1)) <= max(s(n0), s(n1))
    G1 = max(s(n0), s(n1)) + 1
    W0 = max(A0, G0)
    W1 = min(A1, G1)
 
-A line with ``A0 > A1`` is left out of the interval, and one with ``W0 > W1``
-or with both directivity ranges empty has no weighted set there. The extra
-element on each side of ``[G0, G1]`` covers an element that the rounding of
-``D2`` and ``proj`` passes inside the interval and fails at both ends.
+An empty range enters as ``[y, y - 1]``. A line with ``A0 > A1`` has no
+counted set in the interval, and one with ``W0 > W1`` or with
+``min(p(n0), p(n1)) > max(s(n0), s(n1))`` has no weighted set there. Both
+ranges empty at the same place leave the line without a weighted set, and
+empty ranges at places ``y0 < y1`` give the elements ``y0`` to ``y1 - 1``,
+which the cone passed over between the ends. The extra element on each side
+of ``[G0, G1]`` covers an element that the rounding of ``D2`` and ``proj``
+passes inside the interval and fails at both ends.
 
 At each end ``n`` of the interval, for a set ``[i0, i1]`` of a line:
 
 .. code-block:: text
 
    r(i)  = isqrt((Px - Ex(i))^2 + (Pz - Ez(i))^2)
-   near  = max(0, Pz - Ez(0))                      linear, phased, Px between Ex(i0) and Ex(i1)
+   near  = max(0, Pz - Ez(0))                      linear, phased, Px between Ex(i0) and Ex(i1) in either order
    near  = max(0, isqrt(Px^2 + (Pz - Cz)^2) + Cz)  convex, (Px, Pz - Cz) between the arc's ends
    near  = min(r(i0), r(i1))                       otherwise
    r_max = max(r(i0), r(i1))
    r_min = min(r(i0), r(i1), near)
+
+On an element table whose ``x`` falls with the index, ``Ex(i0)`` is the
+larger of the two, and the near distance is the same as for the table in
+rising order.
 
 On a convex probe the point lies between the arc's ends when ``X(i0) x P``
 and ``P x X(i1)`` are both at least zero, or both at most zero, with the same
@@ -915,7 +939,11 @@ element passes the directivity cutoff when the sample point lies in the cone
 of half-angle ``acos(dir_cos)`` about its normal. On a linear or phased probe
 all normals are equal, so the passing part of the array is the segment from
 ``Px - t (Pz - Ez(0))`` to ``Px + t (Pz - Ez(0))`` with ``t`` the tangent of
-the cutoff angle, whose ends are affine in depth. On a convex probe the ends
+the cutoff angle, whose ends are affine in depth. When the range is empty at
+an end, that segment lies between elements ``y - 1`` and ``y``, or beyond the
+array. It therefore stays there over the interval when the places at both
+ends agree, and it can only pass the elements between the two places when
+they differ. On a convex probe the ends
 of the passing arc are not affine, and the rule relies on their moving in one
 direction between checkpoints, which the comparison in C (`Margin`_)
 supports but does not prove. Elements inside the cutoff somewhere in the
@@ -944,11 +972,11 @@ frames, so each depth sample of an event takes an engine at least
    rho = ceil(lines / ENGINES) * fs_khz / 40984
 
 sample periods, however few rows the windows advance. The engine also waits
-for the readiness bound (Beam engine and lanes, Start conditions), which
-keeps it behind the counted lanes. An event whose windows advance by fewer than ``rho`` rows per
-sample falls behind the ring, and the lag grows until a wait for data resets
-it. The engine-lag rule (code 11) refuses an event in which a window would be
-overwritten before it is read.
+for the readiness bound (Beam engine and lanes, Start conditions), which keeps
+it behind the counted lanes. An event whose windows advance by fewer than
+``rho`` rows per sample falls behind the ring, and the lag grows until a wait
+for data resets it. The engine-lag rule (code 11) refuses an event in which a
+window would be overwritten before it is read.
 
 The rule follows the engine on a schedule that is later than that of any
 engine of the build. The engine starts the event at most 16 sample periods
@@ -971,21 +999,22 @@ and scaled by 40984 so that ``rho`` stays an integer:
    g       = max(g + h * ceil(lines / ENGINES) * fs_khz * 2^14, 40984 * max(H_a(n1)))
    lag(n1) = ceil((g - 40984 * min(L_w(n1))) / (40984 * 2^14)) + 9
 
-Maxima are taken over the lines with a counted set and minima over those with
-a weighted set. An end without a weighted line has no ``lag``. ``g`` is kept
-from one interval to the next. The division by the constant ``40984 * 2^14``
-is a comparison against the fixed limit below, so the hardware forms no
-quotient. When the engine keeps up with the rows, ``lag(n)`` is the span of
-the counted window ends over the weighted window starts.
+Maxima are taken over the lines with a counted set, together with the term
+below for every other line, and minima over the lines with a weighted set. An
+end without a weighted line has no ``lag``. ``g`` is kept from one interval to
+the next. The division by the constant ``40984 * 2^14`` is a comparison
+against the fixed limit below, so the hardware forms no quotient. When the
+engine keeps up with the rows, ``lag(n)`` is the span of the counted window
+ends over the weighted window starts.
 
 A window is read at most ``lag(n) + entry_step + 24`` rows behind the newest
-committed row, where ``entry_step`` is that of the line setup. The 24 rows
-are 5 rows by which the readiness bound can lead the largest counted window
-end, 16 rows of the two batches that the store commits around a frame
-(Front end, Ring store), and 3 rows for the spread of one depth sample over
-the frames of its lines. At a focal crossing the bound adds ``focal_jump``, which
-is the jump of the transmit term itself, so it leads the counted window ends
-by no more than elsewhere. The entry breaks the rule when
+committed row, where ``entry_step`` is that of the line setup. The 24 rows are
+5 rows by which the readiness bound can lead the largest counted window end,
+16 rows of the two batches that the store commits around a frame (Front end,
+Ring store), and 3 rows for the spread of one depth sample over the frames of
+its lines. At a focal crossing the bound adds ``focal_jump``, which is the
+jump of the transmit term itself, so it leads the counted window ends by no
+more than elsewhere. The entry breaks the rule when
 
 .. code-block:: text
 
@@ -1002,13 +1031,35 @@ and the chord of ``max(H_a)`` at ``n``, and both are affine in ``n``. Their
 difference from the chord of ``min(L_w)`` is therefore largest at an end of
 the interval, which is where ``lag`` is evaluated.
 
-The schedule does not follow a slot whose line has no counted lane, for
-example a line whose aperture has left the array. Its readiness bound keeps
-the last reference and grows by up to two rows per depth sample, so an
-engine that shares such a line with others can form their depth samples
-later than the schedule. Events whose lines keep a counted lane wherever
-another line of the same engine is weighted are not affected, and neither
-are events of at most ``ENGINES`` lines.
+A line without a counted lane still holds its engine. Its readiness bound
+keeps the reference of the last frame that had one, or ``first_bound``
+before the first, and grows by one row per depth sample once ``A_n``
+advances (Beam engine and lanes, Start conditions). A single line that
+reaches the array late is enough to overrun the ring. The rule therefore
+keeps a reference ``U`` for every line of the event. It starts at
+``(first_bound - 5) * 2^14 - delay_offset * 2^10``, and after every interval
+in which the line has a counted set it becomes the larger of ``H_a(n) - n *
+2^14`` at the two ends. The last counted frame lies somewhere in that
+interval, and ``H_a - n * 2^14`` follows a chord there, so the larger end
+bounds it. ``n_U`` is the start of that interval, or 0 before the first.
+At an end without a counted set the line adds
+
+.. code-block:: text
+
+   U + (n + J) * 2^14
+   J = focal_jump    focused event with n_U < focal_sample <= n, else 0
+
+to ``max(H_a)``. When the aperture ``[a, b]`` meets the elements ``0`` to ``M
+- 1`` at one end of an interval only, the line can be without lanes in part of
+it, so the term is added at both ends twice, once with ``U`` and ``n_U`` from
+before the interval and once with those after it. The rest of the bound, ``(n
+- A_n) + 1 + entry_step``, is the lead that ``entry_step`` and the 24 rows of
+the ring test hold, as for a counted line. A lane whose window entry is zero
+does not count, so when the latest counted interval holds only such lanes the
+engine keeps an older reference, which the rule does not follow. Inside an
+interval without a counted set ``U`` and ``J`` are fixed, so the term is
+affine in depth. Like ``max(H_a)``, it is taken over every line of the event
+rather than over the lines of one engine.
 
 The counted set holds every lane inside the aperture, including those that
 the directivity cutoff removes, because the readiness bound counts them. The
@@ -1023,31 +1074,35 @@ Walk time
 The second walk reads words 0 to 9 of each entry, forms the event and line
 constants in its own copy of the line-constant unit of ``hbf_geom``, forms
 the stations of every line at each checkpoint and bounds each interval. One
-line takes at most 24 cycles per checkpoint, most of them in the 17 square
+line takes at most 26 cycles per checkpoint, most of them in the 17 square
 roots of the directivity bisections, with both square-root units of the copy
-in use. An entry of ``L`` lines with ``K`` checkpoints takes at most ``600 +
-300 * L + 24 * L * K`` cycles, and ``K`` is at most ``ceil(N / 256) + 37 +
+in use. Two of them are for the place of an empty range and the reference
+``U``. An entry of ``L`` lines with ``K`` checkpoints takes at most ``600 +
+300 * L + 26 * L * K`` cycles, and ``K`` is at most ``ceil(N / 256) + 37 +
 2 * L``. For 64 entries of 32 lines and 16,384 samples (``K = 165``) the walk
-ends within 8.8 million cycles (26 ms at 333 MHz). The walk stops early at
+ends within 9.5 million cycles (29 ms at 333 MHz). The walk stops early at
 the first interval that breaks either rule.
 
 Margin
 ~~~~~~
 
-``make -C dv/model span`` compares both rules with the exact figures of the
-C model, which forms the delay of every lane at every depth, takes the span
-over the weighted lanes, and runs the engine schedule of the lag rule depth
-by depth, waiting for the counted lanes with a nonzero window entry. The
-events are the 96 of the top-level geometry sweep, 800 random events at each
-size, half of them of one line and half of 2 to 8 lines, and the cases
-below. The random events draw the probe (linear, convex or phased), the
-transmit mode, the rate up to the rate limit, 16 to 4,096 samples (16,384 in
-one of eight), the f-number, a cutoff of 90, 60, 45 or 30 degrees, the line
-positions, the steering (up to 20 degrees, 45 on the phased probe), the
-virtual source, the plane-wave angle and in one of four the delay offset. In
-every event both rules were at or above the exact figures, and no event was
-accepted whose exact windows the ring would overwrite. The run takes about
-a minute of processor time.
+``make -C dv/model span`` compares both rules with the exact figures of the C
+model, which forms the delay of every lane at every depth, takes the span over
+the weighted lanes, and runs the engine schedule of the lag rule depth by
+depth, waiting for the counted lanes with a nonzero window entry and, for a
+line with no lane inside its aperture, for its readiness bound less the lead
+that the ring test holds. The events are the 96 of the top-level geometry
+sweep, 800 random events at each size, half of them of one line and half of 2
+to 8 lines, the cases below and seven cases of lines that reach the array from
+beside it, cones that cross it between checkpoints, a falling element table
+and a probe with more elements than lanes. The random events draw the probe
+(linear, convex or phased), the transmit mode, the rate up to the rate limit,
+16 to 4,096 samples (16,384 in one of eight), the f-number, a cutoff of 90,
+60, 45 or 30 degrees, the line positions, the steering (up to 20 degrees, 45
+on the phased probe), the virtual source, the plane-wave angle and in one of
+four the delay offset. In every event both rules were at or above the exact
+figures, and no event was accepted whose exact windows the ring would
+overwrite. The run takes about a minute of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -1063,17 +1118,22 @@ a minute of processor time.
    * - random, full size
      - 800
      - 3, 14, 88
-     - 4, 13, 51
+     - 4, 14, 66
    * - random, reduced size
      - 800
      - 3, 10, 85
-     - 3, 11, 84
+     - 3, 13, 348
 
-The largest margins are on the convex probe, where the least distance over
-an arc of elements is bounded by the distance to the whole circle when the
-sample point lies beside the arc. Of the random events, 8 at full size were
-refused by the span rule and 3 at the reduced size by the lag rule, and each
-of the 6 whose exact windows would be overwritten was among them.
+The largest span margins are on the convex probe, where the least distance
+over an arc of elements is bounded by the distance to the whole circle when
+the sample point lies beside the arc. The largest lag margin, 564 against 216
+rows, is on one focused line of the linear probe at the reduced size (random
+event 312) whose weighted span is 17 rows. Following the readiness bound of
+lines without counted lanes raised the largest lag margin from 51 to 66 rows
+at full size and from 84 to 348 at the reduced size, and moved the other
+figures by at most two rows. Of the random events, 8 at full size were refused
+by the span rule and 3 at the reduced size by the lag rule, and each of the 6
+whose exact windows would be overwritten was among them.
 
 .. list-table::
    :header-rows: 1
@@ -1107,13 +1167,20 @@ of the 6 whose exact windows would be overwritten was among them.
      - 2,014, 4,040
      - 1,981, 4,031
      - accepted
+   * - ``span_moving`` at 35,000 kHz
+     - 1,881, 4,048
+     - 1,880, 4,044
+     - refused, code 11
 
 The rule at its former checkpoints gave 268, 2,048, 2,233 and 2,048 rows for
 the first four. ``span_moving`` is accepted up to 38,414 kHz, where its lag
 plus ``entry_step`` and the 24 rows is exactly 4,080, and at 39,727 kHz the
 exact schedule overwrites windows of line 0 from depth 14,481 on. The
 top-level test saw them blocked from depth 14,541, so the schedule is later
-than the engine by about 15 rows there.
+than the engine by about 15 rows there. At 35,000 kHz the lag is larger
+and the event is refused again, and the exact schedule overwrites windows
+from depth 16,373, so the accepted rates of an event need not form one
+range.
 
 Swap
 ----
@@ -1219,9 +1286,9 @@ samples and rate ``fs_khz`` therefore keeps every engine busy for
    P = ceil(ceil(L / ENGINES) * N * fs_khz / 40984)
 
 sample periods, however few rows it reads. The rate rule keeps ``P`` at or
-below ``N``, but an event can read far fewer rows than it has samples, for example
-on lines off the axis of a focused transmit before its focus. Waits for data
-can make the engines take longer than ``P``. On the schedule of the
+below ``N``, but an event can read far fewer rows than it has samples, for
+example on lines off the axis of a focused transmit before its focus. Waits
+for data can make the engines take longer than ``P``. On the schedule of the
 engine-lag rule the engines leave event ``k`` by
 
 .. code-block:: text
@@ -1229,7 +1296,9 @@ engine-lag rule the engines leave event ``k`` by
    F = max(P, ceil((g / 40984 + delay_offset * 2^10) / 2^14) + 1)
 
 sample periods after its trigger, where ``g`` is the figure of that rule
-after its last interval. Software must therefore fire the trigger of event
+after its last interval. ``g`` includes the readiness bound of lines without
+a counted lane, so a line that never reaches the array keeps ``F`` at least
+``first_bound + N - 5``. Software must therefore fire the trigger of event
 ``k + 1`` at least ``max(R_k, F_k + 16)`` sample periods after that of event
 ``k``, where ``R_k`` is the number of rows from the base row to the end of
 the event's furthest window, so that no line meets the data end. The 16

@@ -1661,7 +1661,7 @@ static void check_span_cases(void)
   struct hbf_check_result rule;
   struct hbf_check_result exact;
   hbf_event_t event;
-  int low = 10000;
+  int low = 38000;
   int high = 39727;
 
   memset(&tally, 0, sizeof(tally));
@@ -1744,6 +1744,12 @@ static void check_span_cases(void)
   event = moving_event(high);
   check_rules(&event, "span_moving refused", &tally, &rule, &exact);
   print_rules("span_moving, lowest rate refused", &rule, &exact);
+
+  /* the lead and the lag both change with the rate, so lower rates can be refused */
+  event = moving_event(35000);
+  check_rules(&event, "span_moving at 35,000 kHz", &tally, &rule, &exact);
+  print_rules("span_moving at 35,000 kHz", &rule, &exact);
+  printf("span_moving at 35,000 kHz: windows overwritten from depth %lld\n", (long long)exact.overwritten);
   tally_report("quoted cases", &tally);
 }
 
