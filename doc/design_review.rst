@@ -649,12 +649,13 @@ through the model's rule and exact span and through the stated timing.
        reaches or leaves the array (Engine-lag rule). The model's exact
        schedule waits for the same bound where no lane lies inside the
        aperture. On the three cases the rule now gives lags of 4,886, 4,064
-       and 4,353 against
-       exact lags of 4,866, 4,033 and 4,351, and refuses all three with
-       code 11. The exact schedule overwrites windows from depths 4,169
-       and 15,192 in the first and third. It leaves the bound's lead of
-       ``n - A_n + 1 + entry_step`` to the ring budget, as for counted
-       lines, so the second case stays 14 rows inside the ring there.
+       and 4,353 against exact lags of 4,866, 4,033 and 4,351, and refuses
+       all three with code 11. The exact schedule overwrites windows from
+       depths 4,169 and 15,192 in the first and third. It leaves the
+       bound's lead of ``n - A_n + 1 + entry_step`` to the ring budget, as
+       for counted lines, so the second case stays 14 rows inside the ring
+       there. A line whose aperture holds only lanes of zero window entry
+       is still not followed (known defects, engine rate within an event).
      - ``make -C dv/model span``: ``lag_beside_two_elements``,
        ``lag_beside_linear``, ``lag_shared_line``
    * - S6
@@ -674,7 +675,9 @@ through the model's rule and exact span and through the stated timing.
        1`` with ``M = min(E, CHANNELS)``, and ``n_half`` keeps ``E``. The
        span of the case falls from 1,363 to 128 rows (exact 121). The event
        is still refused with code 11 (lag 2,481, exact 2,480), because
-       line 1 has no lane and its readiness bound now holds the schedule.
+       line 1 has no lane and its readiness bound now holds the schedule,
+       which both take for every line of the event although line 1 has an
+       engine of its own.
      - ``make -C dv/model span``: ``span_reduced_lanes``
    * - S7
      - The span rule misses the weighted lanes of a line whose directivity
