@@ -656,6 +656,10 @@ through the model's rule and exact span and through the stated timing.
        for counted lines, so the second case stays 14 rows inside the ring
        there. A line whose aperture holds only lanes of zero window entry
        is still not followed (known defects, engine rate within an event).
+       A second review reran the three cases with ``make -C dv/model span``
+       and found the stated figures, every rule figure at or above the exact
+       one, and found that a line whose lanes inside the aperture all have a
+       zero window entry lets an accepted event overrun the ring (S9).
      - ``make -C dv/model span``: ``lag_beside_two_elements``,
        ``lag_beside_linear``, ``lag_shared_line``
    * - S6
@@ -677,7 +681,8 @@ through the model's rule and exact span and through the stated timing.
        is still refused with code 11 (lag 2,481, exact 2,480), because
        line 1 has no lane and its readiness bound now holds the schedule,
        which both take for every line of the event although line 1 has an
-       engine of its own.
+       engine of its own. A second review reran the case and found the
+       stated span and lag, both at or above the exact figures.
      - ``make -C dv/model span``: ``span_reduced_lanes``
    * - S7
      - The span rule misses the weighted lanes of a line whose directivity
@@ -704,7 +709,10 @@ through the model's rule and exact span and through the stated timing.
        follow. The linear case gives a span of 2,186 (exact 2,175 at depth
        4,333) and a lag of 4,041 (exact 4,025), and is refused with code
        10. On the convex case element 109 passes from depth 22 to 31, and
-       the set of the interval 16 to 36 is elements 108 to 110.
+       the set of the interval 16 to 36 is elements 108 to 110. A second
+       review reran both cases and found the stated figures, the rule at or
+       above the exact span and lag, and every passing element inside the
+       cone set.
      - ``make -C dv/model span``: ``cone_across_linear``,
        ``cone_across_convex``
    * - S8
@@ -723,8 +731,32 @@ through the model's rule and exact span and through the stated timing.
        apply it yet. The prototype tests both orders, and the text says
        that a falling table gives the near distance of the rising one. The
        case gives 2,100 (exact 2,087 at depth 2,771) and is refused with
-       code 10.
+       code 10. A second review reran the case and found these figures.
      - ``make -C dv/model span``: ``span_falling_table``
+   * - S9
+     - The engine-lag rule takes a line with a lane inside its aperture as
+       counted, but the readiness bound counts only lanes with a nonzero
+       window entry, and a legal window table has zero entries (only the
+       nonzero run must hold entry 128). The Hann table of the testbench has
+       entry 0 at zero, which is the entry of a lane on the aperture edge.
+       Reduced size, linear probe of 128 elements of 0.5 mm, plane wave at
+       -30 degrees (``tx_angle`` -8,580), 2 lines at 30 MS/s, 16,384
+       samples, ``line_pos0`` 4,096, ``line_pos_step`` 20,224, ``fnum`` 16,
+       ``dir_cos`` 0, no steering. Line 1 lies over element 95, and from
+       depth 1,250 on, where its half-width reaches 64 elements, its only
+       lane is element 31 with entry 0, so its bound keeps ``first_bound``
+       and grows by a row per depth sample to the end of the event. The
+       rule gives a lag of 467 and accepts. The model's exact schedule,
+       changed only to wait for such a line as for a line without lanes,
+       reaches a lag of 1,354 and overwrites windows from depth 10,706. At 40 MS/s and -20 degrees the
+       rule gives 953 (991 of 1,008 rows with the lead) and that schedule
+       996, overwriting from depth 15,550.
+     - high
+     - Open. The rule, its prototype and the exact schedule of the model
+       must follow the reference of a line through intervals in which its
+       lanes may all have a zero window entry.
+     - ``make -C dv/model span`` (case to be added, expected to be refused
+       with code 11)
 
 The coverage argument of the readiness bound, phased lines steered 45
 degrees at 16,384 samples in all three transmit modes, the flags of a line
