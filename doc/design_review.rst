@@ -712,7 +712,8 @@ through the model's rule and exact span and through the stated timing.
        the set of the interval 16 to 36 is elements 108 to 110. A second
        review reran both cases and found the stated figures, the rule at or
        above the exact span and lag, and every passing element inside the
-       cone set.
+       cone set. It found a convex case in which the place of an empty range
+       is wrong (S10).
      - ``make -C dv/model span``: ``cone_across_linear``,
        ``cone_across_convex``
    * - S8
@@ -750,13 +751,38 @@ through the model's rule and exact span and through the stated timing.
        changed only to wait for such a line as for a line without lanes,
        reaches a lag of 1,354 and overwrites windows from depth 10,706. At 40 MS/s and -20 degrees the
        rule gives 953 (991 of 1,008 rows with the lead) and that schedule
-       996, overwriting from depth 15,550.
+       996, overwriting from depth 15,550. The trigger spacing, which takes
+       ``F`` from the same ``g``, is short by the same rows.
      - high
      - Open. The rule, its prototype and the exact schedule of the model
        must follow the reference of a line through intervals in which its
        lanes may all have a zero window entry.
      - ``make -C dv/model span`` (case to be added, expected to be refused
        with code 11)
+   * - S10
+     - The place of an empty directivity range is wrong on a convex probe.
+       The test of ``y`` projects ``P - E(m)`` on the chord from ``m`` to
+       ``m + 1``, which on an arc gives the side of ``m`` only when the
+       sample point is close to the array. Once the point lies well outside
+       the circle, a cone that has just passed element ``m`` still gets
+       ``y = m`` for part of the gap to ``m + 1``. Convex probe of 38
+       elements of 0.5 mm, radius 13 mm, plane wave at 0 degrees, 1 line at
+       40 MS/s, 4,096 samples, ``fnum`` 116, ``dir_cos`` 32,764,
+       ``line_pos0`` 300 and ``steer0`` 11,058. Element 11 passes the cutoff
+       from depth 814 to 894, and from 895 to 905 the range is empty with
+       ``y = 11``, although element 12 is the next to pass (from depth
+       1,015). The checkpoints 784 and 900 therefore both give ``[11, 10]``,
+       the line has no weighted set over that interval, and the weighted
+       lanes of element 11 lie outside ``[W0, W1]``, which the bound
+       between checkpoints states cannot happen. The gap needs a cutoff
+       narrower than about half the angle between elements. A short search
+       found no event in which it carries the exact span above the rule.
+     - medium
+     - Open. On a convex probe the side of ``m`` is to be taken from the
+       angle about the center of curvature, for example the sign of ``X(m)
+       x P`` against that of ``X(m) x X(m + 1)``.
+     - ``make -C dv/model span`` (cone set check over the interval 784 to
+       900 of this case, to be added)
 
 The coverage argument of the readiness bound, phased lines steered 45
 degrees at 16,384 samples in all three transmit modes, the flags of a line
