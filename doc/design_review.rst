@@ -751,7 +751,10 @@ through the model's rule and exact span and through the stated timing.
        changed only to wait for such a line as for a line without lanes,
        reaches a lag of 1,354 and overwrites windows from depth 10,706. At 40 MS/s and -20 degrees the
        rule gives 953 (991 of 1,008 rows with the lead) and that schedule
-       996, overwriting from depth 15,550. The trigger spacing, which takes
+       996, overwriting from depth 15,550. At full size the same layout
+       (128 elements of 1 mm, lines over elements 64 and -64, 20 MS/s, plane
+       wave at 40 degrees, entry 255 of the window also zero) gives 1,080
+       against 1,700 rows, inside the ring. The trigger spacing, which takes
        ``F`` from the same ``g``, is short by the same rows.
      - high
      - Open. The rule, its prototype and the exact schedule of the model
