@@ -618,6 +618,174 @@ through the model's rule and exact span and through the stated timing.
      - Listed in the known defects (readiness lead over lanes cut by
        directivity).
      - ``unit-engine``
+   * - S5
+     - The engine-lag rule does not follow the readiness bound of a line
+       while it has no counted lane, and that bound grows from
+       ``first_bound`` by a row per depth sample. One line is enough, which
+       contradicts the statement that events of at most ``ENGINES`` lines
+       are not affected. Full size, linear probe of 2 elements of 1 mm,
+       plane wave at 0 degrees, 1 line at 40 MS/s, 4,500 samples,
+       ``line_pos0`` -19,558, ``steer0`` 20,016, ``fnum`` 16 and ``dir_cos``
+       0. The line starts 76 mm beside the array and reaches it near depth
+       4,170. With a ``first_bound`` of 2,015 the engine cannot form depth
+       4,169 before row 6,213, and the windows at row 1,426 are overwritten
+       by then. The rule gives a lag of 2,788 and accepts. A probe of 128
+       elements of 0.3 mm (``line_pos0`` -32,000, ``fnum`` 128, 8,000
+       samples) gives 3,053 against 4,049, which with its lead of 33 rows
+       passes the ring from depth 4,811. When an engine shares a line that
+       never has a counted lane (9 lines at 10 MS/s, 64 elements of 0.3 mm,
+       plane wave at 60 degrees, ``line_pos0`` 2,560, ``line_pos_step``
+       3,072, ``fnum`` 48, ``dir_cos`` 16,384, 16,384 samples), line 0
+       reaches a lag of 4,361 against the rule's 163, and windows are
+       overwritten from depth 15,152 unless the next trigger ends line 8
+       first. Every figure takes the bound at its least latency
+       (``A_n = n - 1``, no commit delay).
+     - high
+     - Fixed in the specification and the C prototype. The RTL does not
+       apply it yet. The engine-lag rule keeps a reference for every line,
+       ``first_bound`` less 5 rows and then the larger ``H_a - n`` of its
+       latest counted interval, and adds it plus a row per depth sample to
+       ``max(H_a)`` wherever the line has no counted set or its aperture
+       reaches or leaves the array (Engine-lag rule). The model's exact
+       schedule waits for the same bound where no lane lies inside the
+       aperture. On the three cases the rule now gives lags of 4,886, 4,064
+       and 4,353 against exact lags of 4,866, 4,033 and 4,351, and refuses
+       all three with code 11. The exact schedule overwrites windows from
+       depths 4,169 and 15,192 in the first and third. It leaves the
+       bound's lead of ``n - A_n + 1 + entry_step`` to the ring budget, as
+       for counted lines, so the second case stays 14 rows inside the ring
+       there. A line whose aperture holds only lanes of zero window entry
+       is still not followed (known defects, engine rate within an event).
+       A second review reran the three cases with ``make -C dv/model span``
+       and found the stated figures, every rule figure at or above the exact
+       one, and found that a line whose lanes inside the aperture all have a
+       zero window entry lets an accepted event overrun the ring (S9).
+     - ``make -C dv/model span``: ``lag_beside_two_elements``,
+       ``lag_beside_linear``, ``lag_shared_line``
+   * - S6
+     - At the reduced size the rule forms its element sets over ``E`` = 128
+       elements of a 128-element probe, while only elements 0 to 31 have
+       lanes. Linear probe of 128 elements of 0.5 mm, plane wave at 45
+       degrees (``tx_angle`` 12,868), 2 lines at 40 MS/s, 2,000 samples,
+       ``line_pos0`` 2,560, ``line_pos_step`` 28,160, ``fnum`` 16,
+       ``dir_cos`` 0 and ``delay_offset`` 9,456. Line 1 (element 120) has no
+       lane inside its aperture, yet the rule counts the elements under it
+       and refuses with code 11 at a lag of 1,422. The exact lag is 300, so
+       the event fits the 1,008-row ring by 670 rows, far above the largest
+       margin of 84 given for random reduced events.
+     - low
+     - Fixed in the specification and the C prototype. The RTL does not
+       apply it yet. The sets and bisections run over elements 0 to ``M -
+       1`` with ``M = min(E, CHANNELS)``, and ``n_half`` keeps ``E``. The
+       span of the case falls from 1,363 to 128 rows (exact 121). The event
+       is still refused with code 11 (lag 2,481, exact 2,480), because
+       line 1 has no lane and its readiness bound now holds the schedule,
+       which both take for every line of the event although line 1 has an
+       engine of its own. A second review reran the case and found the
+       stated span and lag, both at or above the exact figures.
+     - ``make -C dv/model span``: ``span_reduced_lanes``
+   * - S7
+     - The span rule misses the weighted lanes of a line whose directivity
+       cone crosses the array between two checkpoints, because the range is
+       empty at both ends and the line then has no weighted set. Full size,
+       linear probe of 2 elements of 1 mm, plane wave at 0 degrees, 2 lines
+       at 40 MS/s, 4,600 samples, ``fnum`` 16, ``dir_cos`` 32,760,
+       ``line_pos0`` -18,022, ``line_pos_step`` 18,150, ``steer0`` 17,157
+       and ``steer_step`` -17,157. Line 0 passes over the array between the
+       checkpoints 4,096 and 4,352, and its lanes are weighted from depth
+       4,173 to 4,334. The rule gives a span of 11 and accepts, while the
+       exact span is 2,175 at depth 4,334. The affine ends of the cone do
+       not help, because the hull is formed over non-empty ranges only. The
+       gap also opens on the convex probe of 128 elements of 0.4 mm (radius
+       50 mm): with ``line_pos0`` 27,606, ``steer0`` 20,673 and ``dir_cos``
+       28,378, element 109 passes at depth 22 while none passes at the
+       checkpoints 16 and 36.
+     - high
+     - Fixed in the specification and the C prototype. The RTL does not
+       apply it yet. An empty directivity range keeps its place ``y`` on the
+       array, from the element of least ``D2`` and the side of it on which
+       the sample point lies, and the interval's set runs between the
+       places at both ends (Stations, Span over an interval). Both rules
+       follow. The linear case gives a span of 2,186 (exact 2,175 at depth
+       4,333) and a lag of 4,041 (exact 4,025), and is refused with code
+       10. On the convex case element 109 passes from depth 22 to 31, and
+       the set of the interval 16 to 36 is elements 108 to 110. A second
+       review reran both cases and found the stated figures, the rule at or
+       above the exact span and lag, and every passing element inside the
+       cone set. It found a convex case in which the place of an empty range
+       is wrong (S10).
+     - ``make -C dv/model span``: ``cone_across_linear``,
+       ``cone_across_convex``
+   * - S8
+     - The C prototype takes the near distance of a linear or phased set
+       only when ``Ex(i0) <= Px <= Ex(i1)``, while the text asks for ``Px``
+       between the two. On an element table whose ``x`` falls with the
+       index it therefore never uses ``Pz - Ez(0)``. Linear probe of 128
+       elements of 0.6 mm in that order, 1,100 m/s, 40 MS/s, plane wave at
+       -52 degrees (``tx_angle`` -14,870), 2 lines, 3,300 samples,
+       ``line_pos0`` 27,648, ``line_pos_step`` -22,528, ``fnum`` 16 and
+       ``dir_cos`` 0. The prototype gives a span of 2,033 and accepts, the
+       text gives 2,100 and refuses, and the exact span is 2,087 at depth
+       2,771.
+     - medium
+     - Fixed in the specification and the C prototype. The RTL does not
+       apply it yet. The prototype tests both orders, and the text says
+       that a falling table gives the near distance of the rising one. The
+       case gives 2,100 (exact 2,087 at depth 2,771) and is refused with
+       code 10. A second review reran the case and found these figures.
+     - ``make -C dv/model span``: ``span_falling_table``
+   * - S9
+     - The engine-lag rule takes a line with a lane inside its aperture as
+       counted, but the readiness bound counts only lanes with a nonzero
+       window entry, and a legal window table has zero entries (only the
+       nonzero run must hold entry 128). The Hann table of the testbench has
+       entry 0 at zero, which is the entry of a lane on the aperture edge.
+       Reduced size, linear probe of 128 elements of 0.5 mm, plane wave at
+       -30 degrees (``tx_angle`` -8,580), 2 lines at 30 MS/s, 16,384
+       samples, ``line_pos0`` 4,096, ``line_pos_step`` 20,224, ``fnum`` 16,
+       ``dir_cos`` 0, no steering. Line 1 lies over element 95, and from
+       depth 1,250 on, where its half-width reaches 64 elements, its only
+       lane is element 31 with entry 0, so its bound keeps ``first_bound``
+       and grows by a row per depth sample to the end of the event. The
+       rule gives a lag of 467 and accepts. The model's exact schedule,
+       changed only to wait for such a line as for a line without lanes,
+       reaches a lag of 1,354 and overwrites windows from depth 10,706. At 40 MS/s and -20 degrees the
+       rule gives 953 (991 of 1,008 rows with the lead) and that schedule
+       996, overwriting from depth 15,550. At full size the same layout
+       (128 elements of 1 mm, lines over elements 64 and -64, 20 MS/s, plane
+       wave at 40 degrees, entry 255 of the window also zero) gives 1,080
+       against 1,700 rows, inside the ring. The trigger spacing, which takes
+       ``F`` from the same ``g``, is short by the same rows.
+     - high
+     - Open. The rule, its prototype and the exact schedule of the model
+       must follow the reference of a line through intervals in which its
+       lanes may all have a zero window entry.
+     - ``make -C dv/model span`` (case to be added, expected to be refused
+       with code 11)
+   * - S10
+     - The place of an empty directivity range is wrong on a convex probe.
+       The test of ``y`` projects ``P - E(m)`` on the chord from ``m`` to
+       ``m + 1``, which on an arc gives the side of ``m`` only when the
+       sample point is close to the array. Once the point lies well outside
+       the circle, a cone that has just passed element ``m`` still gets
+       ``y = m`` for part of the gap to ``m + 1``. Convex probe of 38
+       elements of 0.5 mm, radius 13 mm, plane wave at 0 degrees, 1 line at
+       40 MS/s, 4,096 samples, ``fnum`` 116, ``dir_cos`` 32,764,
+       ``line_pos0`` 300 and ``steer0`` 11,058. Element 11 passes the cutoff
+       from depth 814 to 894, and from 895 to 905 the range is empty with
+       ``y = 11``, although element 12 is the next to pass (from depth
+       1,015). The checkpoints 784 and 900 therefore both give ``[11, 10]``,
+       the line has no weighted set over that interval, and the weighted
+       lanes of element 11 lie outside ``[W0, W1]``, which the bound
+       between checkpoints states cannot happen. The gap needs a cutoff
+       narrower than about half the angle between elements. A short search
+       found no event in which it carries the exact span above the rule.
+     - medium
+     - Open. On a convex probe the side of ``m`` is to be taken from the
+       angle about the center of curvature, for example the sign of ``X(m)
+       x P`` against that of ``X(m) x X(m + 1)``.
+     - ``make -C dv/model span`` (cone set check over the interval 784 to
+       900 of this case, to be added)
 
 The coverage argument of the readiness bound, phased lines steered 45
 degrees at 16,384 samples in all three transmit modes, the flags of a line
