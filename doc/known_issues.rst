@@ -196,6 +196,20 @@ Known defects
        can still accept an event whose span is a few rows above 2,048. The
        ring holds 4,080 rows at full size, so none of those windows is
        overwritten
+   * - open review rows of the new checker rules
+     - a second review of the specified rules found two faults, rows S9 and
+       S10 of the design review. Where every lane inside the aperture of a
+       line has a zero window entry (entry 0 of a Hann table, on the
+       aperture edge), the engine holds an older readiness reference that
+       the lag rule does not follow. At the reduced size the rule gives a
+       lag of 467 rows and accepts an event whose windows are overwritten
+       from depth 10,706 (exact lag 1,354), and the trigger spacing ``F`` is
+       short by the same amount. On a convex probe of small radius with a
+       narrow cutoff the place of an empty directivity range can lie on the
+       wrong side of its least-``D2`` element, so an element weighted only
+       between two checkpoints is left out of the interval's set. No case
+       was found where that puts the exact span above the rule. Both must be
+       fixed in the specification before the rules' RTL is written
    * - reset handshake of an AFE FIFO
      - an AFE domain reset alone drops its ready level for ``SYNC_STAGES +
        1`` frame edges and then runs again without waiting for the core's
