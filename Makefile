@@ -173,25 +173,30 @@ synth-unit-%:
 	python3 scripts/synth_report.py $(SYN_WORK)/reports/asap7/$*/base
 
 # layout with the stock flow, unit by unit from the same config and SDC as
-# synth-unit-NAME, outside CI; SIZE=reduced builds a unit at the reduced size
-PNR_FULL_UNITS := hbf_timebase hbf_engine_seq hbf_apod
-PNR_REDUCED_UNITS := hbf_sum
+# synth-unit-NAME, outside CI. A unit past about 40,000 cells at full size is
+# laid out at its own reduced size (PNR_REDUCED_NAME), with fewer channel
+# groups or engines and every pipeline stage kept. SIZE=reduced selects it.
+PNR_UNITS := hbf_timebase hbf_engine_seq hbf_xbar hbf_sum hbf_apod hbf_store hbf_ingress \
+  hbf_out hbf_interp hbf_iq hbf_dly hbf_ctl hbf_geom
+PNR_REDUCED_hbf_ingress := -DHBF_GROUPS=1 -DHBF_ENGINES=1
+PNR_REDUCED_hbf_store := -DHBF_GROUPS=2 -DHBF_ENGINES=2 -DHBF_BANK_WORDS=64
+PNR_REDUCED_hbf_xbar := -DHBF_GROUPS=2 -DHBF_ENGINES=2
+PNR_REDUCED_hbf_dly := -DHBF_GROUPS=1 -DHBF_ENGINES=1
+PNR_REDUCED_hbf_sum := -DHBF_ENGINES=2
+PNR_REDUCED_hbf_iq := -DHBF_ENGINES=1
+PNR_REDUCED_hbf_ctl := $(REDUCED_SLANG_DEFS)
+PNR_SIZE = $(if $(PNR_REDUCED_$(1)),reduced,full)
 PNR_CORES ?= 4
-PNR_DEFINES_full :=
-PNR_DEFINES_reduced := $(REDUCED_SLANG_DEFS)
+PNR_DEFINES = $(if $(filter reduced,$(SIZE)),$(or $(PNR_REDUCED_$*),$(REDUCED_SLANG_DEFS)))
 PNR_NICKNAME = $*$(if $(filter reduced,$(SIZE)),_reduced)
-PNR_ORFS = $(ORFS) NUM_CORES=$(PNR_CORES) HBF_UNIT=$* HBF_REDUCED_DEFINES="$(PNR_DEFINES_$(SIZE))"
+PNR_ORFS = $(ORFS) NUM_CORES=$(PNR_CORES) HBF_UNIT=$* HBF_REDUCED_DEFINES="$(PNR_DEFINES)"
 
 .PHONY: pnr
 
 pnr:
 	@status=0; \
-	for unit in $(PNR_FULL_UNITS); do \
-		$(MAKE) --no-print-directory pnr-unit-$$unit SIZE=full || status=1; \
-	done; \
-	for unit in $(PNR_REDUCED_UNITS); do \
-		$(MAKE) --no-print-directory pnr-unit-$$unit SIZE=reduced || status=1; \
-	done; \
+	$(foreach unit,$(PNR_UNITS),$(MAKE) --no-print-directory pnr-unit-$(unit) \
+		SIZE=$(call PNR_SIZE,$(unit)) || status=1;) \
 	exit $$status
 
 pnr-unit-%:

@@ -7,12 +7,21 @@ set afe_input_min 1000
 set ports [llength [get_ports afe_clk*]]
 set port_bits [expr [llength [get_ports afe_data*]] / $ports]
 
+# a unit built with one port has afe_clk and afe_rst_n as plain one-bit ports
+proc afe_port_bit {name port} {
+  set bit [get_ports -quiet "$name\[$port\]"]
+  if {[llength $bit] == 0} {
+    set bit [get_ports $name]
+  }
+  return $bit
+}
+
 for {set port 0} {$port < $ports} {incr port} {
   set afe_clk afe_clk_$port
 
-  create_clock -name $afe_clk -period $afe_period [get_ports "afe_clk\[$port\]"]
+  create_clock -name $afe_clk -period $afe_period [afe_port_bit afe_clk $port]
 
-  set afe_inputs [get_ports "afe_rst_n\[$port\]"]
+  set afe_inputs [afe_port_bit afe_rst_n $port]
   for {set bit 0} {$bit < $port_bits} {incr bit} {
     lappend afe_inputs [get_ports "afe_data\[[expr $port * $port_bits + $bit]\]"]
   }

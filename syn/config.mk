@@ -52,6 +52,11 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 
+# hold is repaired 20 ps past zero, because detailed routing takes back a few
+# ps of the margin that clock tree synthesis and global routing leave on short
+# paths at the fast corner
+export HOLD_SLACK_MARGIN = 20
+
 # a unit laid out alone has its whole interface as pins on a small die, so
 # pins use two layer pairs at one track apart to fit the perimeter
 export IO_PLACER_H = M4 M6
