@@ -179,7 +179,7 @@ synth-unit-%:
 PNR_UNITS := hbf_timebase hbf_engine_seq hbf_xbar hbf_sum hbf_apod hbf_store hbf_ingress \
   hbf_out hbf_interp hbf_iq hbf_dly hbf_ctl hbf_geom
 PNR_REDUCED_hbf_ingress := -DHBF_GROUPS=1 -DHBF_ENGINES=1
-PNR_REDUCED_hbf_store := -DHBF_GROUPS=2 -DHBF_ENGINES=2 -DHBF_BANK_WORDS=64
+PNR_REDUCED_hbf_store := -DHBF_GROUPS=1 -DHBF_ENGINES=1 -DHBF_BANK_WORDS=64
 PNR_REDUCED_hbf_xbar := -DHBF_GROUPS=2 -DHBF_ENGINES=2
 PNR_REDUCED_hbf_dly := -DHBF_GROUPS=1 -DHBF_ENGINES=1
 PNR_REDUCED_hbf_sum := -DHBF_ENGINES=2
@@ -207,15 +207,16 @@ pnr-unit-%:
 	python3 scripts/pnr_report.py $(SYN_WORK) $(PNR_NICKNAME)
 
 # final netlist of a laid-out unit under Icarus from X, with the platform's
-# cell models; gate-NAME runs dv/gate/hbf_gate_NAME.sv on hbf_NAME, and
-# SIZE=reduced on the unit laid out at the reduced size
+# cell models; gate-NAME runs dv/gate/hbf_gate_NAME.sv on hbf_NAME at the
+# unit's layout size, or at the size given with SIZE
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 GATE_MACROS = $(wildcard dv/lib/asap7/*.sv)
-GATE_NETLIST = $(SYN_WORK)/results/asap7/hbf_$*$(if $(filter reduced,$(SIZE)),_reduced)/base/6_final.v
+GATE_SIZE = $(if $(filter command line,$(origin SIZE)),$(SIZE),$(call PNR_SIZE,hbf_$*))
+GATE_NETLIST = $(SYN_WORK)/results/asap7/hbf_$*$(if $(filter reduced,$(GATE_SIZE)),_reduced)/base/6_final.v
 
 gate-%:
 	@test -n "$(GATE_CELLS)" || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
-	@test -s $(GATE_NETLIST) || { echo "gate: no netlist, run make pnr-unit-hbf_$* SIZE=$(SIZE) first"; exit 1; }
+	@test -s $(GATE_NETLIST) || { echo "gate: no netlist, run make pnr-unit-hbf_$* SIZE=$(GATE_SIZE) first"; exit 1; }
 	@mkdir -p $(BUILD)/gate/$*
 	iverilog -g2012 -s hbf_gate_$* -o $(BUILD)/gate/$*/gate.vvp dv/gate/hbf_gate_$*.sv dv/gate/hbf_gate_reset_check.sv \
 		$(GATE_NETLIST) $(GATE_CELLS) $(GATE_MACROS) > $(BUILD)/gate/$*/build.log 2>&1 || \
