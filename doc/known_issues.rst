@@ -358,14 +358,15 @@ Not built
        was still running the others (see "Synthesis timing"). The top and
        the engine as a whole are not synthesized
    * - ``make pnr``
-     - lays out ``hbf_timebase``, ``hbf_engine_seq`` and ``hbf_apod`` at full
-       size and ``hbf_sum`` at the reduced size. Only ``hbf_engine_seq`` has a
-       clean layout so far (see the synthesis page, "Layout"). A layout of
-       ``hbf_apod`` with the earlier minimum port delays of 50 ps passed
-       clock-tree synthesis with 2,482 hold buffers and was stopped in
-       detailed routing, in its second pass with about 2,900 violations left,
-       after about three hours on the shared machine. The other units
-       are past about 40,000 cells at full size and have no reduced size of
-       their own parameters yet. The synthesized netlist of the whole block
+     - lays out every unit, those past about 40,000 cells at a reduced size
+       of their own parameters (see the synthesis page, "Layout"). Only
+       ``hbf_timebase`` and ``hbf_engine_seq`` have clean layouts, the
+       second from before its ``bound_any`` input was added. ``hbf_ctl``
+       and ``hbf_geom`` have no size parameter that brings them near 40,000
+       cells, so their layouts would run far longer than two hours, and
+       ``hbf_interp`` has no size parameter. ``hbf_out`` is laid out at
+       full size (48,474 cells), because fewer engines make it larger. The
+       other units have not finished a layout with the present
+       constraints. The synthesized netlist of the whole block
        has not run a top-level test, because neither the block nor the
        reduced top has been synthesized whole

@@ -282,88 +282,204 @@ The whole block is far past 40,000 cells (one engine alone had 530,743), so
 it is laid out unit by unit. ``make pnr-unit-NAME`` runs the flow's
 synthesis, floorplan, placement, clock tree synthesis, routing and finishing
 steps on one unit from ``syn/config.mk`` and ``syn/unit.sdc``, the same
-config and SDC as ``make synth-unit-NAME``, and ``SIZE=reduced`` adds the
-reduced-size defines. ``syn/pnr_timing.tcl`` then loads the final layout
-with its extracted parasitics and records the cell count and area, the
-signal nets with no routed wire, and the worst setup and hold slack at the
-slow (WC) and fast (BC) corners. ``scripts/pnr_report.py`` prints these
-with the detailed router's last violation count and the run time, and fails
-on an unrouted net, a router DRC violation, negative slack, or a missing
-report or figure. ``make pnr`` lays out every unit in ``PNR_FULL_UNITS`` and
-``PNR_REDUCED_UNITS`` of the Makefile, one after another, and fails if any
-of them fails. Layout runs with 4 threads (``PNR_CORES``).
+config and SDC as ``make synth-unit-NAME``. ``SIZE=reduced`` builds the unit
+at its own reduced size, given by ``PNR_REDUCED_NAME`` in the Makefile.
+``syn/pnr_timing.tcl`` then loads the final layout with its extracted
+parasitics and records the cell count and area, the signal nets with no
+routed wire, and the worst setup and hold slack at the slow (WC) and fast
+(BC) corners. ``scripts/pnr_report.py`` prints these with the detailed
+router's last violation count and the run time, and fails on an unrouted
+net, a router DRC violation, negative slack, or a missing report or
+unparsed line. ``make pnr`` lays out every unit in ``PNR_UNITS``, one after
+another and each at its layout size, and fails if any of them fails. Layout
+runs with 4 threads by default (``PNR_CORES``).
 
 The floorplan takes a core utilization of 40% and a placement density of
 0.55. A unit laid out alone brings its whole interface out as pins, which is
 far more than its die edge holds at the platform's default spacing
 (``hbf_engine_seq`` has 3,218 pins on a core of 35 um square). Pins are
 therefore placed on M4 and M6 for horizontal edges and M5 and M7 for
-vertical edges, one track apart.
+vertical edges, one track apart. Hold is repaired to 20 ps of slack
+(``HOLD_SLACK_MARGIN``) and not to zero, because detailed routing takes back
+a few picoseconds on the shortest paths at the fast corner. Without the
+margin, ``hbf_timebase`` ended at -4.6 ps of hold slack at BC.
+
+A unit of more than about 40,000 cells at full size is laid out at a reduced
+size, so that it routes in about two hours on the shared machine. Only the
+size defines of the block are changed (``HBF_GROUPS``, ``HBF_ENGINES`` and
+``HBF_BANK_WORDS``), so every pipeline stage and the structure of each lane,
+port and engine are kept. Units that have no size parameter are laid out
+at full size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 34 14 22
+
+   * - Unit
+     - Size
+     - Parameters
+     - Cells after synthesis
+     - Note
+   * - ``hbf_timebase``
+     - full
+     - none
+     - 73
+     -
+   * - ``hbf_engine_seq``
+     - full
+     - none
+     - 4,145
+     -
+   * - ``hbf_xbar``
+     - reduced
+     - ``HBF_GROUPS=2``, ``HBF_ENGINES=2``
+     - 14,672
+     - 9,117 port bits
+   * - ``hbf_sum``
+     - reduced
+     - ``HBF_ENGINES=2``
+     - 15,152
+     -
+   * - ``hbf_apod``
+     - full
+     - none
+     - 32,353
+     - 16 macros
+   * - ``hbf_store``
+     - reduced
+     - ``HBF_GROUPS=1``, ``HBF_ENGINES=1``, ``HBF_BANK_WORDS=64``
+     - 33,450
+     - 128 macros. With two groups it has 65,350 cells and 256 macros
+   * - ``hbf_ingress``
+     - reduced
+     - ``HBF_GROUPS=1``, ``HBF_ENGINES=1`` (one AFE port)
+     - 37,434
+     - the port's FIFO storage is 18,555 cells
+   * - ``hbf_out``
+     - full
+     - none
+     - 48,474
+     - 28 macros. Fewer engines make it larger (92,984 cells at two),
+       because its gather banks then fall under the macro threshold
+   * - ``hbf_interp``
+     - full
+     - none
+     - not known
+     - the 16 lanes of one engine
+   * - ``hbf_iq``
+     - reduced
+     - ``HBF_ENGINES=1`` (4 lines)
+     - not known
+     - 345,115 at full size
+   * - ``hbf_dly``
+     - reduced
+     - ``HBF_GROUPS=1``, ``HBF_ENGINES=1`` (4 tracker states per lane)
+     - not known
+     - 264,084 at full size
+   * - ``hbf_ctl``
+     - reduced
+     - the block's reduced size
+     - 175,833
+     - no size parameter brings it near 40,000 cells
+   * - ``hbf_geom``
+     - full
+     - none
+     - 273,802
+     - no size parameter
+
+With one group, the rotation of ``hbf_xbar`` and the cross-port alignment
+of ``hbf_ingress`` have a single member, so ``hbf_xbar`` keeps two groups.
+The ingress layout still contains a whole AFE port with its FIFO, both of
+its clocks and its synchronizers, and ``syn/afe.sdc`` accepts the one-bit
+``afe_clk`` and ``afe_rst_n`` of such a build.
+
+``hbf_ctl`` and ``hbf_geom`` have no size parameter that brings them near
+40,000 cells, so their layouts would take far longer than two hours and more
+memory than the shared machine has. They need size parameters of their own
+in the RTL (fewer table entries or square-root stages), which have not been
+added. ``hbf_interp`` has no size parameter either and is listed at full
+size. A count given as not known is that of a synthesis that had not
+finished when these figures were taken.
+
+Results
+~~~~~~~
+
+The layouts below were run on the shared machine at a load average of 20 to
+45, two at a time with 2 threads each (``PNR_CORES=2``).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - ``hbf_timebase``, full size
      - ``hbf_engine_seq``, full size
-   * - Cells after synthesis
-     - 4,024
+   * - Measured by
+     - ``make pnr-unit-hbf_timebase``
+     - ``make pnr-unit-hbf_engine_seq``
    * - Cells after layout (buffers and clock tree included, fill and taps
        left out)
+     - 164
      - 4,904
    * - Cell area, core area, utilization
+     - 17.4 um2, 26.6 um2, 65.4%
      - 573.9 um2, 1,237.7 um2, 46.4%
    * - Worst setup slack, WC and BC
+     - +1,803.9 ps, +2,126.5 ps
      - +1,552.6 ps, +2,039.7 ps
    * - Worst hold slack, WC and BC
+     - +106.8 ps, +9.2 ps
      - +8.3 ps, +24.2 ps
    * - Unrouted nets, router DRC violations
+     - 0, 0
      - 0, 0 (1,036 after the first routing iteration)
    * - Layout run time, floorplan to finish
-     - 69.0 min on the shared machine at a load average of 20 to 28
-   * - Measured by
-     - ``make pnr-unit-hbf_engine_seq``
+     - 12.6 min
+     - 69.0 min
+   * - Result
+     - clean
+     - clean, but run before the ``bound_any`` input was added and with
+       minimum port delays of 50 ps
 
-The worst hold paths start at input ports. That run took the earlier
-minimum port delays of 50 ps.
-
-``make pnr`` lays out ``hbf_timebase``, ``hbf_engine_seq`` and ``hbf_apod``
-at full size and ``hbf_sum`` at the reduced size (two engines, 15,152 cells
-there). The layout runs made so far, in copies of this tree or of its
-earlier state:
+The worst hold path of ``hbf_timebase`` at BC ends at the ``sched.ring_read``
+output, whose minimum delay asks for 150 ps after the ideal clock edge. The
+other layout runs, in this tree or in copies of it and of its earlier state:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 22 56
+   :widths: 30 70
 
    * - Run
-     - Minimum port delays
      - Result
-   * - ``make pnr-unit-hbf_engine_seq``
-     - 50 ps
-     - clean, figures above
-   * - ``make pnr-unit-hbf_sum SIZE=reduced``
-     - 50 ps
+   * - ``make pnr-unit-hbf_timebase``, without the hold margin
+     - routed with no DRC violation and all setup met, but -4.6 ps of hold
+       slack at BC at ``sched.ring_read``. This run is the reason for
+       ``HOLD_SLACK_MARGIN``
+   * - ``make pnr-unit-hbf_sum SIZE=reduced``, two engines and two groups,
+       minimum port delays of 50 ps
      - stopped in clock tree synthesis. The hold repair found 1,139
        endpoints, the registered lane inputs of both engines, up to
        185.9 ps short, and stopped at the resizer's buffer limit after
        3,384 buffers (``RSZ-0060``). This run is the reason for the
        insertion budget in ``syn/unit.sdc``
-   * - ``make pnr-unit-hbf_apod``
-     - 50 ps
+   * - ``make pnr-unit-hbf_apod``, minimum port delays of 50 ps
      - passed clock tree synthesis after the hold repair added 2,482 buffers
-       for 546 endpoints. It was in detailed routing when these figures were
-       taken
+       for 546 endpoints. It was stopped in detailed routing after about
+       three hours, in its second pass with about 2,900 violations left
    * - ``make pnr-unit-hbf_sum SIZE=reduced``
-     - with the insertion budget
-     - started after the ``hbf_apod`` run, not finished when these figures
-       were taken
+     - the hold repair in clock tree synthesis found 101 endpoints and met
+       hold with its margin after 101 buffers. The worst setup slack after
+       clock tree synthesis was +1,523.6 ps. It was in global routing
+       when these figures were taken
+   * - ``make pnr-unit-hbf_xbar SIZE=reduced``
+     - in placement when these figures were taken. Global placement
+       alone took 19 minutes
+   * - ``make pnr-unit-hbf_engine_seq``, with ``bound_any`` and without the
+       hold margin
+     - in detailed routing when these figures were taken
 
-The other units are past about 40,000 cells at full size, and none of them
-has been laid out at a reduced size of its own parameters. ``make synth``
-gives their full-size cell counts. ``hbf_out`` (92,984 cells) and
-``hbf_ctl`` (175,833 cells) are past 40,000 cells at the reduced size of the
-block too, and ``hbf_ingress`` (74,342 cells) because each port's FIFO
-storage is 18,500 cells of flip-flops.
+``hbf_apod`` has not been laid out with the insertion budget.
+``hbf_store``, ``hbf_ingress``, ``hbf_out``, ``hbf_interp``, ``hbf_iq``,
+``hbf_dly``, ``hbf_ctl`` and ``hbf_geom`` have not been laid out at all.
 
 Gate-level check
 ----------------
@@ -382,9 +498,10 @@ is qualified by ``cmd_valid`` and is not checked. The test passes. With
 control outputs at every cycle and fails.
 
 ``make gate-NAME`` reads the macro models of ``dv/lib/asap7`` with the
-netlist, and ``SIZE=reduced`` takes the netlist of a unit laid out at the
-reduced size. The testbenches of the other laid-out units check the same
-way:
+netlist and takes the netlist of the unit at its layout size, or at the size
+given with ``SIZE``. The testbenches of the other units check the same way.
+Where a neighbour's valid or count could hold the outputs at known values
+without a reset, it is driven to X until reset ends.
 
 .. list-table::
    :header-rows: 1
@@ -398,14 +515,30 @@ way:
    * - ``hbf_gate_apod``
      - ``out_valid``
      - ``in_valid`` and table writes low
-   * - ``hbf_gate_sum`` (reduced size, two engines)
+   * - ``hbf_gate_sum`` (two engines)
      - ``prod.credit``, ``strm.valid``
      - ``prod.valid`` low, ``strm.ready`` high
+   * - ``hbf_gate_xbar`` (two groups, two engines)
+     - ``group.req_valid``, ``engine.rsp_valid``
+     - both valids X in reset and low after it, ``sched.ring_k`` toggling
+   * - ``hbf_gate_store`` (one group)
+     - ``row.take``, ``ring.rsp_valid``, ``ring.committed_row``
+     - ``row.count`` and ``ring.req_valid`` X in reset and zero after it,
+       one ring write cycle in 65
+   * - ``hbf_gate_ingress`` (one AFE port)
+     - ``ctl.pattern_error``, every strobe of ``evt``, ``row.count``
+     - ``row.take`` X in reset and low after it, a 40 MHz frame clock,
+       ``afe_rst_n`` low with ``rst_n`` for 64 core cycles
 
-Each of the three passes on the synthesized netlist (``1_2_yosys.v``) of its
-unit, given to the target with ``GATE_NETLIST``. ``hbf_gate_sum`` fails with
-``rst_n`` held high from the start. None of the three has run on a final
-netlist yet, because no layout of these units has finished.
+``make gate-timebase`` passes on the final netlist of the clean layout
+above. The other five pass on the synthesized netlist (``1_2_yosys.v``) of
+their unit at its layout size, given to the target with ``GATE_NETLIST``,
+and have not run on a final netlist, because no layout of these units has
+finished. With ``rst_n`` held high from the start, ``hbf_gate_sum``,
+``hbf_gate_store`` and ``hbf_gate_ingress`` fail. ``hbf_gate_xbar`` still
+passes then, because each of its valid outputs is registered straight from
+an input valid one cycle earlier, so it cannot tell a missing reset from a
+present one.
 
 The synthesized netlist of the whole block has not run a top-level test,
 because neither the whole block nor the reduced top has been synthesized
