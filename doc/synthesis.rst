@@ -305,11 +305,11 @@ a few picoseconds on the shortest paths at the fast corner. Without the
 margin, ``hbf_timebase`` ended at -4.6 ps of hold slack at BC.
 
 A unit of more than about 40,000 cells at full size is laid out at a reduced
-size, so that it routes in about two hours on the shared machine. Only the
+size, chosen to route in about two hours on the shared machine. Only the
 size defines of the block are changed (``HBF_GROUPS``, ``HBF_ENGINES`` and
 ``HBF_BANK_WORDS``), so every pipeline stage and the structure of each lane,
-port and engine are kept. Units that have no size parameter are laid out
-at full size.
+port and engine are kept. Units that have no size parameter are laid out at
+full size.
 
 .. list-table::
    :header-rows: 1
@@ -370,22 +370,22 @@ at full size.
      - reduced
      - ``HBF_ENGINES=1`` (4 lines)
      - not known
-     - 345,115 at full size
+     - 345,115 at full size, on earlier RTL
    * - ``hbf_dly``
      - reduced
      - ``HBF_GROUPS=1``, ``HBF_ENGINES=1`` (4 tracker states per lane)
      - not known
-     - 264,084 at full size
+     - 264,084 at full size, on earlier RTL
    * - ``hbf_ctl``
      - reduced
      - the block's reduced size
      - 175,833
-     - no size parameter brings it near 40,000 cells
+     - on earlier RTL
    * - ``hbf_geom``
      - full
      - none
      - 273,802
-     - no size parameter
+     - on earlier RTL
 
 With one group, the rotation of ``hbf_xbar`` and the cross-port alignment
 of ``hbf_ingress`` have a single member, so ``hbf_xbar`` keeps two groups.
