@@ -466,13 +466,19 @@ other layout runs, in this tree or in copies of it and of its earlier state:
        for 546 endpoints. It was stopped in detailed routing after about
        three hours, in its second pass with about 2,900 violations left
    * - ``make pnr-unit-hbf_sum SIZE=reduced``
-     - the hold repair in clock tree synthesis found 101 endpoints and met
-       hold with its margin after 101 buffers. The worst setup slack after
-       clock tree synthesis was +1,523.6 ps. It was in global routing
+     - the clock tree reached the registers 206 to 236 ps after the clock
+       port, close to the insertion budget. The hold repair found 101
+       endpoints and met hold with its margin after 101 buffers, and the
+       worst setup slack after clock tree synthesis was +1,523.6 ps. Global
+       routing finished with no overflow (9.3% of the capacity used), and the
+       run was in the repair that follows it, not yet in detailed routing,
        when these figures were taken
    * - ``make pnr-unit-hbf_xbar SIZE=reduced``
-     - in placement when these figures were taken. Global placement
-       alone took 19 minutes
+     - the clock tree reached the registers 203 to 230 ps after the clock
+       port. The hold repair found 28 endpoints and met hold with its
+       margin after 28 buffers, with no setup violation. The run was still
+       in clock tree synthesis when these figures were taken. Global
+       placement alone took 19 minutes
    * - ``make pnr-unit-hbf_engine_seq``, with ``bound_any`` and without the
        hold margin
      - in detailed routing when these figures were taken
