@@ -200,25 +200,30 @@ synth-top:
 	python3 scripts/synth_report.py $(SYN_WORK)/reports/$(SHELL_DIR)
 
 # layout with the stock flow, unit by unit from the same config and SDC as
-# synth-unit-NAME, outside CI; SIZE=reduced builds a unit at the reduced size
-PNR_FULL_UNITS := hbf_timebase hbf_engine_seq hbf_apod
-PNR_REDUCED_UNITS := hbf_sum
+# synth-unit-NAME, outside CI. A unit past about 40,000 cells at full size is
+# laid out at its own reduced size (PNR_REDUCED_NAME), with fewer channel
+# groups or engines and every pipeline stage kept. SIZE=reduced selects it.
+PNR_UNITS := hbf_timebase hbf_engine_seq hbf_xbar hbf_sum hbf_apod hbf_store hbf_ingress \
+  hbf_out hbf_interp hbf_iq hbf_dly hbf_ctl hbf_geom
+PNR_REDUCED_hbf_ingress := -DHBF_GROUPS=1 -DHBF_ENGINES=1
+PNR_REDUCED_hbf_store := -DHBF_GROUPS=1 -DHBF_ENGINES=1 -DHBF_BANK_WORDS=64
+PNR_REDUCED_hbf_xbar := -DHBF_GROUPS=2 -DHBF_ENGINES=2
+PNR_REDUCED_hbf_dly := -DHBF_GROUPS=1 -DHBF_ENGINES=1
+PNR_REDUCED_hbf_sum := -DHBF_ENGINES=2
+PNR_REDUCED_hbf_iq := -DHBF_ENGINES=1
+PNR_REDUCED_hbf_ctl := $(REDUCED_SLANG_DEFS)
+PNR_SIZE = $(if $(PNR_REDUCED_$(1)),reduced,full)
 PNR_CORES ?= 4
-PNR_DEFINES_full :=
-PNR_DEFINES_reduced := $(REDUCED_SLANG_DEFS)
+PNR_DEFINES = $(if $(filter reduced,$(SIZE)),$(or $(PNR_REDUCED_$*),$(REDUCED_SLANG_DEFS)))
 PNR_NICKNAME = $*$(if $(filter reduced,$(SIZE)),_reduced)
-PNR_ORFS = $(ORFS) NUM_CORES=$(PNR_CORES) HBF_UNIT=$* HBF_REDUCED_DEFINES="$(PNR_DEFINES_$(SIZE))"
+PNR_ORFS = $(ORFS) NUM_CORES=$(PNR_CORES) HBF_UNIT=$* HBF_REDUCED_DEFINES="$(PNR_DEFINES)"
 
 .PHONY: pnr
 
 pnr:
 	@status=0; \
-	for unit in $(PNR_FULL_UNITS); do \
-		$(MAKE) --no-print-directory pnr-unit-$$unit SIZE=full || status=1; \
-	done; \
-	for unit in $(PNR_REDUCED_UNITS); do \
-		$(MAKE) --no-print-directory pnr-unit-$$unit SIZE=reduced || status=1; \
-	done; \
+	$(foreach unit,$(PNR_UNITS),$(MAKE) --no-print-directory pnr-unit-$(unit) \
+		SIZE=$(call PNR_SIZE,$(unit)) || status=1;) \
 	exit $$status
 
 pnr-unit-%:
@@ -229,15 +234,16 @@ pnr-unit-%:
 	python3 scripts/pnr_report.py $(SYN_WORK) $(PNR_NICKNAME)
 
 # final netlist of a laid-out unit under Icarus from X, with the platform's
-# cell models; gate-NAME runs dv/gate/hbf_gate_NAME.sv on hbf_NAME, and
-# SIZE=reduced on the unit laid out at the reduced size
+# cell models; gate-NAME runs dv/gate/hbf_gate_NAME.sv on hbf_NAME at the
+# unit's layout size, or at the size given with SIZE
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 GATE_MACROS = $(wildcard dv/lib/asap7/*.sv)
-GATE_NETLIST = $(SYN_WORK)/results/asap7/hbf_$*$(if $(filter reduced,$(SIZE)),_reduced)/base/6_final.v
+GATE_SIZE = $(if $(filter command line,$(origin SIZE)),$(SIZE),$(call PNR_SIZE,hbf_$*))
+GATE_NETLIST = $(SYN_WORK)/results/asap7/hbf_$*$(if $(filter reduced,$(GATE_SIZE)),_reduced)/base/6_final.v
 
 gate-%:
 	@test -n "$(GATE_CELLS)" || { echo "gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
-	@test -s $(GATE_NETLIST) || { echo "gate: no netlist, run make pnr-unit-hbf_$* SIZE=$(SIZE) first"; exit 1; }
+	@test -s $(GATE_NETLIST) || { echo "gate: no netlist, run make pnr-unit-hbf_$* SIZE=$(GATE_SIZE) first"; exit 1; }
 	@mkdir -p $(BUILD)/gate/$*
 	iverilog -g2012 -s hbf_gate_$* -o $(BUILD)/gate/$*/gate.vvp dv/gate/hbf_gate_$*.sv dv/gate/hbf_gate_reset_check.sv \
 		$(GATE_NETLIST) $(GATE_CELLS) $(GATE_MACROS) > $(BUILD)/gate/$*/build.log 2>&1 || \
