@@ -218,6 +218,58 @@ gate-%:
 	vvp -n $(BUILD)/gate/$*/gate.vvp > $(BUILD)/gate/$*/run.log 2>&1; status=$$?; \
 		tail -3 $(BUILD)/gate/$*/run.log; grep -q "^TEST PASSED" $(BUILD)/gate/$*/run.log && [ $$status -eq 0 ]
 
+# reduced hbf_top synthesized whole, outside CI
+.PHONY: synth-top-reduced gate-top
+
+synth-top-reduced:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	$(ORFS) HBF_REDUCED_DEFINES="$(REDUCED_SLANG_DEFS)" synth
+
+# its netlist in the top-level testbench under Verilator, GATE_TEST=smoke by
+# default; the testbench leaves out the probes and monitors of internal signals
+GATE_TOP_DIR = $(BUILD)/gate/top
+GATE_TOP_NETLIST = $(SYN_WORK)/results/asap7/hbf_top_reduced/base/1_2_yosys.v
+GATE_TOP_LIBS = $(wildcard $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz))
+GATE_TEST ?= smoke
+
+# Verilator cannot read the primitives of the platform's cell models, so the
+# cells are written as plain Verilog from their liberty functions instead.
+# Cells without a function (the clock gates) are left out and stop the build
+# if the netlist uses them.
+$(GATE_TOP_DIR)/cells.v: Makefile
+	@test $(words $(GATE_TOP_LIBS)) -eq 5 || { echo "gate-top: ASAP7 liberty files missing under FLOW_HOME"; exit 1; }
+	@mkdir -p $(@D)
+	TMPDIR=/tmp yosys -q -p "$(foreach lib,$(GATE_TOP_LIBS),read_liberty -ignore_miss_func $(lib);) \
+		write_verilog -noattr $@" > $(@D)/cells.log 2>&1 || { rm -f $@; tail -20 $(@D)/cells.log; exit 1; }
+
+$(GATE_TOP_NETLIST):
+	@echo "gate-top: no netlist, run make synth-top-reduced first"; exit 1
+
+# The netlist has no parameters. It was synthesized with the default
+# SYNC_STAGES of 2, which the testbench also uses, so its override is waived.
+$(GATE_TOP_DIR)/Vhbf_tb_top.mk: $(GATE_TOP_DIR)/cells.v $(GATE_TOP_NETLIST) dv/gate/top/tb.f \
+  $(wildcard dv/tb/* dv/lib/asap7/*.sv rtl/pkg/*)
+	$(VERILATOR) --cc --exe --main $(VFLAGS) -Wno-PINNOTFOUND -Irtl/pkg -Idv/tb $(REDUCED_DEFS) \
+		+define+HBF_TB_GATE -f dv/gate/top/tb.f $(GATE_TOP_DIR)/cells.v $(GATE_TOP_NETLIST) \
+		--top-module hbf_tb_top $(abspath $(@D))/model/libhbf_model.a -LDFLAGS -lm \
+		-Mdir $(@D) -o hbf_tb_top > $(@D)/build.log 2>&1 || \
+		{ rm -f $@; tail -40 $(@D)/build.log; exit 1; }
+
+$(GATE_TOP_DIR)/hbf_tb_top: $(GATE_TOP_DIR)/Vhbf_tb_top.mk $(MODEL_SOURCES)
+	$(MAKE) -C dv/model BUILD=$(abspath $(@D))/model >> $(@D)/build.log 2>&1 || \
+		{ tail -40 $(@D)/build.log; exit 1; }
+	rm -f $@
+	$(MAKE) -C $(@D) -f Vhbf_tb_top.mk -f $(abspath scripts/verilated_process.mk) -j $(JOBS) \
+		CXX_OPT=$(CXX_OPT) >> $(@D)/build.log 2>&1 || \
+		{ rm -f $@; tail -40 $(@D)/build.log; exit 1; }
+
+gate-top: $(GATE_TOP_DIR)/hbf_tb_top
+	cd $(GATE_TOP_DIR) && ./hbf_tb_top +test=$(GATE_TEST) +seed=$(SEED) $(RANDOM_INIT) \
+		> $(GATE_TEST)-$(SEED).log 2>&1; status=$$?; tail -8 $(GATE_TEST)-$(SEED).log; \
+		grep -q "^TEST PASSED" $(GATE_TEST)-$(SEED).log && [ $$status -eq 0 ]
+
 # Murphi models of the output protocol with rumur, outside CI
 .PHONY: model
 

@@ -169,6 +169,10 @@
     int unsigned flags = triggers[number].flags;
     int waited = 0;
     if (triggers[number].reported) return;
+`ifdef HBF_TB_GATE
+    // A netlist has no context probe, so every trigger is taken as bound. A
+    // skip still fails the run through SKIP_COUNT and the image.
+`else
     while (!trigger_outcome.exists(number) && waited < 4000) begin
       @(posedge clk);
       waited++;
@@ -176,6 +180,7 @@
     if (!trigger_outcome.exists(number)) fail($sformatf("trigger %0d: its start was never seen", number));
     else if (trigger_outcome[number] == OUTCOME_SKIPPED) flags |= TRIG_SKIPPED;
     else if (trigger_outcome[number] == OUTCOME_NO_CONTEXT) flags |= TRIG_NO_CONTEXT;
+`endif
 
     // The spacing to the next trigger is passed even past the event's last
     // row, because the model places the rows before the next base with it.
@@ -293,6 +298,10 @@
 
   // the delay target is 1/16 sample against the exact round trip
   function automatic void report_delays();
+`ifdef HBF_TB_GATE
+    $display("delay: no delay monitor in a netlist");
+    return;
+`endif
     if (dly_check_enable) check(dly_checks > 0, "no delay was observed");
     if (dly_checks == 0) return;
     $display("delay: %0d lane delays, %0d mismatches, latency %0d", dly_checks, dly_mismatches,
@@ -321,8 +330,12 @@
   task automatic finish_test();
     report_delays();
     report_traffic();
+`ifdef HBF_TB_GATE
+    $display("triggers: %0d fired, outcomes not probed", triggers.size());
+`else
     $display("triggers: %0d, %0d skipped, %0d met a state the rule leaves open by a cycle",
              trigger_outcome.size(), skips_seen, rule_open);
+`endif
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED");
