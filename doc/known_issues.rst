@@ -366,6 +366,8 @@ Not built
        detailed routing, in its second pass with about 2,900 violations left,
        after about three hours on the shared machine. The other units
        are past about 40,000 cells at full size and have no reduced size of
-       their own parameters yet. The synthesized netlist of the whole block
-       has not run a top-level test, because neither the block nor the
-       reduced top has been synthesized whole
+       their own parameters yet. No netlist of the block has run a top-level
+       test. ``make gate-top`` runs ``smoke`` on the netlist of the reduced
+       top, but its synthesis (``make synth-top-reduced``) had not written
+       one after 88 minutes on the shared machine, at 8.2 GB (verification
+       page, "Gate-level simulation")

@@ -531,6 +531,59 @@ reported but does not fail the run, and it fails the run once it passes at
 every seed, so that it leaves the table. A test that cannot run (a failed
 build, a missing list, a time-out) fails.
 
+Gate-level simulation
+---------------------
+
+``make gate-top`` runs a top-level test on the synthesized netlist of the
+reduced top (``REDUCED_DEFS``, two channel groups and two engines). ``make
+synth-top-reduced`` synthesizes ``hbf_top`` at that size with the stock flow,
+``syn/config.mk`` and ``syn/constraint.sdc``, with the hierarchy kept. ``make
+gate-top`` then builds the top-level testbench around that netlist
+(``1_2_yosys.v``) under Verilator and runs the test named by ``GATE_TEST``
+(``smoke`` by default) at ``SEED``.
+
+Verilator cannot read the ASAP7 cell models, whose flip-flops are
+user-defined primitives. Yosys therefore writes the cells as plain Verilog
+from the functions of the RVT liberty files of the slow corner, and the
+macros are the testbench models of ``dv/lib/asap7``. The simulation has no
+delays and starts from random register and memory contents, as every RTL run
+does.
+
+The testbench is built with ``HBF_TB_GATE`` and without anything that reaches
+inside the design: the bound checkers of ``rtl/hbf_chk.f``, the cover
+modules, the delay and idle monitors and the probes of ``hbf_ctl_if``,
+``hbf_evt_if`` and ``hbf_ring_if``. Every check at the pins stays. Register
+reads are compared with the model, the DRAM model checks the AXI4 protocol,
+and the whole DRAM image is compared with the model word by word, with no
+write outside it. Without the context probe every trigger is taken as bound,
+so a skipped trigger fails the test through ``SKIP_COUNT``, which must read
+0, and through the image. Lane delays are not compared, because the delay
+monitor is bound inside the lanes. Tests that need the probes (skipped
+triggers, idle cycles, the sequence tests) cannot pass on a netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - ``make synth-top-reduced``
+     - not finished. Run on four shared cores at a load average of about 35,
+       yosys got 28 minutes of CPU time in its first 88 minutes and had
+       reached the ``opt`` after technology mapping, before ABC, with a peak
+       of 8.2 GB. The two ``opt`` passes of the coarse and fine steps each
+       repeated their loop 30 times over the whole design, and together
+       they took about 40 minutes of that time
+   * - ``make gate-top``
+     - not run, because no netlist was written
+
+The testbench built with ``HBF_TB_GATE`` has also run ``smoke`` at seed 1
+around the RTL of the reduced top with ``HBF_ASAP7_MACROS`` defined, so that
+the RAM wrappers use the macro models (a hand-run build, not a make target).
+It passed with 1,056 of 1,056 image words equal to the model in 20,000
+cycles. The RTL runs of ``make top-smoke SIZE=reduced`` are unchanged by the
+switch.
+
 Lint and elab
 -------------
 
@@ -1233,8 +1286,9 @@ taken.
 Not run
 -------
 
-A top-level test on a synthesized netlist is not run, because neither the
-whole block nor the reduced top has been synthesized. The gate-level reset
+A top-level test on a synthesized netlist is not run, because the synthesis
+of the reduced top has not finished (see "Gate-level simulation") and the
+whole block has not been synthesized. The gate-level reset
 checks of ``dv/gate`` (``make gate-NAME``) have run on the laid-out
 ``hbf_engine_seq`` before its ``bound_any`` port was added, and on the
 synthesized netlists of ``hbf_sum`` (reduced size), ``hbf_apod`` and
