@@ -369,5 +369,5 @@ Not built
        their own parameters yet. No netlist of the block has run a top-level
        test. ``make gate-top`` runs ``smoke`` on the netlist of the reduced
        top, but its synthesis (``make synth-top-reduced``) had not written
-       one after 88 minutes on the shared machine, at 8.2 GB (verification
-       page, "Gate-level simulation")
+       one when it was stopped after 105 minutes on the shared machine, at
+       8.6 GB and before ABC (verification page, "Gate-level simulation")

@@ -569,11 +569,11 @@ triggers, idle cycles, the sequence tests) cannot pass on a netlist.
      - Result
    * - ``make synth-top-reduced``
      - not finished. Run on four shared cores at a load average of about 35,
-       yosys got 28 minutes of CPU time in its first 88 minutes and had
-       reached the ``opt`` after technology mapping, before ABC, with a peak
-       of 8.2 GB. The two ``opt`` passes of the coarse and fine steps each
-       repeated their loop 30 times over the whole design, and together
-       they took about 40 minutes of that time
+       yosys got 38 minutes of CPU time in 105 minutes and was stopped in
+       the ``opt`` after technology mapping, before ABC, at a peak of 8.6
+       GB. The two ``opt`` passes of the coarse and fine steps each repeated
+       their loop 30 times over the whole design and took about 40 of the
+       105 minutes
    * - ``make gate-top``
      - not run, because no netlist was written
 
