@@ -398,6 +398,9 @@ Not built
        ``hbf_interp`` has no size parameter. ``hbf_out`` is laid out at
        full size (48,474 cells), because fewer engines make it larger. The
        other units have not finished a layout with the present
-       constraints. The synthesized netlist of the whole block
-       has not run a top-level test, because neither the block nor the
-       reduced top has been synthesized whole
+       constraints (``hbf_timebase`` is clean on them). No netlist of the block
+       has run a top-level test. ``make gate-top`` runs ``smoke`` on the
+       netlist of the reduced top, but its synthesis (``make
+       synth-top-reduced``) had not written one when it was stopped after
+       105 minutes on the shared machine, at 8.6 GB and before ABC
+       (verification page, "Gate-level simulation")
