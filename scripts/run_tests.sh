@@ -140,12 +140,27 @@ test_goals() {
   ' _ {} "$build"
 }
 
+# each size's tests start once its build is done, beside the next build
+top_chain() {
+  local size seed name
+  for size in "${sizes[@]}"; do
+    echo "build-top-$size|$build/logs/build-top-$size.log|top-build SIZE=$size" | build_goals 1
+    echo "top builds took $((SECONDS - began)) s up to $size" >>"$TIMES"
+    for seed in $seeds; do
+      for name in "${top_names[@]}"; do
+        [ "${test_size[$name]}" = "$size" ] && built "build-top-$size" &&
+          echo "top-$name|$seed|top-${name%:*} SIZE=$size"
+      done
+    done | test_goals "$parallel" &
+  done
+  wait
+  echo "top tests took $((SECONDS - began)) s from the start" >>"$TIMES"
+}
+
 unit_slots=$((parallel > 1 ? parallel - 1 : 1))
 began=$SECONDS
-for size in "${sizes[@]}"; do
-  echo "build-top-$size|$build/logs/build-top-$size.log|top-build SIZE=$size"
-done | build_goals 1 &
-top_builds=$!
+top_chain &
+top_job=$!
 
 {
   for unit in "${units[@]}"; do
@@ -167,16 +182,7 @@ done | test_goals "$unit_slots"
 echo "unit tests took $((SECONDS - unit_began)) s" >>"$TIMES"
 [ -n "${UNITS_DONE:-}" ] && touch "$UNITS_DONE"
 
-wait "$top_builds"
-echo "builds took $((SECONDS - began)) s" >>"$TIMES"
-
-began=$SECONDS
-for seed in $seeds; do
-  for name in "${top_names[@]}"; do
-    built "build-top-${test_size[$name]}" && echo "top-$name|$seed|top-${name%:*} SIZE=${test_size[$name]}"
-  done
-done | test_goals "$parallel"
-echo "top tests took $((SECONDS - began)) s" >>"$TIMES"
+wait "$top_job"
 
 # a test whose build failed has not run, which is a failure
 for seed in $seeds; do
