@@ -4,7 +4,7 @@ mode bmc
 depth 40
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -DHBF_SUM_ORDER hbf_pkg.sv hbf_sum_pkg.sv hbf_sum_engine.sv hbf_sum_credit_prop.sv --top hbf_sum_credit_prop
