@@ -643,7 +643,9 @@ its result, whether it is full or bounded, its depth and its run time. The
 run times below are those of one ``make formal`` on the shared development
 machine at a load average of about 30 on its 8 cores, so they are longer
 than on an idle machine. The whole target, the Verilator builds and runs
-included, took 6 minutes there.
+included, took 6 minutes there. The ``sum_order`` time is that of the proof
+alone (``dv/formal/run.sh``) at a load average of 35, after it moved from
+yices to bitwuzla, which needs 20 s of CPU time for it against 74 s.
 
 .. list-table::
    :header-rows: 1
@@ -684,9 +686,9 @@ included, took 6 minutes there.
      - the same
      - results leave in the order of their frames, with none lost or
        repeated
-     - smtbmc yices
+     - smtbmc bitwuzla
      - bounded, 40 cycles
-     - 58 s
+     - 65 s
    * - ``ctl_own``
      - ``hbf_ctl_seq`` with ``hbf_ctl_regs`` at two groups and two
        engines (4 contexts, 64 table entries)
