@@ -7,9 +7,9 @@ mkdir -p "$build/logs"
 export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
 start=$SECONDS
 
-# Lint, elab and formal run beside the test builds, and the planted faults
-# beside the top-level build and tests, all at a lower priority, so that on two
-# cores the full-size build and its tests, the longest chain, go first.
+# Lint and elab run beside the test builds, and the planted faults beside the
+# top-level build and tests, all at a lower priority, so that on two cores the
+# full-size build and its tests, the longest chain, go first.
 stage() {
   local name=$1 began=$SECONDS
   shift
@@ -25,7 +25,9 @@ stage lint nice -n 5 make --no-print-directory lint BUILD="$build" &
 lint_job=$!
 stage elab nice -n 5 make --no-print-directory elab BUILD="$build" &
 elab_job=$!
-stage formal nice -n 5 make --no-print-directory formal BUILD="$build" &
+# Formal keeps the normal priority, because the time limit of each proof is
+# wall-clock time. Niced on two cores, ctl_own ran past its 20 minutes.
+stage formal make --no-print-directory formal BUILD="$build" &
 formal_job=$!
 
 # the planted faults start once the unit tests have run, beside the
