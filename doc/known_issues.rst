@@ -347,10 +347,13 @@ Not built
        not yet issued. The context allocator proofs take the staged bit from
        the sequencer and do not check the contents of the staging copy.
    * - hierarchical verilation
-     - not built. Verilator stops when ``hbf_dly_lane`` is made a
-       hierarchical block, because its bound checker and cover module reach
-       signals inside it (verification page, "Continuous integration"), so
-       the eight engines are still verilated and compiled one by one
+     - not built. Verilator refuses ``hbf_engine`` as a hierarchical block
+       because its ports are interface modports, and ``hbf_dly_lane``
+       because its bound checker and cover module reach signals inside it.
+       ``hbf_dly_track`` builds as one, but every instance then runs as a
+       model of its own behind DPI calls, and ``unit-dly`` ran 2.3 times as
+       long for 14% less compile time (verification page, "Continuous
+       integration"), so the top level is still verilated flat
    * - ``make synth``
      - bottom-up, every unit alone at full size, two at a time. The first
        complete run had finished ``hbf_timebase``, ``hbf_engine_seq``,

@@ -8,7 +8,8 @@
 # TOP_SIZES keeps only the top-level tests of the sizes it names.
 # FULLSIZE_LOCK names lock files, separated by colons, of which a full-size
 # build holds one on a shared machine. A build is stopped after BUILD_TIMEOUT
-# seconds and a test after TEST_TIMEOUT, and either counts as failed.
+# seconds, and a test after TEST_TIMEOUT seconds of CPU time or three times
+# that of wall-clock time, and either counts as failed.
 set -uo pipefail
 build=${1:-build}
 parallel=${PARALLEL:-4}
@@ -58,9 +59,11 @@ run_goal() {
     echo "$name waited $((SECONDS - began)) s for $file" >>"$TIMES"
     began=$SECONDS
   fi
-  local limit=$test_timeout
-  [ "$seed" = - ] && limit=$build_timeout
-  if timeout "$limit" make --no-print-directory "$@" >"$log" 2>&1; then
+  # A test's limit is CPU time, so that a run slowed by the other jobs on
+  # two cores is not taken for a hang.
+  local limit=$((3 * test_timeout)) cpu=$test_timeout
+  [ "$seed" = - ] && limit=$build_timeout cpu=unlimited
+  if (ulimit -t "$cpu" && timeout "$limit" make --no-print-directory "$@") >"$log" 2>&1; then
     echo "PASS|$name|$seed|" >>"$RESULTS"
   elif [ $? -eq 124 ]; then
     echo "FAIL|$name|$seed|timed out after $limit s, log $log" >>"$RESULTS"
