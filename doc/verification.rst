@@ -529,7 +529,11 @@ lines, 128 channels or the full-size ring is not run at the reduced size.
 A test in the failing-tests table of ``doc/known_issues.rst`` is run and
 reported but does not fail the run, and it fails the run once it passes at
 every seed, so that it leaves the table. A test that cannot run (a failed
-build, a missing list, a time-out) fails.
+build, a missing list, a time-out) fails. A test is stopped after 1,200 s of
+CPU time (``TEST_TIMEOUT``) or three times that in wall-clock time, and a
+build after 3,600 s (``BUILD_TIMEOUT``). The limit of a test is CPU time
+because on two cores the other jobs of a CI run can stretch a test to four
+times its run time alone (``top-lines8_40`` took 179 s against 44 s).
 
 Lint and elab
 -------------
