@@ -68,7 +68,9 @@ $(BUILD)/unit/%/hbf_tb_unit: $(UNIT_SOURCES) $$(wildcard dv/unit/$$*/*)
 unit-%: $(BUILD)/unit/%/hbf_tb_unit
 	cd $(BUILD)/unit/$* && rm -f cov-$(SEED).dat && \
 		./hbf_tb_unit +seed=$(SEED) $(RANDOM_INIT) +verilator+coverage+file+cov-$(SEED).part > run-$(SEED).log 2>&1; \
-		status=$$?; tail -5 run-$(SEED).log; grep -q "^TEST PASSED" run-$(SEED).log && [ $$status -eq 0 ] && \
+		status=$$?; tail -5 run-$(SEED).log; \
+		if [ $$status -gt 128 ]; then echo "test stopped by signal $$((status - 128))"; fi; \
+		grep -q "^TEST PASSED" run-$(SEED).log && [ $$status -eq 0 ] && \
 		{ mv -f cov-$(SEED).part cov-$(SEED).dat 2>/dev/null || true; }
 
 # top-level testbench with the reference model, one build per size (SIZE is

@@ -587,8 +587,9 @@ row, its unit and test, its run time and its outcome.
 
 A fault is killed when its test fails, and a stop by the testbench's cycle
 watchdog counts as a failure. A build error is no kill, and neither is a
-wall-clock time-out. A test still running after 1,800 s, above the
-slowest watchdog stop seen (1,077 s), fails the run. The table is only ever
+time-out. A test still running after 1,800 s of CPU time, above the slowest
+watchdog stop seen (1,077 s of wall-clock time), or after three times that
+of wall-clock time, fails the run. The table is only ever
 extended. A line moved by edits above it is found again by its text. A row
 whose line is gone, or that does not build, fails the run until it is set
 inactive. A surviving fault fails the run unless it is listed in

@@ -9,6 +9,7 @@ run DIR [ID...]     : apply every active row, or the rows named, to a copy of th
 import hashlib
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -18,8 +19,11 @@ from concurrent.futures import ThreadPoolExecutor
 TABLE = "dv/mutants/mutants.tsv"
 KNOWN_ISSUES = "doc/known_issues.rst"
 MAX_WAIVED = 2
-# A wall-clock time-out is no kill, only the testbench's cycle watchdog is,
-# so the limit sits above the slowest watchdog stop seen (1,077 s on a loaded machine).
+# A time-out is no kill, only the testbench's cycle watchdog is. The limit is
+# CPU time, far above the slowest watchdog stop seen (1,077 s of wall-clock time
+# on a loaded machine), because beside the other jobs of a CI run on two cores
+# a test can take several times its CPU time. Three times as much wall-clock
+# time is a backstop.
 TEST_TIMEOUT = 1800
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "active", "waiver"]
 SEED_NAME = b"hornblende-bf mutant draw"
@@ -138,6 +142,10 @@ def draw(count, tests):
     write_table(rows)
 
 
+def cpu_limit():
+    resource.setrlimit(resource.RLIMIT_CPU, (TEST_TIMEOUT, TEST_TIMEOUT + 60))
+
+
 def run_row(row, workdir, files):
     began = time.monotonic()
     copy = os.path.join(workdir, row["id"])
@@ -175,11 +183,13 @@ def run_row(row, workdir, files):
     if built.returncode == 0:
         try:
             result = subprocess.run(command + [target] + arguments, cwd=copy, capture_output=True,
-                                    text=True, timeout=TEST_TIMEOUT)
+                                    text=True, timeout=3 * TEST_TIMEOUT, preexec_fn=cpu_limit)
             output += result.stdout + result.stderr
             outcome = "killed" if result.returncode != 0 else "survived"
+            if re.search(r"^test stopped by signal (9|24)$", output, re.MULTILINE):
+                outcome = "timed-out"
         except subprocess.TimeoutExpired:
-            output += f"test timed out after {TEST_TIMEOUT} s\n"
+            output += f"test timed out after {3 * TEST_TIMEOUT} s\n"
             outcome = "timed-out"
     with open(os.path.join(workdir, row["id"] + ".log"), "w") as handle:
         handle.write(output)
@@ -271,7 +281,7 @@ def run(workdir, only):
         elif outcome == "survived" and row["id"] in surviving:
             outcome = "survived, listed in doc/known_issues.rst"
         elif outcome == "timed-out":
-            outcome = f"timed out after {TEST_TIMEOUT} s, which is no kill"
+            outcome = "timed out (see its log), which is no kill"
             failed += 1
         elif outcome == "build-error":
             outcome = "does not build; set the row inactive"
