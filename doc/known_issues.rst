@@ -103,12 +103,11 @@ Missed targets
      - ``make top-accuracy TOP_ARGS=+long``, ``make -C dv/model
        accuracy-long``
    * - ``.ci/run`` within 30 minutes on two cores
-     - missed. A run limited to two cores, with coverage in it, had not
-       ended after 85 minutes. Its builds took 2,327 s (the full-size
-       top-level build 1,632 s, the unit builds 1,946 s one at a time beside
-       it), formal took 1,842 s beside them, the top-level tests had run 23
-       of 39 after 46 minutes, and the planted faults 23 of 28 rows after 51
-       minutes (verification page, "Continuous integration")
+     - missed. A two-core run of this tree was stopped after 4,300 s with
+       4 full-size tests, 6 reduced-size tests and 24 planted faults still
+       to end. The full-size build took 2,006 s and the unit builds 2,406 s
+       beside each other, and ``ctl_own`` ran out of its time there
+       (verification page, "Continuous integration")
      - ``taskset -c 0,1 bash .ci/run``
    * - Cover points of the verification plan, hit by ``make coverage``
      - missed. The points that no run hits are listed under "Missed cover

@@ -1170,23 +1170,29 @@ Continuous integration
 the steps of ``make ci``, with as many parallel jobs as the machine has
 cores. Lint, elab and formal start at once, beside the test builds. The
 full-size top-level testbench builds first in its own slot, then the
-reduced-size one, while the unit testbenches and the model check build and
-run in the other slot. The planted faults start once the unit tests have run.
-The top-level tests run last, the full-size ones first, and the coverage
-report reads the data that the unit and reduced-size runs left. Lint, elab,
-formal and the planted faults run at a lower priority (``nice``), so that on
-two cores the full-size build and its tests, the longest chain, take the
-cores first. Each stage counts its checks, and the last line gives the
+reduced-size one, and the tests of each size start as soon as its build is
+done, so the full-size tests run beside the reduced-size build. The unit
+testbenches and the model check build and run one at a time in the other
+slot, and the planted faults start once the unit tests have run. The coverage
+report reads the data that the unit and reduced-size runs left. Lint, elab
+and the planted faults run at a lower priority (``nice``), so that on two
+cores the full-size build and its tests, the longest chain, take the cores
+first. Formal keeps the normal priority, because the limit of each proof is
+wall-clock time. Each stage counts its checks, and the last line gives the
 passed and failed totals.
 
-One run of ``bash .ci/run`` in a clean clone of an earlier state of this
-tree (before the echo data, the trigger spacing, the new tests and the last
-correction of the missed-cover-points table), with an empty ``HOME`` and
+Two-core run
+~~~~~~~~~~~~
+
+One run of ``bash .ci/run`` in a clean clone, with an empty ``HOME`` and
 limited to two cores (``env -i HOME= PATH=$PATH TERM=xterm taskset -c 0,1
-bash .ci/run``) on the shared development machine, whose other work kept off
-those two cores, took 5,358 s and reported 86 passed and 1 failed. The one
-failure was the coverage report, on two points that the table since lists
-correctly.
+bash .ci/run``) on the shared development machine, was stopped after
+4,300 s, before its end. Another user's ``z3`` process shared the two cores
+for part of it. It ran on this tree before these later changes: formal still
+ran at the lower priority, the limits of a test and of a planted fault were
+still wall-clock time, and ``sum_order`` still used yices. ``ctl_own`` ran
+out of its 20 minutes there with 267 s of PDR time spent, where another run
+finished after 205 s of it.
 
 .. list-table::
    :header-rows: 1
@@ -1195,41 +1201,92 @@ correctly.
    * - Stage
      - Wall time
    * - lint
-     - 245 s, passed
+     - 303 s, passed
    * - elab
-     - 660 s, passed
-   * - formal
-     - 1,842 s, all nine proofs and their simulations passed
-   * - 17 unit builds and the model check, one at a time
-     - 1,946 s
+     - 611 s, passed
+   * - formal, at the lower priority
+     - 2,426 s. ``ctl_own`` ran out of its limit, and the other eight proofs
+       and the four simulations passed
+   * - 18 unit builds and the model check, one at a time
+     - 2,406 s
    * - unit tests
-     - 100 s, all passed
+     - 99 s, all passed
    * - full-size top-level build
-     - 1,632 s
-   * - reduced-size top-level build, with coverage, after the full-size one
-     - 695 s
-   * - every build
-     - 2,327 s
-   * - top-level tests, two at a time, the full-size ones first
-     - 3,024 s, 56 tests and builds passed (the listed ``top-accuracy``
-       failing as listed). The longest were ``mixed64`` (922 s),
-       ``resets`` (629 s), ``geometry_sweep`` (551 s) and ``random_4``
-       (452 s)
-   * - planted faults, from the end of the unit tests, beside the top-level
-       build and tests
-     - 3,307 s, 27 of the 28 active rows killed and m20 waived
-   * - coverage report
-     - 2 s
+     - 2,006 s
+   * - reduced-size top-level build, after it
+     - 1,468 s, done at 3,474 s
+   * - full-size tests, two at a time from 2,006 s
+     - 9 of 13 ended by 4,300 s, all passing but ``accuracy`` (failing as
+       listed). The longest were ``accuracy`` (891 s), ``geometry_sweep``
+       (786 s) and ``delay_sweep`` (723 s), and ``mixed64`` was still
+       running
+   * - reduced-size tests, two at a time from 3,474 s
+     - 23 of 29 ended by 4,300 s, all passed
+   * - planted faults, from 2,530 s
+     - 6 of 30 rows ended by 4,300 s, all killed
 
-The top level is verilated flat. Verilator's hierarchical verilation
-(``hier_block``) was tried on ``hbf_dly_lane``, which has flat ports and no
-parameters and is placed 128 times, and it stops with an error, because the
-bound checker ``hbf_dly_lane_chk`` and the cover module ``hbf_cov_dly_lane``
-reach signals inside the lane, and a bind into a hierarchical block sees only
-its ports. ``hbf_engine`` was not tried. Each engine has its own
-``ENGINE_INDEX``, so each would be a block of its own, and the checkers,
-cover modules and delay monitors bound into ``hbf_dly`` and the lanes inside
-it would stop the build in the same way.
+Alone on the same two cores, the full-size top-level build took 1,024 s
+(``make top-build SIZE=full``): 302 s to verilate on two threads and 1,378 s
+of C++ compile time on two jobs, with a peak of 1.9 GB. Two at a time, the
+full-size tests took 506 s (``mixed64``), 300 s (``accuracy``, failing as
+listed), 222 s (``geometry_sweep``), 88 s (``throughput``), 47 s
+(``lines32_10``), 44 s (``lines8_40``) and 43 s (``iq_full``).
+
+A unit testbench compiles in about two minutes of CPU time and runs in
+seconds. For ``unit-out`` the Verilator runtime took 28 s, which ccache
+gives every later build of the run, the two precompiled headers 15 s and
+the generated design 107 s, and the test ran in 1.9 s. At ``-O0`` the same
+build took 136 s of CPU time against 137 s at ``-O1`` and its test 3.7 s,
+so the unit builds stay at ``-O1``. A planted fault rebuilds only the
+generated files that it changes, 3 of 51 for row m06, which took 52 s in
+all. The induction proofs of ``ctl_entry``, ``ctl_prep`` and
+``ctl_trigger`` end in seconds with yices, and ``abc pdr`` beside it runs
+only for those seconds. ``sum_order`` takes 20 s of CPU time with bitwuzla
+against 74 s with yices, and ``out_guard`` with yices had not passed step 4
+after 14 minutes against 51 s with bitwuzla.
+
+Hierarchical verilation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The top level is verilated flat. Three modules that are placed many times
+were tried as hierarchical blocks (``hier_block``) in the top-level
+testbench at the reduced size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Block
+     - Placed at full size
+     - Outcome
+   * - ``hbf_engine``
+     - 8
+     - refused: Verilator accepts no modport at the boundary of a
+       hierarchical block, and the engine's five unit ports are interface
+       modports. Each engine also has its own ``ENGINE_INDEX``, so the eight
+       would be eight blocks
+   * - ``hbf_dly_lane``
+     - 128
+     - refused: the binds of ``hbf_dly_lane_chk`` and ``hbf_cov_dly_lane``
+       name signals inside the lane (``stage``, ``state_next``), and the
+       build around a hierarchical block sees only its ports
+   * - ``hbf_dly_track``
+     - 136
+     - builds, and ``top-smoke`` passes with a bit-exact image and the
+       tracker's coverage points, but Verilator runs every instance as a
+       model of its own behind DPI calls, each with its own threads
+       (35 threads at the reduced size)
+
+Made a hierarchical block, ``hbf_dly_track`` cut the CPU time of the
+``unit-dly`` build (17 trackers) from 97 s to 83 s and raised that of its
+run from 18 s to 41 s. In the flat full-size build the files that mostly
+hold the trackers took 357 of the 1,378 s of compile time. The cut would
+save at most that on each top-level build, while every top-level test runs
+the trackers of every lane on every cycle, and on two cores the top-level
+tests already take more CPU time than the top-level builds.
+At the top level and the reduced size (32 trackers), ``top-smoke`` took
+9.6 s of CPU time with the hierarchical block against 8.0 s flat, and
+``top-random_1`` 53.5 s against 43.7 s, both with the same bit-exact image.
 
 No input reaches ``c_mix_below``. An RF sample is at least -2^23 and a cosine
 table entry is at most 65,536 (2^16) in magnitude, so a mixer product is at
