@@ -1274,19 +1274,18 @@ testbench at the reduced size.
      - 136
      - builds, and ``top-smoke`` passes with a bit-exact image and the
        tracker's coverage points, but Verilator runs every instance as a
-       model of its own behind DPI calls, each with its own threads
+       model of its own behind DPI calls, each with its own thread
        (35 threads at the reduced size)
 
-Made a hierarchical block, ``hbf_dly_track`` cut the CPU time of the
+As a hierarchical block, ``hbf_dly_track`` cut the CPU time of the
 ``unit-dly`` build (17 trackers) from 97 s to 83 s and raised that of its
-run from 18 s to 41 s. In the flat full-size build the files that mostly
-hold the trackers took 357 of the 1,378 s of compile time. The cut would
-save at most that on each top-level build, while every top-level test runs
-the trackers of every lane on every cycle, and on two cores the top-level
-tests already take more CPU time than the top-level builds.
-At the top level and the reduced size (32 trackers), ``top-smoke`` took
-9.6 s of CPU time with the hierarchical block against 8.0 s flat, and
+run from 18 s to 41 s. At the top level and the reduced size (34
+trackers), ``top-smoke`` took 9.6 s of CPU time against 8.0 s flat, and
 ``top-random_1`` 53.5 s against 43.7 s, both with the same bit-exact image.
+In the flat full-size build the files that mostly hold the trackers took
+357 of the 1,378 s of compile time. The cut would save at most that on each
+top-level build and cost about a fifth more on every top-level test, which
+together take more CPU time than the builds, so it is not used.
 
 No input reaches ``c_mix_below``. An RF sample is at least -2^23 and a cosine
 table entry is at most 65,536 (2^16) in magnitude, so a mixer product is at
