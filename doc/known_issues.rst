@@ -103,11 +103,11 @@ Missed targets
      - ``make top-accuracy TOP_ARGS=+long``, ``make -C dv/model
        accuracy-long``
    * - ``.ci/run`` within 30 minutes on two cores
-     - missed. A two-core run of this tree was stopped after 4,300 s with
-       4 full-size tests, 6 reduced-size tests and 24 planted faults still
-       to end. The full-size build took 2,006 s and the unit builds 2,406 s
-       beside each other, and ``ctl_own`` ran out of its time there
-       (verification page, "Continuous integration")
+     - missed. A two-core run of this tree was stopped after 4,600 s with
+       2 full-size tests and 23 planted faults still to end. The full-size
+       build took 2,006 s and the unit builds 2,406 s beside each other, and
+       ``ctl_own`` and ``mixed64`` ran out of the wall-clock limits that
+       they then had (verification page, "Continuous integration")
      - ``taskset -c 0,1 bash .ci/run``
    * - Cover points of the verification plan, hit by ``make coverage``
      - missed. The points that no run hits are listed under "Missed cover

@@ -1187,7 +1187,7 @@ Two-core run
 One run of ``bash .ci/run`` in a clean clone, with an empty ``HOME`` and
 limited to two cores (``env -i HOME= PATH=$PATH TERM=xterm taskset -c 0,1
 bash .ci/run``) on the shared development machine, was stopped after
-4,300 s, before its end. Another user's ``z3`` process shared the two cores
+4,600 s, before its end. Another user's ``z3`` process shared the two cores
 for part of it. It ran on this tree before these later changes: formal still
 ran at the lower priority, the limits of a test and of a planted fault were
 still wall-clock time, and ``sum_order`` still used yices. ``ctl_own`` ran
@@ -1216,14 +1216,14 @@ finished after 205 s of it.
    * - reduced-size top-level build, after it
      - 1,468 s, done at 3,474 s
    * - full-size tests, two at a time from 2,006 s
-     - 9 of 13 ended by 4,300 s, all passing but ``accuracy`` (failing as
-       listed). The longest were ``accuracy`` (891 s), ``geometry_sweep``
-       (786 s) and ``delay_sweep`` (723 s), and ``mixed64`` was still
-       running
+     - 11 of 13 ended by 4,600 s. ``mixed64`` ran out of the 1,200 s that
+       were then its wall-clock limit (506 s alone), ``accuracy`` failed as
+       listed, and the others passed. The longest of them were ``accuracy``
+       (891 s), ``geometry_sweep`` (786 s) and ``delay_sweep`` (723 s)
    * - reduced-size tests, two at a time from 3,474 s
-     - 23 of 29 ended by 4,300 s, all passed
+     - all 29 ended by 4,600 s and passed
    * - planted faults, from 2,530 s
-     - 6 of 30 rows ended by 4,300 s, all killed
+     - 7 of 30 rows ended by 4,600 s, all killed
 
 Alone on the same two cores, the full-size top-level build took 1,024 s
 (``make top-build SIZE=full``): 302 s to verilate on two threads and 1,378 s
