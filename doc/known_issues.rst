@@ -100,12 +100,11 @@ Missed targets
      - ``make top-accuracy TOP_ARGS=+long``, ``make -C dv/model
        accuracy-long``
    * - ``.ci/run`` within 30 minutes on two cores
-     - missed. A run limited to two cores, with coverage in it, had not
-       ended after 85 minutes. Its builds took 2,327 s (the full-size
-       top-level build 1,632 s, the unit builds 1,946 s one at a time beside
-       it), formal took 1,842 s beside them, the top-level tests had run 23
-       of 39 after 46 minutes, and the planted faults 23 of 28 rows after 51
-       minutes (verification page, "Continuous integration")
+     - missed. A two-core run of this tree was stopped after 4,600 s with
+       2 full-size tests and 23 planted faults still to end. The full-size
+       build took 2,006 s and the unit builds 2,406 s beside each other, and
+       ``ctl_own`` and ``mixed64`` ran out of the wall-clock limits that
+       they then had (verification page, "Continuous integration")
      - ``taskset -c 0,1 bash .ci/run``
    * - Cover points of the verification plan, hit by ``make coverage``
      - missed. The points that no run hits are listed under "Missed cover
@@ -379,10 +378,13 @@ Not built
        not yet issued. The context allocator proofs take the staged bit from
        the sequencer and do not check the contents of the staging copy.
    * - hierarchical verilation
-     - not built. Verilator stops when ``hbf_dly_lane`` is made a
-       hierarchical block, because its bound checker and cover module reach
-       signals inside it (verification page, "Continuous integration"), so
-       the eight engines are still verilated and compiled one by one
+     - not built. Verilator refuses ``hbf_engine`` as a hierarchical block
+       because its ports are interface modports, and ``hbf_dly_lane``
+       because its bound checker and cover module reach signals inside it.
+       ``hbf_dly_track`` builds as one, but every instance then runs as a
+       model of its own behind DPI calls, and ``unit-dly`` ran 2.3 times as
+       long for 14% less compile time (verification page, "Continuous
+       integration"), so the top level is still verilated flat
    * - ``make synth``
      - bottom-up, every unit alone at full size, two at a time, then the top
        with the units as black boxes. It fails on ``hbf_ctl``, which does not

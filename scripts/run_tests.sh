@@ -8,7 +8,8 @@
 # TOP_SIZES keeps only the top-level tests of the sizes it names.
 # FULLSIZE_LOCK names lock files, separated by colons, of which a full-size
 # build holds one on a shared machine. A build is stopped after BUILD_TIMEOUT
-# seconds and a test after TEST_TIMEOUT, and either counts as failed.
+# seconds, and a test after TEST_TIMEOUT seconds of CPU time or three times
+# that of wall-clock time, and either counts as failed.
 set -uo pipefail
 build=${1:-build}
 parallel=${PARALLEL:-4}
@@ -58,9 +59,11 @@ run_goal() {
     echo "$name waited $((SECONDS - began)) s for $file" >>"$TIMES"
     began=$SECONDS
   fi
-  local limit=$test_timeout
-  [ "$seed" = - ] && limit=$build_timeout
-  if timeout "$limit" make --no-print-directory "$@" >"$log" 2>&1; then
+  # A test's limit is CPU time, so that a run slowed by the other jobs on
+  # two cores is not taken for a hang.
+  local limit=$((3 * test_timeout)) cpu=$test_timeout
+  [ "$seed" = - ] && limit=$build_timeout cpu=unlimited
+  if (ulimit -t "$cpu" && timeout "$limit" make --no-print-directory "$@") >"$log" 2>&1; then
     echo "PASS|$name|$seed|" >>"$RESULTS"
   elif [ $? -eq 124 ]; then
     echo "FAIL|$name|$seed|timed out after $limit s, log $log" >>"$RESULTS"
@@ -140,12 +143,27 @@ test_goals() {
   ' _ {} "$build"
 }
 
+# each size's tests start once its build is done, beside the next build
+top_chain() {
+  local size seed name
+  for size in "${sizes[@]}"; do
+    echo "build-top-$size|$build/logs/build-top-$size.log|top-build SIZE=$size" | build_goals 1
+    echo "top builds took $((SECONDS - began)) s up to $size" >>"$TIMES"
+    for seed in $seeds; do
+      for name in "${top_names[@]}"; do
+        [ "${test_size[$name]}" = "$size" ] && built "build-top-$size" &&
+          echo "top-$name|$seed|top-${name%:*} SIZE=$size"
+      done
+    done | test_goals "$parallel" &
+  done
+  wait
+  echo "top tests took $((SECONDS - began)) s from the start" >>"$TIMES"
+}
+
 unit_slots=$((parallel > 1 ? parallel - 1 : 1))
 began=$SECONDS
-for size in "${sizes[@]}"; do
-  echo "build-top-$size|$build/logs/build-top-$size.log|top-build SIZE=$size"
-done | build_goals 1 &
-top_builds=$!
+top_chain &
+top_job=$!
 
 {
   for unit in "${units[@]}"; do
@@ -167,16 +185,7 @@ done | test_goals "$unit_slots"
 echo "unit tests took $((SECONDS - unit_began)) s" >>"$TIMES"
 [ -n "${UNITS_DONE:-}" ] && touch "$UNITS_DONE"
 
-wait "$top_builds"
-echo "builds took $((SECONDS - began)) s" >>"$TIMES"
-
-began=$SECONDS
-for seed in $seeds; do
-  for name in "${top_names[@]}"; do
-    built "build-top-${test_size[$name]}" && echo "top-$name|$seed|top-${name%:*} SIZE=${test_size[$name]}"
-  done
-done | test_goals "$parallel"
-echo "top tests took $((SECONDS - began)) s" >>"$TIMES"
+wait "$top_job"
 
 # a test whose build failed has not run, which is a failure
 for seed in $seeds; do
