@@ -221,9 +221,14 @@ Known defects
        compounding block, so compounded events of 8 lines stalled the
        stream and the ring overwrote the windows of waiting events. This was
        seen before a read was made to wait only for the newest earlier write
-       of its own block, and the events of ``throughput`` have not been run
-       at 1,500 cycles since (``make top-throughput
-       TOP_ARGS=+dram_latency=1500``). Even without a stall of its own the
+       of its own block. Run again at 1,500 cycles (``make top-throughput
+       TOP_ARGS=+dram_latency=1500``, full size, seed 1), the block did not
+       hang: the run ended with 4 of its 6 triggers skipped and counted in
+       ``SKIP_COUNT``, 1,041 writes and 520 compounding reads, at most 16 of
+       each in flight. The model has no timing and expects every event, so
+       8,100 of the 8,336 image words differ from it, and the run does not
+       show whether the lines of the two events that ran are bit-exact.
+       Even without a stall of its own the
        unit cannot carry that stream at 1,500 cycles. Its 16 bursts of 64
        bytes in flight per direction move at most 0.68 bytes per cycle,
        while 8 RF lines at 40 MS/s need 3.84 bytes per cycle of writes and
