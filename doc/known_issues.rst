@@ -285,12 +285,14 @@ synthesis page, "Results"). What is still open:
 
    * - Part
      - Reason
-   * - ``hbf_ctl``
-     - does not synthesize. ``depth_table`` of ``hbf_ctl_span_limits``
-       (32 lines of 150 bits) is inferred as a memory of 4,800 bits, past
-       the flow's limit of 4,096 bits, and the flow stops before technology
-       mapping. ``make synth`` fails until it is packed or placed behind the
-       RAM wrapper. Its ABC run time is not known on this RTL
+   * - ``hbf_ctl``, ``hbf_ingress``, ``hbf_store``, ``hbf_dly``,
+       ``hbf_geom``, ``hbf_iq``
+     - no figures on this RTL. ``hbf_ctl`` stopped the flow before
+       technology mapping while its table of special checkpoint depths was
+       one memory of 4,800 bits, past the flow's limit of 4,096 bits. The
+       table is now one array per kind of checkpoint, and ``make
+       unit-ctl`` passes on it, but the unit has not been synthesized since.
+       The other units' runs did not finish on the shared machine
    * - ``hbf_interp``
      - no figures on this RTL. Its sixteen lanes are now modules of their
        own (``hbf_interp_lane``, 26,521 generic gates each before

@@ -282,10 +282,14 @@ own (``hbf_interp_lane``), so that ABC maps sixteen netlists of 26,521
 generic gates each instead of one of the whole unit, but at a load average
 of about 40 each lane took about 11 minutes and the run was stopped.
 
-``hbf_ctl`` does not synthesize on this RTL. The flow stops before
-technology mapping because ``depth_table`` of ``hbf_ctl_span_limits`` is
-inferred as a memory of 4,800 bits (32 lines of 150 bits), past its limit
-of 4,096 bits. Earlier runs of single units at full size, on the RTL of
+``hbf_xbar`` gives 158,864 cells and 20,770.4 um2 with no macro, and meets
+3,000 ps by +502.0 ps, on a response data register of an engine port
+against its 600 ps (``make synth-unit-hbf_xbar``).
+
+``hbf_ctl`` kept the special checkpoint depths of ``hbf_ctl_span_limits`` in
+one table of 4,800 bits (32 lines of 150 bits), which the flow infers as a
+memory past its limit of 4,096 bits and stops on. The table is now one array
+per kind of checkpoint. ``hbf_ctl`` has no figures on this RTL yet. Earlier runs of single units at full size, on the RTL of
 their time and with the earlier uniform budget of 600 ps per port:
 
 .. list-table::

@@ -68,11 +68,14 @@ make mutants       # planted faults against the unit tests of their rows
 make formal        # SymbiYosys proofs and their Verilator twins
 make coverage      # the unit and reduced-size tests, then the coverage report
 make model         # Murphi models of the compounding protocol, outside CI
-make synth         # every unit synthesized alone at full size, outside CI
+make synth         # every unit alone at full size and the top with its units as black boxes, outside CI
 make synth-unit-NAME  # one unit synthesized alone at full size, outside CI
-make pnr           # layout of the units in PNR_FULL_UNITS and PNR_REDUCED_UNITS, outside CI
-make pnr-unit-NAME # one unit through the whole flow, outside CI
-make gate-NAME     # a synthesized or laid-out unit's netlist from X under Icarus
+make synth-top     # the top with its units as black boxes (SIZE=reduced for the reduced size), outside CI
+make pnr           # every unit laid out at its layout size, outside CI
+make pnr-unit-NAME # one unit through the whole flow (SIZE=reduced for its reduced size), outside CI
+make gate-NAME     # a laid-out unit's netlist from X under Icarus
+make synth-top-reduced  # the whole reduced top synthesized, for gate-top, outside CI
+make gate-top      # a top-level test (GATE_TEST, smoke by default) on the reduced top's netlist under Verilator
 ```
 
 `make model` needs rumur (Debian package `rumur`), and the synthesis and
@@ -103,7 +106,8 @@ PATH=$PATH taskset -c 0,1 bash .ci/run`), against the aim of 30 minutes.
 
 Figures at seed 1 from the simulations, proofs and runs named in the last
 column. Synthesis figures are for single units at full size (ASAP7, slow
-corner, 3.0 ns, before placement). The whole block has not been synthesized.
+corner, 3.0 ns, before placement, with the port budgets of the design page's
+register-boundary table). The whole block has not been synthesized as one.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
@@ -118,37 +122,42 @@ corner, 3.0 ns, before placement). The whole block has not been synthesized.
 | 8 lines at 40 MS/s with compounding, 500 ns DRAM latency, write-ready low on 12,550 of 25,038 write cycles | no sample dropped, image bit-exact, 1,040 compounded blocks compared | no sample dropped | `make top-throughput` |
 | lane idle cycles per event change beyond the sample-period slack, 64-event mixed sequence | 63 changes measured, worst 15, mean 4.9, no trigger skipped, image bit-exact, 757 compounded blocks compared | 64 | `make top-mixed64` |
 | readiness bound against the largest weighted window end, convex entry case | 495 frames, never short, lead at most 38 rows | never short | `make unit-engine` |
-| delay-span rule against the exact span of the weighted lanes, 96 geometry-sweep events | at most 90 rows above, 1 row below in 8 events (missed) | never below | `make -C dv/model span` |
+| delay-span and engine-lag rules of the register manual, as prototyped in C, against the exact span and lag of every weighted lane at every depth, 1,709 events at both sizes (96 geometry-sweep events, 800 random at each size, the quoted and review cases) | never below; span at most 21 rows above over the sweep and 88 (full) and 85 (reduced) over the random events, lag at most 12, 66 and 348 rows above; no event accepted whose exact windows are overwritten. The RTL still applies the former rule | never below | `make -C dv/model span` |
 | first seeds of an event, `prep_start` to `prep_done`, 1, 8 and 32 lines | 207, 700 and 2,394 cycles (linear, phased), 217, 711 and 2,413 (convex); checked against 250 + 71 (L - 1 + R) | none stated | `make unit-geom` |
 | compounding protocol, message model and pipeline model | no error; 684,592, 501,828 and 643,221 states, and 95,612 with three angles; seven planted protocol faults each caught | no error | `make model` |
 | formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; sum credits and the five context allocator proofs in full, the others bounded at 28, 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
 | RTL lines and branches covered, unit tests and 29 reduced-size top-level tests | 99.7% and 99.5% after exclusions; 55 of 57 cover points hit, 2 listed with their reasons | 90%, every cover point | `make coverage` |
 | planted faults | 30 active rows, 29 killed, m20 waived | 30, at most two waived | `make mutants` |
-| `hbf_timebase` alone | 73 cells, 11 um2, +2,142.8 ps | no negative slack | `make synth` |
-| `hbf_engine_seq` alone | 4,145 cells, 509 um2, +1,554.0 ps | no negative slack | `make synth` |
-| `hbf_out` alone | 48,474 cells, 12,982 um2, 28 macros, +1,297.2 ps | no negative slack | `make synth` |
-| `hbf_sum` alone | 60,000 cells, 9,101 um2, +1,558.9 ps | no negative slack | `make synth` |
-| `hbf_apod` alone | 32,353 cells, 9,621 um2, 16 macros, +1,161.5 ps | no negative slack | `make synth` |
-| layout of `hbf_engine_seq` at full size, before its `bound_any` port | 4,904 cells, 46.4% used; setup +1,552.6 ps (slow) and +2,039.7 ps (fast), hold +8.3 and +24.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_engine_seq`, `make gate-engine_seq` |
+| `hbf_timebase` alone | 73 cells, 11 um2, +463.3 ps | no negative slack | `make synth-unit-hbf_timebase` |
+| `hbf_engine_seq` alone | 4,522 cells, 571 um2, +492.8 ps | no negative slack | `make synth-unit-hbf_engine_seq` |
+| `hbf_apod` alone | 32,353 cells, 9,621 um2, 16 macros, +502.0 ps | no negative slack | `make synth-unit-hbf_apod` |
+| `hbf_out` alone | 48,474 cells, 12,982 um2, 28 macros, +493.4 ps | no negative slack | `make synth-unit-hbf_out` |
+| `hbf_sum` alone | 60,000 cells, 9,101 um2, +464.3 ps | no negative slack | `make synth-unit-hbf_sum` |
+| `hbf_xbar` alone | 158,864 cells, 20,770 um2, +502.0 ps | no negative slack | `make synth-unit-hbf_xbar` |
+| the top at the reduced size with its 17 units as black boxes | 85,275 cells; worst path +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; worst path into logic +1,034.2 ps in the engine's weight product | no negative slack | `make synth-top SIZE=reduced` |
+| layout of `hbf_timebase` at full size | 164 cells, 17.4 of 26.6 um2; setup +1,803.9 ps (slow) and +2,126.5 ps (fast), hold +106.8 and +9.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_timebase`, `make gate-timebase` |
 
 ## Release status
 
 This is not release 1.0. What stands between it and 1.0:
 
-- `make synth` has not completed: `hbf_interp`, `hbf_ctl`, `hbf_ingress`,
-  `hbf_xbar`, `hbf_iq`, `hbf_store`, `hbf_dly` and `hbf_geom` have no
-  figures on their current RTL, and the top level and the whole engine are
-  not synthesized with their units as black boxes.
-- `make pnr` has a clean layout of `hbf_engine_seq` only, and no reduced
-  top has run a top-level test as a gate-level netlist.
-- The configuration checker's delay-span rule can pass the 2,048-sample
-  limit by a few rows between its checkpoints, does not yet count a channel
-  only where the directivity cutoff weights it, and does not bound the lag
-  of an event whose windows advance by fewer rows per sample than the
-  engine rate. `top-span_moving` fails on ten RF words that are not
-  explained.
-- CI on two cores took 89 minutes on an earlier state of the tree, against
-  the aim of 30, and has not been measured on this one.
+- The configuration checker in the RTL applies a delay-span rule that can
+  pass the 2,048-sample limit by a few rows between its checkpoints, counts
+  channels that the directivity cutoff removes, and has no engine-lag rule,
+  so it can accept an event whose windows the ring overwrites before the
+  engine reads them (`top-span_moving` fails so, with the lines flagged
+  overrun). The register manual specifies both rules anew and the C
+  prototype shows them against the exact windows, but two review findings
+  on them are open (zero window entries inside the aperture, the place of an
+  empty directivity range on a small convex probe) and their RTL is not
+  written.
+- `make synth` has not completed. `hbf_ctl`, `hbf_interp`, `hbf_ingress`,
+  `hbf_store`, `hbf_dly`, `hbf_geom` and `hbf_iq` have no figures on this
+  RTL, and the full-size top with its units as black boxes did not finish.
+- `make pnr` has a clean layout of `hbf_timebase` only. `hbf_ctl`,
+  `hbf_geom` and `hbf_interp` have no size parameter that brings them near
+  40,000 cells, and the reduced top has not run a test as a netlist.
+- CI on two cores does not meet the aim of 30 minutes (see above).
 
 ## Known issues
 
