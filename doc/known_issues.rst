@@ -285,14 +285,10 @@ synthesis page, "Results"). What is still open:
 
    * - Part
      - Reason
-   * - ``hbf_ctl``, ``hbf_ingress``, ``hbf_store``, ``hbf_dly``,
-       ``hbf_geom``, ``hbf_iq``
-     - no figures on this RTL. ``hbf_ctl`` stopped the flow before
-       technology mapping while its table of special checkpoint depths was
-       one memory of 4,800 bits, past the flow's limit of 4,096 bits. The
-       table is now one array per kind of checkpoint, and ``make
-       unit-ctl`` passes on it, but the unit has not been synthesized since.
-       The other units' runs did not finish on the shared machine
+   * - ``hbf_ingress``, ``hbf_store``, ``hbf_dly``, ``hbf_geom``,
+       ``hbf_iq``
+     - no figures on this RTL. Their runs did not finish on the shared
+       machine
    * - ``hbf_interp``
      - no figures on this RTL. Its sixteen lanes are now modules of their
        own (``hbf_interp_lane``, 26,521 generic gates each before

@@ -289,7 +289,13 @@ against its 600 ps (``make synth-unit-hbf_xbar``).
 ``hbf_ctl`` kept the special checkpoint depths of ``hbf_ctl_span_limits`` in
 one table of 4,800 bits (32 lines of 150 bits), which the flow infers as a
 memory past its limit of 4,096 bits and stops on. The table is now one array
-per kind of checkpoint. ``hbf_ctl`` has no figures on this RTL yet. Earlier runs of single units at full size, on the RTL of
+per kind of checkpoint, and ``hbf_ctl`` gives 299,133 cells and 45,377.4 um2
+with 29 macros (24 ``fakeregfile_128x64``, 5 ``fakeregfile_32x46``). It
+meets 3,000 ps by +425.3 ps, on a table data register to its port
+``ctl.tbl_data``. The checker's worst path into logic is +558.3 ps, 54
+cells from an element position register to a ray product of its line unit
+(``make synth-unit-hbf_ctl``, 44 minutes at 1.4 GB beside other runs).
+Earlier runs of single units at full size, on the RTL of
 their time and with the earlier uniform budget of 600 ps per port:
 
 .. list-table::

@@ -134,6 +134,7 @@ register-boundary table). The whole block has not been synthesized as one.
 | `hbf_out` alone | 48,474 cells, 12,982 um2, 28 macros, +493.4 ps | no negative slack | `make synth-unit-hbf_out` |
 | `hbf_sum` alone | 60,000 cells, 9,101 um2, +464.3 ps | no negative slack | `make synth-unit-hbf_sum` |
 | `hbf_xbar` alone | 158,864 cells, 20,770 um2, +502.0 ps | no negative slack | `make synth-unit-hbf_xbar` |
+| `hbf_ctl` alone | 299,133 cells, 45,377 um2, 29 macros, +425.3 ps | no negative slack | `make synth-unit-hbf_ctl` |
 | the top at the reduced size with its 17 units as black boxes | 85,275 cells; worst path +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; worst path into logic +1,034.2 ps in the engine's weight product | no negative slack | `make synth-top SIZE=reduced` |
 | layout of `hbf_timebase` at full size | 164 cells, 17.4 of 26.6 um2; setup +1,803.9 ps (slow) and +2,126.5 ps (fast), hold +106.8 and +9.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_timebase`, `make gate-timebase` |
 
@@ -151,7 +152,7 @@ This is not release 1.0. What stands between it and 1.0:
   on them are open (zero window entries inside the aperture, the place of an
   empty directivity range on a small convex probe) and their RTL is not
   written.
-- `make synth` has not completed. `hbf_ctl`, `hbf_interp`, `hbf_ingress`,
+- `make synth` has not completed. `hbf_interp`, `hbf_ingress`,
   `hbf_store`, `hbf_dly`, `hbf_geom` and `hbf_iq` have no figures on this
   RTL, and the full-size top with its units as black boxes did not finish.
 - `make pnr` has a clean layout of `hbf_timebase` only. `hbf_ctl`,
