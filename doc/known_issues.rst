@@ -289,13 +289,6 @@ synthesis page, "Results"). What is still open:
        ``hbf_iq``
      - no figures on this RTL. Their runs did not finish on the shared
        machine
-   * - ``hbf_interp``
-     - no figures on this RTL. Its sixteen lanes are now modules of their
-       own (``hbf_interp_lane``, 26,521 generic gates each before
-       technology mapping), so ABC maps one lane at a time instead of one
-       module of the whole unit. On the shared machine at a load average of
-       35 to 43, ABC took about 11 minutes per lane, and the run was stopped
-       in the second lane. A run at that load would take about three hours
    * - ``make synth-top`` at full size
      - not finished. The flat top holds the product multipliers of all
        eight engines, and ABC was given 350,149 generic gates in one module.

@@ -277,10 +277,13 @@ gates in one module, because the top is flat and holds the product
 multipliers of all eight engines, and that run was stopped after about 20
 minutes at a load average of about 40.
 
-``hbf_interp`` has no figures on this RTL. Its lanes are modules of their
-own (``hbf_interp_lane``), so that ABC maps sixteen netlists of 26,521
-generic gates each instead of one of the whole unit, but at a load average
-of about 40 each lane took about 11 minutes and the run was stopped.
+``hbf_interp`` gives 492,079 cells and 57,017.4 um2 with no macro, and meets
+3,000 ps by +502.0 ps on an output register against its port budget. Its
+lanes are modules of their own (``hbf_interp_lane``), so that ABC maps
+sixteen netlists of 26,521 generic gates each instead of one of the whole
+unit. The worst path inside a lane is +853.9 ps, 32 cells from the set
+select ``in_set`` to the difference register (``make synth-unit-hbf_interp``,
+56 minutes at 2.0 GB beside other runs).
 
 ``hbf_xbar`` gives 158,864 cells and 20,770.4 um2 with no macro, and meets
 3,000 ps by +502.0 ps, on a response data register of an engine port
@@ -489,26 +492,25 @@ The layouts below were run on the shared machine at a load average of 20 to
    * - Cells after layout (buffers and clock tree included, fill and taps
        left out)
      - 164
-     - 4,904
+     - 5,359
    * - Cell area, core area, utilization
      - 17.4 um2, 26.6 um2, 65.4%
-     - 573.9 um2, 1,237.7 um2, 46.4%
+     - 641.1 um2, 1,416.6 um2, 45.3%
    * - Worst setup slack, WC and BC
      - +1,803.9 ps, +2,126.5 ps
-     - +1,552.6 ps, +2,039.7 ps
+     - +216.8 ps, +410.5 ps (``eng_ctx`` register to its port)
    * - Worst hold slack, WC and BC
      - +106.8 ps, +9.2 ps
-     - +8.3 ps, +24.2 ps
+     - +65.1 ps, +6.1 ps
    * - Unrouted nets, router DRC violations
      - 0, 0
-     - 0, 0 (1,036 after the first routing iteration)
+     - 0, 0
    * - Layout run time, floorplan to finish
      - 12.6 min
-     - 69.0 min
+     - 56.4 min
    * - Result
-     - clean
-     - clean, but run before the ``bound_any`` input was added and with
-       minimum port delays of 50 ps
+     - clean, and ``make gate-timebase`` passes on the final netlist
+     - clean, and ``make gate-engine_seq`` passes on the final netlist
 
 The worst hold path of ``hbf_timebase`` at BC ends at the ``sched.ring_read``
 output, whose minimum delay asks for 150 ps after the ideal clock edge. The
@@ -549,9 +551,10 @@ other layout runs, in this tree or in copies of it and of its earlier state:
        margin after 28 buffers, with no setup violation. The run was still
        in clock tree synthesis when these figures were taken. Global
        placement alone took 19 minutes
-   * - ``make pnr-unit-hbf_engine_seq``, with ``bound_any`` and without the
-       hold margin
-     - in detailed routing when these figures were taken
+   * - ``make pnr-unit-hbf_store SIZE=reduced``
+     - stopped in clock tree synthesis. Detailed placement could not place
+       three leaf clock buffers (``DPL-0036``) among the 128 macros of the
+       one-group store. First attempt
 
 ``hbf_apod`` has not been laid out with the insertion budget.
 ``hbf_store``, ``hbf_ingress``, ``hbf_out``, ``hbf_interp``, ``hbf_iq``,
