@@ -383,20 +383,21 @@ Not built
        integration"), so the top level is still verilated flat
    * - ``make synth``
      - bottom-up, every unit alone at full size, two at a time, then the top
-       with the units as black boxes. It fails on ``hbf_ctl``, which does not
-       synthesize (see "Synthesis timing"), and has not been run from a
-       clean clone on this RTL
+       with the units as black boxes. It has not been run as a whole from a
+       clean clone on this RTL, and five units have no figures on it (see
+       "Synthesis timing")
    * - ``make pnr``
      - lays out every unit, those past about 40,000 cells at a reduced size
        of their own parameters (see the synthesis page, "Layout"). Only
-       ``hbf_timebase`` and ``hbf_engine_seq`` have clean layouts, the
-       second from before its ``bound_any`` input was added. ``hbf_ctl``
+       ``hbf_timebase`` and ``hbf_engine_seq`` have clean layouts, and
+       ``hbf_store`` at its reduced size failed once in clock tree
+       synthesis. ``hbf_ctl``
        and ``hbf_geom`` have no size parameter that brings them near 40,000
        cells, so their layouts would run far longer than two hours, and
        ``hbf_interp`` has no size parameter. ``hbf_out`` is laid out at
        full size (48,474 cells), because fewer engines make it larger. The
        other units have not finished a layout with the present
-       constraints (``hbf_timebase`` is clean on them). No netlist of the block
+       constraints. No netlist of the block
        has run a top-level test. ``make gate-top`` runs ``smoke`` on the
        netlist of the reduced top, but its synthesis (``make
        synth-top-reduced``) had not written one when it was stopped after
