@@ -209,6 +209,9 @@ development machine at a load average of about 30. The netlists of
 ``hbf_timebase``, ``hbf_engine_seq``, ``hbf_apod``, ``hbf_out`` and
 ``hbf_sum`` were made before the port budgets changed and were timed again
 with the timing step of the same target and the present ``syn/unit.sdc``.
+The netlist of ``hbf_out`` is also older than the change that made the input
+buffer and job queue of ``hbf_out_intake`` instances of the shared
+``hbf_fifo``.
 The flow's synthesis takes only the clock period from the SDC, so a new run
 gives the same netlist. Every unit below meets 3,000 ps at the slow corner
 (WC) before placement, data pins only.
