@@ -195,14 +195,18 @@ module hbf_ctl_span_limits
   for (genvar k = 0; k < SPECIALS; k++) begin : g_depth_table
     depth_t depth_table[MAX_LINES];
 
-    always_ff @(posedge clk) begin
-      if (k >= CROSSINGS) begin
+    if (k < CROSSINGS) begin : g_crossing
+      always_ff @(posedge clk) begin
+        if (div_done[0]) begin
+          depth_table[div_line] <= depth_t'(quotient[k]);
+        end
+      end
+    end else begin : g_focal
+      always_ff @(posedge clk) begin
         if (line_write) begin
           depth_table[line_index] <= (k == FOCAL_BEFORE) ? line_const.focal_sample - 1'b1
                                                          : line_const.focal_sample;
         end
-      end else if (div_done[0]) begin
-        depth_table[div_line] <= depth_t'(quotient[k]);
       end
     end
 
