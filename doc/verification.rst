@@ -561,9 +561,12 @@ reported but does not fail the run, and it fails the run once it passes at
 every seed, so that it leaves the table. A test that cannot run (a failed
 build, a missing list, a time-out) fails. A test is stopped after 1,200 s of
 CPU time (``TEST_TIMEOUT``) or three times that in wall-clock time, and a
-build after 3,600 s (``BUILD_TIMEOUT``). The limit of a test is CPU time
+build after 5,400 s (``BUILD_TIMEOUT``). The limit of a test is CPU time
 because on two cores the other jobs of a CI run can stretch a test to four
-times its run time alone (``top-lines8_40`` took 179 s against 44 s).
+times its run time alone (``top-lines8_40`` took 179 s against 44 s). The
+full-size build took 1,947 s in a two-core run, and 3,600 s was not enough
+for it on the development machine with two other CI runs and four layout
+and synthesis runs beside it.
 
 Gate-level simulation
 ---------------------

@@ -17,7 +17,7 @@ seeds=${SEEDS:-1}
 top_size=${TOP_SIZE:-}
 top_sizes=${TOP_SIZES:-full reduced}
 test_timeout=${TEST_TIMEOUT:-1200}
-build_timeout=${BUILD_TIMEOUT:-3600}
+build_timeout=${BUILD_TIMEOUT:-5400}
 build=$(realpath -m "$build")
 mkdir -p "$build/logs"
 results="$build/test_results.txt"
