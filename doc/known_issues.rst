@@ -100,15 +100,16 @@ Missed targets
      - ``make top-accuracy TOP_ARGS=+long``, ``make -C dv/model
        accuracy-long``
    * - ``.ci/run`` within 30 minutes on two cores
-     - missed. A two-core run of this tree was stopped after 4,600 s with
-       2 full-size tests and 23 planted faults still to end. The full-size
-       build took 2,006 s and the unit builds 2,406 s beside each other, and
-       ``ctl_own`` and ``mixed64`` ran out of the wall-clock limits that
-       they then had (verification page, "Continuous integration")
+     - missed. A two-core run of this tree, before its last RTL change,
+       took 5,089 s: the unit builds 2,125 s and the full-size build
+       1,947 s beside each other, the top-level tests ended at 4,126 s and
+       the planted faults took 2,791 s beside them (verification page,
+       "Continuous integration"). Hierarchical verilation, which would
+       compile the engine once, is not built
      - ``taskset -c 0,1 bash .ci/run``
    * - Cover points of the verification plan, hit by ``make coverage``
-     - missed. The points that no run hits are listed under "Missed cover
-       points". The line and branch targets are met.
+     - missed. ``c_mix_below`` cannot be reached and is listed under
+       "Missed cover points". The line and branch targets are met.
      - ``make coverage``
 
 At fs/8 every band meets its target (whole lines 56.8 to 62.2 dB for points

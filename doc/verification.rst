@@ -1270,15 +1270,13 @@ passed and failed totals.
 Two-core run
 ~~~~~~~~~~~~
 
-One run of ``bash .ci/run`` in a clean clone, with an empty ``HOME`` and
+A run of ``bash .ci/run`` in a clean clone, with an empty ``HOME`` and
 limited to two cores (``env -i HOME= PATH=$PATH TERM=xterm taskset -c 0,1
-bash .ci/run``) on the shared development machine, was stopped after
-4,600 s, before its end. Another user's ``z3`` process shared the two cores
-for part of it. It ran on this tree before these later changes: formal still
-ran at the lower priority, the limits of a test and of a planted fault were
-still wall-clock time, and ``sum_order`` still used yices. ``ctl_own`` ran
-out of its 20 minutes there with 267 s of PDR time spent, where another run
-finished after 205 s of it.
+bash .ci/run``) on the shared development machine, took 5,089 s and
+reported 92 passed and 1 failed. It ran on this tree before its last RTL
+change, which fixed the one failure (lint, a select of a quotient in a
+generate branch that did not need it). Other CI, synthesis and layout runs
+used the other six cores meanwhile.
 
 .. list-table::
    :header-rows: 1
@@ -1287,29 +1285,33 @@ finished after 205 s of it.
    * - Stage
      - Wall time
    * - lint
-     - 303 s, passed
+     - 227 s, failed as above
    * - elab
-     - 611 s, passed
-   * - formal, at the lower priority
-     - 2,426 s. ``ctl_own`` ran out of its limit, and the other eight proofs
-       and the four simulations passed
+     - 765 s, passed
+   * - formal
+     - 860 s, passed (``ctl_own`` 460 s)
    * - 18 unit builds and the model check, one at a time
-     - 2,406 s
+     - 2,125 s
    * - unit tests
-     - 99 s, all passed
+     - 165 s, all passed
    * - full-size top-level build
-     - 2,006 s
+     - 1,947 s
    * - reduced-size top-level build, after it
-     - 1,468 s, done at 3,474 s
-   * - full-size tests, two at a time from 2,006 s
-     - 11 of 13 ended by 4,600 s. ``mixed64`` ran out of the 1,200 s that
-       were then its wall-clock limit (506 s alone), ``accuracy`` failed as
-       listed, and the others passed. The longest of them were ``accuracy``
-       (891 s), ``geometry_sweep`` (786 s) and ``delay_sweep`` (723 s)
-   * - reduced-size tests, two at a time from 3,474 s
-     - all 29 ended by 4,600 s and passed
-   * - planted faults, from 2,530 s
-     - 7 of 30 rows ended by 4,600 s, all killed
+     - 1,305 s, done at 3,252 s
+   * - top-level tests, two at a time
+     - ended at 4,126 s. All passed except ``accuracy`` and ``span_moving``,
+       which fail as listed. The longest were ``mixed64`` (1,134 s),
+       ``accuracy`` (491 s), ``geometry_sweep`` (473 s), ``span_moving``
+       (467 s) and ``delay_sweep`` (453 s)
+   * - planted faults, beside the top-level build and tests
+     - 2,791 s, 29 killed and m20 waived
+   * - coverage
+     - 4 s, passed: 99.7% of lines and 99.5% of branches, 56 of 57 cover
+       points hit and ``c_mix_below`` listed
+
+An earlier run of this tree's state before the limits of a test and of a
+planted fault became CPU time, with formal at a lower priority, was stopped
+after 4,600 s with ``ctl_own`` out of its 20 minutes.
 
 Alone on the same two cores, the full-size top-level build took 1,024 s
 (``make top-build SIZE=full``): 302 s to verilate on two threads and 1,378 s

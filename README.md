@@ -93,14 +93,17 @@ engines, rings of 1,008 rows, frames padded to the full-size length). Every
 top-level test runs on echo data from the model (a point grid or speckle
 with noise) and compares the DRAM image with the model bit for bit.
 
-`bash .ci/run` in a clean clone of this tree, with an empty `HOME`, on the
-8-core development machine beside a layout run, took 2,315 s and reported 91
-passed and 0 failed: lint 340 s, elab 432 s and formal 1,061 s beside the
-tests, the unit builds 374 s, the full-size top-level build 1,124 s, the
-top-level tests 650 s, and the planted faults 930 s beside the top-level
-build and tests. `top-accuracy` and `top-span_moving` fail as listed. An
-earlier state of the tree took 5,358 s limited to two cores (`env -i HOME=
-PATH=$PATH taskset -c 0,1 bash .ci/run`), against the aim of 30 minutes.
+`bash .ci/run` in a clean clone, with an empty `HOME` and limited to two
+cores (`env -i HOME= PATH=$PATH TERM=xterm taskset -c 0,1 bash .ci/run`),
+took 5,089 s and reported 92 passed and 1 failed, on this tree before its
+last RTL change: lint, which that change fixed (a select of a quotient that
+a generate branch did not need), and which `make lint` passes since. Lint
+took 227 s, elab 765 s and formal 860 s beside the builds, the unit builds
+2,125 s, the full-size top-level build 1,947 s, the top-level tests ended at
+4,126 s, and the planted faults took 2,791 s beside the top-level build and
+tests. Every test passed except `top-accuracy` and `top-span_moving`, which
+fail as listed. That misses the aim of 30 minutes, and lies inside the
+120 minutes that CI allows.
 
 ## Measured results
 
@@ -126,7 +129,7 @@ register-boundary table). The whole block has not been synthesized as one.
 | first seeds of an event, `prep_start` to `prep_done`, 1, 8 and 32 lines | 207, 700 and 2,394 cycles (linear, phased), 217, 711 and 2,413 (convex); checked against 250 + 71 (L - 1 + R) | none stated | `make unit-geom` |
 | compounding protocol, message model and pipeline model | no error; 684,592, 501,828 and 643,221 states, and 95,612 with three angles; seven planted protocol faults each caught | no error | `make model` |
 | formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; sum credits and the five context allocator proofs in full, the others bounded at 28, 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
-| RTL lines and branches covered, unit tests and 29 reduced-size top-level tests | 99.7% and 99.5% after exclusions; 55 of 57 cover points hit, 2 listed with their reasons | 90%, every cover point | `make coverage` |
+| RTL lines and branches covered, unit tests and 31 reduced-size top-level tests | 99.7% and 99.5% after exclusions; 56 of 57 cover points hit, `c_mix_below` listed as unreachable | 90%, every cover point | `make coverage` |
 | planted faults | 30 active rows, 29 killed, m20 waived | 30, at most two waived | `make mutants` |
 | `hbf_timebase` alone | 73 cells, 11 um2, +463.3 ps | no negative slack | `make synth-unit-hbf_timebase` |
 | `hbf_engine_seq` alone | 4,522 cells, 571 um2, +492.8 ps | no negative slack | `make synth-unit-hbf_engine_seq` |
@@ -159,7 +162,7 @@ This is not release 1.0. What stands between it and 1.0:
 - `make pnr` has clean layouts of `hbf_timebase` and `hbf_engine_seq` only. `hbf_ctl`,
   `hbf_geom` and `hbf_interp` have no size parameter that brings them near
   40,000 cells, and the reduced top has not run a test as a netlist.
-- CI on two cores does not meet the aim of 30 minutes (see above).
+- CI on two cores takes about 85 minutes, against the aim of 30 (see above).
 
 ## Known issues
 
