@@ -286,10 +286,15 @@ synthesis page, "Results"). What is still open:
 
    * - Part
      - Reason
-   * - ``hbf_ingress``, ``hbf_store``, ``hbf_dly``, ``hbf_geom``,
-       ``hbf_iq``
-     - no figures on this RTL. Their runs did not finish on the shared
-       machine
+   * - ``hbf_store``
+     - misses 3,000 ps by 8,323.5 ps before placement. The ``row.take``
+       register drives the write address of all 1,024 bank macros and
+       ``ring.committed_row`` through one unbuffered net and 8 to 15 cells.
+       A registered copy of the address per group or lane is needed in the
+       RTL. First attempt
+   * - ``hbf_geom``
+     - no figures on this RTL. Its run did not start before the session's
+       runs ended
    * - ``make synth-top`` at full size
      - not finished. The flat top holds the product multipliers of all
        eight engines, and ABC was given 350,149 generic gates in one module.
@@ -385,8 +390,8 @@ Not built
    * - ``make synth``
      - bottom-up, every unit alone at full size, two at a time, then the top
        with the units as black boxes. It has not been run as a whole from a
-       clean clone on this RTL, and five units have no figures on it (see
-       "Synthesis timing")
+       clean clone on this RTL. ``hbf_store`` misses 3,000 ps and ``hbf_geom``
+       has no figures on it (see "Synthesis timing")
    * - ``make pnr``
      - lays out every unit, those past about 40,000 cells at a reduced size
        of their own parameters (see the synthesis page, "Layout"). Only

@@ -292,6 +292,22 @@ select ``in_set`` to the difference register (``make synth-unit-hbf_interp``,
 3,000 ps by +502.0 ps, on a response data register of an engine port
 against its 600 ps (``make synth-unit-hbf_xbar``).
 
+``hbf_dly`` gives 264,084 cells and 53,221.5 um2 with 112 macros (64
+``fakeregfile_32x46``, 48 ``fakeregfile_64x64``) and meets 3,000 ps by
++478.0 ps. ``hbf_iq`` gives 344,692 cells and 48,991.1 um2 with 64
+``fakeregfile_32x46`` and meets it by +500.7 ps. ``hbf_ingress`` gives
+295,796 cells and 44,876.3 um2 and meets it by +493.1 ps on the core clock
+and +2,844.0 ps on the frame clocks. In each the worst path is a register
+driving its port (``make synth-unit-NAME``).
+
+``hbf_store`` misses 3,000 ps by 8,323.5 ps (265,679 cells, 378,668.7 um2,
+1,024 ``fakeram7_256x32``). The worst paths start at the ``row.take``
+register and reach the address pins of every bank macro of every group and
+``ring.committed_row`` through 8 to 15 cells, one unbuffered net that fans
+out to all 1,024 macros. The fix is a registered copy of the write address
+per group or per lane, as the engine's tracker address got, and it has not
+been made. This is the first attempt at the unit.
+
 ``hbf_ctl`` kept the special checkpoint depths of ``hbf_ctl_span_limits`` in
 one table of 4,800 bits (32 lines of 150 bits), which the flow infers as a
 memory past its limit of 4,096 bits and stops on. The table is now one array
