@@ -163,10 +163,12 @@ This is not release 1.0. What stands between it and 1.0:
   written.
 - `make synth` has not completed. `hbf_store` misses 3.0 ns by 8.3 ns
   through one unbuffered write-address net to its 1,024 macros, `hbf_geom`
-  has no figures on this RTL, and the full-size top with its units as black boxes did not finish.
-- `make pnr` has clean layouts of `hbf_timebase` and `hbf_engine_seq` only. `hbf_ctl`,
-  `hbf_geom` and `hbf_interp` have no size parameter that brings them near
-  40,000 cells, and the reduced top has not run a test as a netlist.
+  has no figures on this RTL, and the full-size top with its units as black
+  boxes did not finish.
+- `make pnr` has clean layouts of `hbf_timebase` and `hbf_engine_seq` only.
+  `hbf_ctl`, `hbf_geom` and `hbf_interp` have no size parameter that brings
+  them near 40,000 cells, and the reduced top has not run a test as a
+  netlist.
 - CI on two cores takes about 85 minutes, against the aim of 30 (see above).
 
 ## Known issues
