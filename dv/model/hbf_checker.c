@@ -10,38 +10,6 @@
 #define LAG_RING_LEAD 24
 #define SHALLOW_POINTS 32
 
-static int64_t isqrt_wide(__int128 value)
-{
-  unsigned __int128 rest = value < 0 ? 0 : (unsigned __int128)value;
-  unsigned __int128 root = 0;
-  unsigned __int128 bit = (unsigned __int128)1 << 124;
-
-  while (bit > rest)
-    bit >>= 2;
-  while (bit) {
-    if (rest >= root + bit) {
-      rest -= root + bit;
-      root = (root >> 1) + bit;
-    } else {
-      root >>= 1;
-    }
-    bit >>= 2;
-  }
-  return (int64_t)root;
-}
-
-static int64_t hypot_fixed(int64_t x, int64_t z)
-{
-  return isqrt_wide((__int128)x * x + (__int128)z * z);
-}
-
-static int64_t ceil_divide(int64_t numerator, int64_t denominator)
-{
-  if (numerator >= 0)
-    return (numerator + denominator - 1) / denominator;
-  return -((-numerator) / denominator);
-}
-
 /* elements that hold lanes */
 static int lane_elements(const struct hbf_fixed_event *fixed)
 {
@@ -174,11 +142,11 @@ static void station_at(const struct hbf_fixed_event *fixed, const struct hbf_fix
   int64_t elements = fixed->elements_capped;
   int64_t centre = line->ap_center0 * 256 + n * line->ap_center_step;
   int64_t half = n * line->ap_half_step;
-  int64_t base = hypot_fixed(fixed->sx - fixed->tx, fixed->sz);
+  int64_t base = hbf_hypot_wide(fixed->sx - fixed->tx, fixed->sz);
 
   station->px = hbf_point_x(line, n);
   station->pz = hbf_point_z(line, n);
-  station->source = hypot_fixed(station->px - fixed->sx, station->pz - fixed->sz);
+  station->source = hbf_hypot_wide(station->px - fixed->sx, station->pz - fixed->sz);
   if (fixed->tx_mode == HBF_TX_PLANE)
     station->transmit = (int64_t)(((__int128)(station->px - fixed->tx) * fixed->ts + (__int128)station->pz * fixed->tc +
                                    ((int64_t)1 << 23)) >> 24);
@@ -221,12 +189,12 @@ static int convex_between(const struct hbf_fixed_event *fixed, int64_t px, int64
 static void receive_extremes(const struct hbf_fixed_event *fixed, int64_t px, int64_t pz, int64_t first, int64_t last,
                              int64_t *largest, int64_t *least)
 {
-  int64_t r_first = hypot_fixed(px - fixed->ex[first], pz - fixed->ez[first]);
-  int64_t r_last = hypot_fixed(px - fixed->ex[last], pz - fixed->ez[last]);
+  int64_t r_first = hbf_hypot_wide(px - fixed->ex[first], pz - fixed->ez[first]);
+  int64_t r_last = hbf_hypot_wide(px - fixed->ex[last], pz - fixed->ez[last]);
   int64_t near;
 
   if (fixed->kind == HBF_KIND_CONVEX && convex_between(fixed, px, pz, first, last))
-    near = hypot_fixed(px, pz - fixed->cz) + fixed->cz;
+    near = hbf_hypot_wide(px, pz - fixed->cz) + fixed->cz;
   else if (fixed->kind != HBF_KIND_CONVEX &&
            ((fixed->ex[first] <= px && px <= fixed->ex[last]) || (fixed->ex[last] <= px && px <= fixed->ex[first])))
     near = pz - fixed->ez[0];
@@ -260,7 +228,7 @@ static int64_t segment_distance(const struct hbf_fixed_line *line, const struct 
 static int64_t chord_sag(const struct hbf_fixed_line *line, int64_t h, int64_t rho)
 {
   int64_t speed2 = (line->n2 >> 22) + 1;
-  int64_t cap = (h * (isqrt_wide(speed2) + 1) + 1) / 2;
+  int64_t cap = (h * (hbf_isqrt_wide(speed2) + 1) + 1) / 2;
   __int128 need = (__int128)speed2 * h * h;
   int64_t sag = 1;
 
@@ -306,10 +274,10 @@ static int checkpoints(const struct hbf_fixed_event *fixed, int64_t samples, int
   for (k = 1; k <= SHALLOW_POINTS; k++)
     add_point(points, &count, 4 * (int64_t)k * k, samples);
   if (half_step > 0) {
-    n = ceil_divide((int64_t)1 << 23, half_step);
+    n = hbf_ceil_divide((int64_t)1 << 23, half_step);
     add_point(points, &count, n - 1, samples);
     add_point(points, &count, n, samples);
-    n = ceil_divide(elements << 23, half_step);
+    n = hbf_ceil_divide(elements << 23, half_step);
     add_point(points, &count, n - 1, samples);
     add_point(points, &count, n, samples);
   }
@@ -407,7 +375,7 @@ static void idle_keep(const struct hbf_fixed_event *fixed, const struct hbf_fixe
 
 static int64_t lag_rows(int64_t engine, int64_t low)
 {
-  return ceil_divide(engine - (int64_t)RATE_LIMIT_KHZ * low, (int64_t)RATE_LIMIT_KHZ * ROW) + 9;
+  return hbf_ceil_divide(engine - (int64_t)RATE_LIMIT_KHZ * low, (int64_t)RATE_LIMIT_KHZ * ROW) + 9;
 }
 
 /* readiness lead of the line setup and the store's margins */
@@ -518,8 +486,8 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
 
       /* receive distances are convex in depth */
       if (fixed->kind == HBF_KIND_CONVEX) {
-        int64_t first = hypot_fixed(ends[0]->px, ends[0]->pz - fixed->cz) + fixed->cz;
-        int64_t second = hypot_fixed(ends[1]->px, ends[1]->pz - fixed->cz) + fixed->cz;
+        int64_t first = hbf_hypot_wide(ends[0]->px, ends[0]->pz - fixed->cz) + fixed->cz;
+        int64_t second = hbf_hypot_wide(ends[1]->px, ends[1]->pz - fixed->cz) + fixed->cz;
 
         rho = segment_distance(line, ends[0], ends[1], 0, fixed->cz, first, second);
       } else {
@@ -737,7 +705,7 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
       result->span = weighted_high[n] - weighted_low[n] + 8;
       result->span_depth = n;
     }
-    lag = ceil_divide(engine - (int64_t)RATE_LIMIT_KHZ * weighted_low[n], RATE_LIMIT_KHZ) + 8;
+    lag = hbf_ceil_divide(engine - (int64_t)RATE_LIMIT_KHZ * weighted_low[n], RATE_LIMIT_KHZ) + 8;
     lag_keep(result, lag, n);
     if (result->overwritten < 0 && lag + result->lead > result->ring_depth)
       result->overwritten = n;

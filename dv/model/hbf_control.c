@@ -82,43 +82,11 @@ void hbf_event_decode(const uint32_t *word, hbf_event_t *event)
 
 /* delay-span rule */
 
-static int64_t isqrt_wide(__int128 value)
-{
-  unsigned __int128 rest = value < 0 ? 0 : (unsigned __int128)value;
-  unsigned __int128 root = 0;
-  unsigned __int128 bit = (unsigned __int128)1 << 124;
-
-  while (bit > rest)
-    bit >>= 2;
-  while (bit) {
-    if (rest >= root + bit) {
-      rest -= root + bit;
-      root = (root >> 1) + bit;
-    } else {
-      root >>= 1;
-    }
-    bit >>= 2;
-  }
-  return (int64_t)root;
-}
-
-static int64_t hypot_fixed(int64_t x, int64_t z)
-{
-  return isqrt_wide((__int128)x * x + (__int128)z * z);
-}
-
-static int64_t ceil_divide(int64_t numerator, int64_t denominator)
-{
-  if (numerator >= 0)
-    return (numerator + denominator - 1) / denominator;
-  return -((-numerator) / denominator);
-}
-
 /* span(n) over the lines whose aperture holds an element, -1 if none does */
 static int64_t span_at(const struct hbf_fixed_event *fixed, int64_t n)
 {
   int64_t elements = fixed->elements_capped;
-  int64_t base = hypot_fixed(fixed->sx - fixed->tx, fixed->sz);
+  int64_t base = hbf_hypot_wide(fixed->sx - fixed->tx, fixed->sz);
   int64_t offset = fixed->delay_offset * 1024;
   int64_t high = 0;
   int64_t low = 0;
@@ -156,10 +124,10 @@ static int64_t span_at(const struct hbf_fixed_event *fixed, int64_t n)
     if (first > last)
       continue;
 
-    r_first = hypot_fixed(px - fixed->ex[first], pz - fixed->ez[first]);
-    r_last = hypot_fixed(px - fixed->ex[last], pz - fixed->ez[last]);
+    r_first = hbf_hypot_wide(px - fixed->ex[first], pz - fixed->ez[first]);
+    r_last = hbf_hypot_wide(px - fixed->ex[last], pz - fixed->ez[last]);
     if (fixed->kind == HBF_KIND_CONVEX)
-      near = hypot_fixed(px, pz - fixed->cz) + fixed->cz;
+      near = hbf_hypot_wide(px, pz - fixed->cz) + fixed->cz;
     else if ((fixed->ex[first] <= px && px <= fixed->ex[last]) || (fixed->ex[last] <= px && px <= fixed->ex[first]))
       near = pz - fixed->ez[0];
     else
@@ -171,7 +139,7 @@ static int64_t span_at(const struct hbf_fixed_event *fixed, int64_t n)
     if (near < r_min)
       r_min = near;
 
-    source = hypot_fixed(px - fixed->sx, pz - fixed->sz);
+    source = hbf_hypot_wide(px - fixed->sx, pz - fixed->sz);
     if (fixed->tx_mode == HBF_TX_PLANE)
       transmit = (int64_t)(((__int128)(px - fixed->tx) * fixed->ts + (__int128)pz * fixed->tc + ((int64_t)1 << 23)) >> 24);
     else if (fixed->tx_mode == HBF_TX_DIVERGING)
@@ -217,7 +185,7 @@ int64_t hbf_span_rule(const hbf_event_t *event)
   if (samples > 0)
     span_keep(span_at(fixed, samples - 1), &largest);
   if (fixed->lines > 0 && fixed->line[0].ap_half_step > 0) {
-    n = ceil_divide((int64_t)fixed->elements_capped << 23, fixed->line[0].ap_half_step);
+    n = hbf_ceil_divide((int64_t)fixed->elements_capped << 23, fixed->line[0].ap_half_step);
     if (n < samples)
       span_keep(span_at(fixed, n), &largest);
   }

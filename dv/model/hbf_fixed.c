@@ -106,3 +106,35 @@ double hbf_interpolate_exact(const int16_t table[HBF_ROWS][HBF_TAPS], int fracti
     sum += (table[phase][tap] + weight * (table[phase + 1][tap] - table[phase][tap])) * window[tap];
   return sum / 8192.0;
 }
+
+int64_t hbf_isqrt_wide(__int128 value)
+{
+  unsigned __int128 rest = value < 0 ? 0 : (unsigned __int128)value;
+  unsigned __int128 root = 0;
+  unsigned __int128 bit = (unsigned __int128)1 << 124;
+
+  while (bit > rest)
+    bit >>= 2;
+  while (bit) {
+    if (rest >= root + bit) {
+      rest -= root + bit;
+      root = (root >> 1) + bit;
+    } else {
+      root >>= 1;
+    }
+    bit >>= 2;
+  }
+  return (int64_t)root;
+}
+
+int64_t hbf_hypot_wide(int64_t x, int64_t z)
+{
+  return hbf_isqrt_wide((__int128)x * x + (__int128)z * z);
+}
+
+int64_t hbf_ceil_divide(int64_t numerator, int64_t denominator)
+{
+  if (numerator >= 0)
+    return (numerator + denominator - 1) / denominator;
+  return -((-numerator) / denominator);
+}

@@ -36,6 +36,9 @@ int64_t hbf_round_half_even(int64_t value, int shift);
 int64_t hbf_sign_extend(uint64_t value, int bits);
 uint64_t hbf_isqrt(uint64_t value);
 uint64_t hbf_isqrt_bitwise(uint64_t value);
+int64_t hbf_isqrt_wide(__int128 value);
+int64_t hbf_hypot_wide(int64_t x, int64_t z);
+int64_t hbf_ceil_divide(int64_t numerator, int64_t denominator);
 
 /* summation and baseband */
 struct hbf_iq_setup {
