@@ -94,8 +94,8 @@ boundary (``sched.issue_frame_start``) only if all three conditions hold.
 **Readiness.** The window of lane ``i`` covers rows ``B + I - 3`` to
 ``B + I + 4``, so its end (the first row past it) is ``I + 5`` relative to
 the base row ``B = ctx_run[c].base``. A lane counts toward readiness when it
-lies inside the aperture with a nonzero window entry, whether or not it
-passes the directivity cutoff. The engine keeps, per slot, a reference end
+lies inside the aperture (``inside`` of `Window index`_), whatever its window
+entry and whether or not it passes the directivity cutoff. The engine keeps, per slot, a reference end
 ``R_end`` with its depth ``R_n``, and the depth ``A_n`` of the newest frame of
 the line whose delays and weights are complete. When a line starts,
 ``R_end = setup.first_bound`` and ``R_n = A_n = 0``. When the delays and
@@ -118,9 +118,10 @@ ready. Once those rows are in, every window either lies in written rows or
 reaches the end row and is blocked as the data end.
 
 The bound is at least the window end of every lane with ``w != 0`` at depth
-``n``, provided that the element table follows the probe kind, the f-number
-is at least 0.5 and the nonzero entries of the window table form one run that
-holds entry 128. The argument has two parts.
+``n``, provided that the element table follows the probe kind and the
+f-number is at least 0.5. The counted lanes of a frame are the elements of the
+aperture that lie on the array, so they always form one run. The argument has
+two parts.
 
 * The distance from a point to the elements of a line or of a circle falls
   and then rises along the array, so over a run of elements the largest delay
@@ -151,6 +152,13 @@ rule of the checker counts it (Registers and event sequencing, Engine-lag
 rule). A line without a counted lane keeps its reference, so its bound grows
 by one row per depth sample once ``A_n`` advances, and the engine-lag rule
 follows that bound as well.
+
+Lanes with a zero window entry count for the same reason. A window table may
+hold zero entries outside the run that holds entry 128 (entry 0 of a Hann
+window lies on the aperture edge), and a line whose aperture holds only such
+lanes would otherwise keep an old reference while its aperture moves on, so
+its bound would run ahead of the rows and hold the engine back for the rest
+of the event.
 
 ``first_bound``, ``entry_step``, ``focal_sample`` and ``focal_jump`` come from
 the slot's line setup (``line_setup_t``) in ``hbf_dly_if.setup[c mod 2][s]``,
