@@ -204,7 +204,8 @@ synth-top:
 # layout with the stock flow, unit by unit from the same config and SDC as
 # synth-unit-NAME, outside CI. A unit past about 40,000 cells at full size is
 # laid out at its own reduced size (PNR_REDUCED_NAME), with fewer channel
-# groups or engines and every pipeline stage kept. SIZE=reduced selects it.
+# groups, engines or lanes and every pipeline stage kept. SIZE=reduced
+# selects it.
 PNR_UNITS := hbf_timebase hbf_engine_seq hbf_xbar hbf_sum hbf_apod hbf_store hbf_ingress \
   hbf_out hbf_interp hbf_iq hbf_dly hbf_ctl hbf_geom
 PNR_REDUCED_hbf_ingress := -DHBF_GROUPS=1 -DHBF_ENGINES=1
@@ -213,6 +214,7 @@ PNR_REDUCED_hbf_xbar := -DHBF_GROUPS=2 -DHBF_ENGINES=2
 PNR_REDUCED_hbf_dly := -DHBF_GROUPS=1 -DHBF_ENGINES=1
 PNR_REDUCED_hbf_sum := -DHBF_ENGINES=2
 PNR_REDUCED_hbf_iq := -DHBF_ENGINES=1
+PNR_REDUCED_hbf_interp := -GLANE_COUNT=1
 PNR_REDUCED_hbf_ctl := $(REDUCED_SLANG_DEFS)
 PNR_SIZE = $(if $(PNR_REDUCED_$(1)),reduced,full)
 PNR_CORES ?= 4

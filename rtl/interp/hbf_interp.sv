@@ -1,17 +1,19 @@
 module hbf_interp
   import hbf_pkg::*;
-(
+#(
+    parameter int unsigned LANE_COUNT = LANES
+) (
     input logic clk,
     input logic rst_n,
     hbf_ctl_if.engine ctl,
 
     input logic in_valid,
     input logic [INTERP_SET_W-1:0] in_set,
-    input logic [LANES-1:0][FRAC_W-1:0] in_frac,
-    input sample_t [LANES-1:0][TAPS-1:0] in_data,
+    input logic [LANE_COUNT-1:0][FRAC_W-1:0] in_frac,
+    input sample_t [LANE_COUNT-1:0][TAPS-1:0] in_data,
 
     output logic out_valid,
-    output interp_t [LANES-1:0] out_sample
+    output interp_t [LANE_COUNT-1:0] out_sample
 );
 
   localparam int unsigned ROW_SEL_W = $clog2(INTERP_ROWS);
@@ -41,7 +43,7 @@ module hbf_interp
   logic [SET_SHIFT-1:0] write_word;
   row_t write_row;
   logic [TAP_SEL_W-1:0] write_tap;
-  row_t row[LANES];
+  row_t row[LANE_COUNT];
 
   // The sets are packed so that synthesis keeps them as flip-flops. As an
   // unpacked array the flow infers a memory past its 4,096-bit limit.
@@ -58,7 +60,7 @@ module hbf_interp
       && write_set < (TBL_INDEX_W - SET_SHIFT)'(INTERP_SETS);
 
   always_comb begin
-    for (int l = 0; l < LANES; l++) begin
+    for (int l = 0; l < LANE_COUNT; l++) begin
       row[l] = row_t'(in_frac[l][FRAC_W-1-:PHASE_W]);
     end
   end
@@ -82,7 +84,7 @@ module hbf_interp
   assign coef = set_coef[in_set];
 
   logic [STAGES-1:0] valid_q;
-  sum_t [ LANES-1:0] sum_q;
+  sum_t [LANE_COUNT-1:0] sum_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -94,7 +96,7 @@ module hbf_interp
 
   // The lanes are separate modules so that synthesis maps sixteen small
   // netlists. As one module the flow spent over an hour in technology mapping.
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
+  for (genvar l = 0; l < LANE_COUNT; l++) begin : g_lane
     hbf_interp_lane #(
         .ROW_SEL_W(ROW_SEL_W),
         .SUM_W    (SUM_W),
@@ -111,7 +113,7 @@ module hbf_interp
 
   // scale and saturate
   always_ff @(posedge clk) begin
-    for (int l = 0; l < LANES; l++) begin
+    for (int l = 0; l < LANE_COUNT; l++) begin
       out_sample[l] <= saturate(sum_q[l] >>> SHIFT);
     end
   end
