@@ -30,6 +30,10 @@ module hbf_apod
   localparam int unsigned NORM_W = MANT_W + 2;
   localparam int unsigned SCALED_W = NORM_W + MANT_W;
   localparam int unsigned INDEX_W = $clog2(WINDOW_ENTRIES);
+  // Dn * Rc is the ratio D / H scaled by 2^31
+  localparam int unsigned RATIO_FRAC = 31;
+  localparam int unsigned INDEX_SHIFT = RATIO_FRAC - (INDEX_W - 1);
+  localparam int unsigned CENTRED_W = SCALED_W - INDEX_SHIFT + 1;
   localparam int unsigned STAGES = 13;
   localparam int unsigned HALF_MIN_EXP = FRAC - 1;
   localparam int unsigned HALF_MAX_EXP = HALF_MIN_EXP + $clog2(MAX_ELEMENTS);
@@ -210,12 +214,12 @@ module hbf_apod
   end
 
   function automatic logic [INDEX_W-1:0] window_index(input scaled_t scaled);
-    logic signed [SCALED_W-24:0] centred;
-    centred = (SCALED_W - 23)'(scaled >>> 24) + (SCALED_W - 23)'(WINDOW_ENTRIES / 2);
+    logic signed [CENTRED_W-1:0] centred;
+    centred = CENTRED_W'(scaled >>> INDEX_SHIFT) + CENTRED_W'(WINDOW_ENTRIES / 2);
     if (centred < 0) begin
       return '0;
     end
-    if (centred > (SCALED_W - 23)'(WINDOW_ENTRIES - 1)) begin
+    if (centred > CENTRED_W'(WINDOW_ENTRIES - 1)) begin
       return '1;
     end
     return centred[INDEX_W-1:0];
