@@ -14,7 +14,8 @@ module hbf_apod
     input logic [23:0] in_half_step,
 
     output logic out_valid,
-    output weight_t [LANES-1:0] out_weight
+    output weight_t [LANES-1:0] out_weight,
+    output logic [LANES-1:0] out_inside
 );
 
   localparam int unsigned FRAC = 24;
@@ -210,6 +211,7 @@ module hbf_apod
 
       // weight
       out_weight[l] <= inside_12[l] ? table_weight[l] : '0;
+      out_inside[l] <= inside_12[l];
     end
   end
 

@@ -138,6 +138,7 @@ module hbf_engine
   // aperture and window
   logic apod_valid;
   weight_t [LANES-1:0] apod_weight;
+  logic [LANES-1:0] apod_inside;
 
   hbf_apod u_apod (
       .clk           (clk),
@@ -151,7 +152,8 @@ module hbf_engine
       .in_center_step(dly_bus.setup[tag[0].ctx[0]][tag[0].slot].ap_center_step),
       .in_half_step  (dly_bus.setup[tag[0].ctx[0]][tag[0].slot].ap_half_step),
       .out_valid     (apod_valid),
-      .out_weight    (apod_weight)
+      .out_weight    (apod_weight),
+      .out_inside    (apod_inside)
   );
 
   // align delay and weight
@@ -163,6 +165,7 @@ module hbf_engine
   logic [LANES-1:0][FRAC_W-1:0] mask_frac;
   logic [LANES-1:0] mask_dir_ok;
   weight_t [LANES-1:0] mask_weight;
+  logic [LANES-1:0] mask_inside;
 
   hbf_engine_delay #(
       .WIDTH(LANE_DELAY_W),
@@ -175,13 +178,13 @@ module hbf_engine
   );
 
   hbf_engine_delay #(
-      .WIDTH(LANES * WEIGHT_W),
+      .WIDTH(LANES * (WEIGHT_W + 1)),
       .DEPTH(WEIGHT_ALIGN)
   ) u_weight_align (
       .clk  (clk),
       .rst_n(rst_n),
-      .in   (apod_valid ? apod_weight : '0),
-      .out  (mask_weight)
+      .in   (apod_valid ? {apod_weight, apod_inside} : '0),
+      .out  ({mask_weight, mask_inside})
   );
 
   // directivity cutoff
@@ -200,9 +203,10 @@ module hbf_engine
     lane_frac <= mask_frac;
     for (int l = 0; l < LANES; l++) begin
       lane_weight[l] <= mask_dir_ok[l] ? mask_weight[l] : '0;
-      // Lanes cut by directivity still count toward readiness, because the
-      // cutoff can sweep several elements in one depth step.
-      lane_end[l].any <= mask_weight[l] != '0;
+      // Every lane inside the aperture counts toward readiness. The
+      // directivity cutoff can sweep several elements in one depth step, and
+      // a zero window entry can hold the only lane of a line.
+      lane_end[l].any <= mask_inside[l];
       lane_end[l].value <= bound_t'($signed(mask_index[l])) + bound_t'(WINDOW_END);
     end
   end

@@ -21,6 +21,7 @@ module hbf_tb_apod;
   logic [23:0] in_half_step;
   logic out_valid;
   weight_t [LANES-1:0] out_weight;
+  logic [LANES-1:0] out_inside;
 
   hbf_apod dut (
       .clk           (clk),
@@ -34,7 +35,8 @@ module hbf_tb_apod;
       .in_center_step(in_center_step),
       .in_half_step  (in_half_step),
       .out_valid     (out_valid),
-      .out_weight    (out_weight)
+      .out_weight    (out_weight),
+      .out_inside    (out_inside)
   );
 
   initial clk = 1'b0;
@@ -43,10 +45,12 @@ module hbf_tb_apod;
   int window_model[WINDOW_ENTRIES];
   int count_model[PROBES];
   int expected[MAX_RUN][LANES];
+  bit expected_inside[MAX_RUN][LANES];
   logic expected_valid[MAX_RUN];
   longint step_params[MAX_RUN][6];
   int checked;
   int inside_count;
+  int zero_inside_count;
   int edge_count;
   int cycles;
 
@@ -132,6 +136,10 @@ module hbf_tb_apod;
                   step_params[c-LATENCY][1], step_params[c-LATENCY][2], step_params[c-LATENCY][3],
                   step_params[c-LATENCY][4], step_params[c-LATENCY][5]);
             end
+            if (out_inside[l] !== expected_inside[c-LATENCY][l]) begin
+              $fatal(1, "step %0d lane %0d: inside %0b, expected %0b", c - LATENCY, l,
+                     out_inside[l], expected_inside[c-LATENCY][l]);
+            end
             checked++;
           end
         end
@@ -191,8 +199,10 @@ module hbf_tb_apod;
               in_aperture,
               index
           );
+          expected_inside[c][l] = in_aperture;
           if (in_valid && in_aperture) begin
             inside_count++;
+            if (expected[c][l] == 0) zero_inside_count++;
             if (index == 0 || index == 255 || index == 128) edge_count++;
           end
         end
@@ -213,6 +223,7 @@ module hbf_tb_apod;
     void'($urandom(seed));
     checked = 0;
     inside_count = 0;
+    zero_inside_count = 0;
     edge_count = 0;
     cycles = 0;
     rst_n = 1'b0;
@@ -239,12 +250,14 @@ module hbf_tb_apod;
       end
     end
 
-    if (checked < 15000 * LANES || inside_count < 8000 || edge_count < 100) begin
-      $fatal(1, "too few checks: %0d weights, %0d inside, %0d at the ends or centre", checked,
-             inside_count, edge_count);
+    if (checked < 15000 * LANES || inside_count < 8000 || zero_inside_count < 500
+        || edge_count < 100) begin
+      $fatal(1,
+             "too few checks: %0d weights, %0d inside, %0d zero inside, %0d at the ends or centre",
+             checked, inside_count, zero_inside_count, edge_count);
     end
-    $display("checked %0d weights, %0d inside the aperture, %0d at index 0, 128 or 255", checked,
-             inside_count, edge_count);
+    $display("checked %0d weights, %0d inside (%0d of weight 0), %0d at index 0, 128 or 255",
+             checked, inside_count, zero_inside_count, edge_count);
     $display("TEST PASSED");
     $finish;
   end
