@@ -92,6 +92,23 @@ package hbf_lane_ref_pkg;
     return window[int'(index)];
   endfunction
 
+  // inside the aperture, whatever the window entry
+  function automatic bit apod_inside(input longint center0, input longint center_step,
+                                     input longint half_step, input longint depth,
+                                     input int elements, input int element);
+    longint centre;
+    longint half;
+    longint offset;
+    int count;
+    count  = (elements > 128) ? 128 : elements;
+    centre = center0 * 256 + depth * center_step;
+    half   = depth * half_step;
+    if (half > longint'(count) * (1 << 23)) half = longint'(count) * (1 << 23);
+    if (half < (1 << 23)) half = 1 << 23;
+    offset = longint'(element) * (1 << 24) - centre;
+    return element < count && offset <= half && offset >= -half;
+  endfunction
+
   function automatic int interp(const ref int coef[2][17][8], input int set, input int frac,
                                 input int data[8]);
     longint low;

@@ -12,6 +12,7 @@ module hbf_tb_engine;
 `endif
   localparam int unsigned EVENTS = 5;
   localparam int unsigned ROW_CYCLES = 40;
+  localparam int unsigned EDGE_ROW_CYCLES = 80;
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned NEVER = 32'h7fff_ffff;
   localparam int unsigned CREDIT_W = $clog2(SUM_CREDITS + 1);
@@ -19,6 +20,10 @@ module hbf_tb_engine;
   localparam int unsigned END_BATCH = 7;
   localparam int unsigned GEOMETRY_SAMPLES = 100;
   localparam int unsigned GEOMETRY_SPACING = 403;
+  localparam int unsigned EDGE_SAMPLES = 200;
+  localparam int unsigned EDGE_FIRST_INSIDE = 65;
+  localparam int unsigned EDGE_SPACING = 200;
+  localparam int unsigned SETTLED_CYCLES = 64;
 
   logic clk;
   logic rst_n;
@@ -82,6 +87,8 @@ module hbf_tb_engine;
   bit late_set1;
   bit set1_loaded;
   bit early_skip_setup;
+  bit zero_edge;
+  int row_cycles;
 
   function automatic int ring_sample(input int row_index, input int channel);
     int unsigned hash;
@@ -124,6 +131,28 @@ module hbf_tb_engine;
     return best;
   endfunction
 
+  // largest window end over every lane inside the aperture, whatever its
+  // weight and directivity
+  function automatic int inside_end(input line_setup_t setup, input int depth);
+    int best;
+    best = -NEVER;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      if (apod_inside(
+              longint'(setup.ap_center0),
+              longint'(setup.ap_center_step),
+              longint'(setup.ap_half_step),
+              longint'(depth),
+              128,
+              channel
+          )) begin
+        int index;
+        index = lane_delay(setup, channel, depth) >>> 4;
+        if (index + 5 > best) best = index + 5;
+      end
+    end
+    return best;
+  endfunction
+
   function automatic int slots_of(input int lines);
     int count;
     count = 0;
@@ -148,13 +177,17 @@ module hbf_tb_engine;
   endtask
 
   // first sample bound over the elements within 1.5 elements of the centre,
-  // whatever their weight
+  // whatever their weight, with the centre clamped to the channels
   function automatic int first_bound(input line_setup_t setup);
     int best;
-    best = 0;
+    longint centre;
+    best   = 0;
+    centre = longint'(setup.ap_center0);
+    if (centre < 0) centre = 0;
+    if (centre > longint'(CHANNELS - 1) * 65536) centre = longint'(CHANNELS - 1) * 65536;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       longint offset;
-      offset = longint'(channel) * 65536 - longint'(setup.ap_center0);
+      offset = longint'(channel) * 65536 - centre;
       if (offset <= 3 * 32768 && offset >= -3 * 32768) begin
         int value;
         value = (lane_delay(setup, channel, 0) >>> 4) + 5;
@@ -219,10 +252,44 @@ module hbf_tb_engine;
     end
   endtask
 
+  // A line whose aperture centre lies 63.5 elements beyond element 0. From
+  // depth 65 on, where the half-width reaches its limit of 64 elements, its
+  // only lane is element 0 on the aperture edge, where the window table
+  // holds zero.
+  task automatic plan_zero_edge(input int origin);
+    line_setup_t setup;
+    setup = '0;
+    setup.diff2 = DIFF2_W'(16 * 40);
+    setup.ap_center0 = -24'(127 * 32768);
+    setup.ap_half_step = 24'(16609443);
+    setup.entry_step = 8'd4;
+    setup.first_bound = DELAY_W'(first_bound(setup));
+    for (int k = 0; k < EVENTS; k++) begin
+      events[k].ctx = k % CONTEXTS;
+      events[k].lines = ENGINE + 1;
+      events[k].samples = EDGE_SAMPLES;
+      events[k].interp_set = 0;
+      events[k].skipped = 1'b0;
+      events[k].base = origin + k * EDGE_SPACING;
+      events[k].end_row = 0;
+      events[k].end_known = 1'b0;
+      events[k].slots = 1;
+      events[k].setup_slots = 1;
+      for (int s = 0; s < SLOTS; s++) begin
+        events[k].setup[s] = (s == 0) ? setup : '0;
+        events[k].end_depth[s] = NEVER;
+      end
+    end
+  endtask
+
   task automatic plan_events(input int origin);
     int tight;
     if (geometry) begin
       plan_geometry(origin);
+      return;
+    end
+    if (zero_edge) begin
+      plan_zero_edge(origin);
       return;
     end
     events[0].ctx = 0;
@@ -323,7 +390,7 @@ module hbf_tb_engine;
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > WATCHDOG) $fatal(1, "watchdog expired at row %0d", row);
-    if (rst_n && cycles % ROW_CYCLES == 0) row <= row + 1;
+    if (rst_n && cycles % row_cycles == 0) row <= row + 1;
   end
 
   assign ring_bus.committed_row = row_t'(row);
@@ -645,6 +712,42 @@ module hbf_tb_engine;
     end
   end
 
+  // In the zero-edge pass a frame that starts long after the frame before it
+  // finds that frame's delays and weights complete, so R_n = A_n = n - 1 and
+  // its bound is exactly the window end of the lanes inside the aperture at
+  // n - 1 plus 3 + entry_step.
+  int edge_checked;
+  int edge_zero_checked;
+  int edge_last_start;
+
+  always @(posedge clk) begin
+    if (zero_edge && rst_n && dut.u_seq.start) begin
+      int k;
+      int n;
+      int bound;
+      int previous_end;
+      k = event_of_ctx[eng_ctx];
+      n = int'(dut.u_seq.next_depth);
+      bound = int'(row_diff(dut.u_seq.target_3, row_t'(events[k].base)));
+      if (n > 0) begin
+        previous_end = inside_end(events[k].setup[0], n - 1);
+        if (sample_end(events[k].setup[0], n) > bound) begin
+          $fatal(1, "event %0d depth %0d: readiness bound %0d short of window end %0d", k, n,
+                 bound, sample_end(events[k].setup[0], n));
+        end
+        if (cycles - edge_last_start >= SETTLED_CYCLES && previous_end != -int'(NEVER)) begin
+          if (bound != previous_end + 3 + int'(events[k].setup[0].entry_step)) begin
+            $fatal(1, "event %0d depth %0d: readiness bound %0d, expected %0d", k, n, bound,
+                   previous_end + 3 + int'(events[k].setup[0].entry_step));
+          end
+          edge_checked++;
+          if (sample_end(events[k].setup[0], n - 1) == -int'(NEVER)) edge_zero_checked++;
+        end
+      end
+      edge_last_start = cycles;
+    end
+  end
+
   // first frame of a pass, for the credit loop
   int first_start;
   int first_product;
@@ -759,6 +862,11 @@ module hbf_tb_engine;
     row = 0;
     late_set1 = 1'b0;
     early_skip_setup = 1'b0;
+    zero_edge = 1'b0;
+    row_cycles = ROW_CYCLES;
+    edge_checked = 0;
+    edge_zero_checked = 0;
+    edge_last_start = 0;
     cycles = 0;
     frames = 0;
     tag_frames = 0;
@@ -862,6 +970,23 @@ module hbf_tb_engine;
     $display("convex pass: %0d readiness bounds checked, leading the window end by %0d at most",
              bounds_checked, bound_lead);
     if (bounds_checked < EVENTS * (GEOMETRY_SAMPLES - 1)) $fatal(1, "too few bounds checked");
+
+    // a fifth pass on a line whose only lanes have a zero window entry
+    reset_engine();
+    geometry   = 1'b0;
+    zero_edge  = 1'b1;
+    row_cycles = EDGE_ROW_CYCLES;
+    start_events(row + 40);
+    fork
+      deliver_setups();
+      free_contexts();
+    join
+    check_finished("the zero-edge pass");
+    $display("zero-edge pass: %0d settled bounds exact, %0d of them after a frame without weights",
+             edge_checked, edge_zero_checked);
+    if (edge_zero_checked < EVENTS * (EDGE_SAMPLES - EDGE_FIRST_INSIDE - 1) / 2) begin
+      $fatal(1, "too few bounds checked in the zero-edge pass");
+    end
 
     $display("TEST PASSED");
     $finish;
