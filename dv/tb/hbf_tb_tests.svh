@@ -918,6 +918,7 @@
       "axi_errors": test_axi_errors();
       "iq_full": test_iq_full();
       "geometry_sweep": test_geometry_sweep();
+      "zero_entry": test_zero_entry();
       default: begin
         run_seq_test(test_name, found);
         if (!found) $fatal(1, "unknown test %s", test_name);

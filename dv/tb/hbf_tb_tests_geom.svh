@@ -152,3 +152,35 @@
     settle();
     for (int t = 0; t < events; t++) expect_lines(t, 1);
   endtask
+
+  // Line 1 lies over element 95 of a 128-element probe. From depth 1,250 its
+  // aperture is clamped to the array, and at the reduced size its only lane
+  // is element 31 on the aperture edge, where the Hann table holds zero.
+  task automatic test_zero_entry();
+    watchdog_cycles = 4_000_000;
+    hbf_tb_sw_probe(3, int'(PROBE_LINEAR), 128, 0.5, 0.0);
+    prepare();
+    hbf_tb_sw_tables(4);
+    u_axil.max_gap = 0;
+    apply_writes();
+    u_axil.max_gap = 3;
+    hbf_tb_sw_event_default();
+    set_field("probe", 3);
+    set_field("tx_mode", int'(TX_PLANE));
+    set_field("tx_angle", -8580);
+    set_field("lines", 2);
+    set_field("fs_khz", 30000);
+    set_field("samples", 16384);
+    set_field("line_pos0", 4096);
+    set_field("line_pos_step", 20224);
+    set_field("fnum", 16);
+    set_field("dir_cos", 0);
+    write_current(0);
+    start_sequence(1);
+    dly_check_enable = 1'b1;
+    fire();
+    fire();
+    settle();
+    expect_lines(0, 1);
+    expect_lines(1, 1);
+  endtask
