@@ -174,12 +174,10 @@ Known defects
        ``lag_shared_line``). ``span_moving`` at 39,727 kHz breaks both rules
        (lag 4,523 rows), and 38,414 kHz is the highest rate accepted. The
        exact schedule waits for that bound only where no lane lies inside
-       the aperture. The engine also holds to an older reference where every
-       lane inside the aperture has a zero window entry, which neither
-       follows. Counted that way, full random event 307 of the span check
-       would have an exact lag of 492 against the rule's 490. Found by
-       reasoning. The RTL does not yet apply the rule, so an event such as
-       ``span_moving`` is still accepted, and its lines carry the overrun
+       the aperture. The engine counts every lane inside the aperture,
+       whatever its window entry, while the exact schedule of the model
+       counts only lanes with a nonzero entry. The RTL does not yet apply the
+       rule, so an event such as ``span_moving`` is still accepted, and its lines carry the overrun
        flag from depth 14,541 on, where the store blocks the windows
    * - delay-span rule between checkpoints
      - the register manual now specifies the rule as a bound over every depth,
@@ -245,14 +243,14 @@ Known defects
        the engines are due for event ``k + 1`` less than 716 cycles (full
        size, no re-seeds) after the last engine has left event ``k - 1``,
        lanes can idle more than 64 cycles at the change to ``k + 1``
-   * - readiness lead over lanes cut by directivity
-     - the readiness bound counts the lanes inside the aperture that the
-       directivity cutoff removes, so it can lead the largest weighted window
-       end by their delay spread (38 rows in the convex pass of
-       ``unit-engine``, more where a wide aperture of a steered line is
-       mostly cut). The reduced-size ring budget of the store page allows the
-       bound a lead of 5 rows, so there an event whose weighted windows fit
-       the ring can be flagged overrun. The present delay-span rule of the
+   * - readiness lead over lanes without weight
+     - the readiness bound counts every lane inside the aperture, including
+       those that the directivity cutoff removes and those with a zero window
+       entry, so it can lead the largest weighted window end by their delay
+       spread (43 rows in the convex pass of ``unit-engine``, more where a
+       wide aperture of a steered line is mostly cut). The reduced-size ring
+       budget of the store page allows the bound a lead of 5 rows, so there
+       an event whose weighted windows fit the ring can be flagged overrun. The present delay-span rule of the
        RTL counts every channel inside the aperture and so covers the
        spread. The engine-lag rule of the register manual counts both the
        spread and the bound of a line without counted lanes, but still
@@ -322,7 +320,7 @@ except those below passes there at seed 1 (``make top-NAME SIZE=reduced``):
 ``compound_inflight``, ``rate_change``, ``table_swap``, ``random_1`` to
 ``random_5``, ``resets``, ``fnum4``, ``afe_reset``, ``engine_lag``,
 ``mixed64``, ``fnum05_plane``, ``entry_step``, ``dropout_40``,
-``span_limit``, ``skip`` and ``probe_change``. Every one of them except ``span_limit``, which checks only
+``span_limit``, ``skip``, ``probe_change`` and ``zero_entry``. Every one of them except ``span_limit``, which checks only
 the configuration checker, compares the DRAM image on the point grid with
 noise and finds it bit-exact with the model. ``entry_step`` and ``mixed64``,
 which CI runs at full size, were run at the reduced size on this tree's

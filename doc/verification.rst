@@ -289,6 +289,14 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
        spacing; fails unless a trigger is skipped while the engines are
        outpaced, if any of the last four is skipped, or unless
        ``STATUS.SKIPPED`` and ``irq`` are set and clear again
+   * - ``zero_entry``
+     - two triggers of a reduced-size event of two lines at 30 MS/s and
+       16,384 samples on a linear probe of 128 elements of 0.5 mm under a
+       plane wave at -30 degrees (``tx_angle`` -8,580), with ``fnum`` 16,
+       ``dir_cos`` 0 and the Hann window. Line 1 lies over element 95, and
+       from depth 1,250 its only lane inside the aperture is element 31 on
+       the aperture edge, with window entry 0. Triggers keep the spacing of
+       the other tests, and the image must be bit-exact with no line flagged
 
 Event-switch idle cycles
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -686,9 +686,9 @@ Every test is self-checking and runs with a fixed seed (``+seed=N``).
        the gaps and past the two sets and other tables' words ignored, and a
        reset in mid-run
    * - ``make unit-apod``
-     - every weight against the reference aperture, reciprocal and window
-       index, over random centres, steps, depths, element counts (0 to 255)
-       and window tables
+     - every weight and every lane's ``inside`` against the reference
+       aperture, reciprocal and window index, over random centres, steps,
+       depths, element counts (0 to 255) and window tables with zero entries
    * - ``make unit-engine``
      - frame order, tags, flags and every lane product of five events
        (f-number 4 apertures with a data end just past their windows, a data
@@ -705,7 +705,13 @@ Every test is self-checking and runs with a fixed seed (``+seed=N``).
        pending. A fourth pass runs five events of the convex line of the
        readiness section on delays from the delay reference and checks the
        bound of every frame against the largest window end of its weighted
-       lanes
+       lanes. A fifth pass runs a line whose aperture centre lies 63.5
+       elements beyond element 0, so that from depth 65 its only lane is
+       element 0 with a zero window entry, with rows arriving every 80
+       cycles. Every frame that starts at least 64 cycles after the one
+       before it finds ``R_n = A_n = n - 1`` and must have a bound of exactly
+       the largest ``I + 5`` over the lanes inside the aperture at ``n - 1``
+       plus ``3 + entry_step``
 
 The engine testbench replaces ``hbf_dly`` with a behavioural stand-in whose
 delays, with every phase and sub-phase, follow a simple rule known to the
