@@ -16,18 +16,6 @@ static int lane_elements(const struct hbf_fixed_event *fixed)
   return fixed->elements_capped < fixed->channels ? fixed->elements_capped : fixed->channels;
 }
 
-/* one line at one checkpoint */
-struct station {
-  int64_t px;
-  int64_t pz;
-  int64_t transmit;
-  int64_t source;
-  int64_t aperture_low;
-  int64_t aperture_high;
-  int64_t direction_low;
-  int64_t direction_high;
-};
-
 static int64_t lane_squared(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, int64_t n, int e)
 {
   struct hbf_track track;
@@ -62,7 +50,7 @@ static int element_after(const struct hbf_fixed_event *fixed, const struct hbf_f
 /* elements that pass the lanes' directivity test, by bisection from the
  * element of least tracked squared distance */
 static void direction_range(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, int64_t n,
-                            int64_t *first, int64_t *last)
+                            int64_t *nearest, int64_t *first, int64_t *last)
 {
   int elements = lane_elements(fixed);
   int low = 0;
@@ -70,6 +58,7 @@ static void direction_range(const struct hbf_fixed_event *fixed, const struct hb
   int pivot = -1;
   int candidate;
 
+  *nearest = 0;
   *first = 0;
   *last = -1;
   if (elements <= 0)
@@ -82,6 +71,7 @@ static void direction_range(const struct hbf_fixed_event *fixed, const struct hb
     else
       high = middle;
   }
+  *nearest = low;
 
   /* the least squared distance can sit one element off after rounding */
   for (candidate = low; candidate <= low + 1 && pivot < 0; candidate++)
@@ -131,13 +121,13 @@ static void direction_range(const struct hbf_fixed_event *fixed, const struct hb
   *first = high;
 }
 
-static int on_array(const struct hbf_fixed_event *fixed, const struct station *station)
+static int on_array(const struct hbf_fixed_event *fixed, const struct hbf_check_station *station)
 {
   return station->aperture_high >= 0 && station->aperture_low <= lane_elements(fixed) - 1;
 }
 
 static void station_at(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, int64_t n,
-                       struct station *station)
+                       struct hbf_check_station *station)
 {
   int64_t elements = fixed->elements_capped;
   int64_t centre = line->ap_center0 * 256 + n * line->ap_center_step;
@@ -164,7 +154,7 @@ static void station_at(const struct hbf_fixed_event *fixed, const struct hbf_fix
   station->aperture_low = -((half - centre) >> 24);
   station->aperture_high = (centre + half) >> 24;
 
-  direction_range(fixed, line, n, &station->direction_low, &station->direction_high);
+  direction_range(fixed, line, n, &station->nearest, &station->direction_low, &station->direction_high);
 }
 
 static __int128 cross(int64_t ax, int64_t az, int64_t bx, int64_t bz)
@@ -210,8 +200,9 @@ static void receive_extremes(const struct hbf_fixed_event *fixed, int64_t px, in
 
 /* least distance from (x, z) to the sample points between two checkpoints,
  * 0 when the nearest point lies strictly inside */
-static int64_t segment_distance(const struct hbf_fixed_line *line, const struct station *first, const struct station *last,
-                                int64_t x, int64_t z, int64_t first_distance, int64_t last_distance)
+static int64_t segment_distance(const struct hbf_fixed_line *line, const struct hbf_check_station *first,
+                                const struct hbf_check_station *last, int64_t x, int64_t z, int64_t first_distance,
+                                int64_t last_distance)
 {
   __int128 along_first = (__int128)(first->px - x) * line->dx + (__int128)(first->pz - z) * line->dz;
   __int128 along_last = (__int128)(last->px - x) * line->dx + (__int128)(last->pz - z) * line->dz;
@@ -400,7 +391,7 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
   int64_t samples = event->samples > 0 ? event->samples : 1;
   int lines = event->lines < HBF_MAX_LINES ? (int)event->lines : HBF_MAX_LINES;
   int64_t *points = malloc((size_t)(samples / 256 + 64 + HBF_MAX_LINES * 2) * sizeof(*points));
-  struct station *stations;
+  struct hbf_check_station *stations;
   int64_t reference[HBF_MAX_LINES];
   int64_t reference_depth[HBF_MAX_LINES];
   int64_t per_engine = (event->lines + hbf.engines - 1) / hbf.engines;
@@ -449,7 +440,7 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
     memset(at, 0, sizeof(at));
     for (l = 0; l < lines; l++) {
       const struct hbf_fixed_line *line = &fixed->line[l];
-      const struct station *ends[2] = {&stations[k * lines + l], &stations[last * lines + l]};
+      const struct hbf_check_station *ends[2] = {&stations[k * lines + l], &stations[last * lines + l]};
       int64_t counted_low;
       int64_t counted_high;
       int64_t direction_low;
@@ -505,7 +496,7 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
       }
 
       for (side = 0; side < 2; side++) {
-        const struct station *s = ends[side];
+        const struct hbf_check_station *s = ends[side];
         int64_t largest;
         int64_t least;
         int64_t counted;
@@ -567,11 +558,22 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
   free(fixed);
 }
 
+void hbf_check_station(const hbf_event_t *event, int line, int64_t n, struct hbf_check_station *out)
+{
+  struct hbf_fixed_event *fixed = calloc(1, sizeof(*fixed));
+
+  if (!fixed)
+    abort();
+  hbf_fixed_setup(fixed, event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
+  station_at(fixed, &fixed->line[line], n, out);
+  free(fixed);
+}
+
 /* elements that the rule takes as inside the cutoff over [n0, n1] */
 void hbf_check_cone(const hbf_event_t *event, int line, int64_t n0, int64_t n1, int64_t *low, int64_t *high)
 {
   struct hbf_fixed_event *fixed = calloc(1, sizeof(*fixed));
-  struct station ends[2];
+  struct hbf_check_station ends[2];
 
   if (!fixed)
     abort();

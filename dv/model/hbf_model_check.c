@@ -1822,6 +1822,66 @@ static void check_cone(const char *what, const hbf_event_t *event, int64_t n0, i
   free(fixed);
 }
 
+/* the stations of one line against the lanes' own aperture and directivity
+ * tests at every depth from n0 to n1 */
+static void check_stations(const char *what, const hbf_event_t *event, int line, int64_t n0, int64_t n1)
+{
+  struct hbf_fixed_event *fixed = calloc(1, sizeof(*fixed));
+  struct hbf_check_station station;
+  struct hbf_aperture aperture;
+  int64_t wrong = 0;
+  int64_t empty = 0;
+  int64_t n;
+  int elements;
+  int e;
+
+  if (!fixed)
+    abort();
+  hbf_fixed_setup(fixed, event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
+  elements = fixed->elements_capped < fixed->channels ? fixed->elements_capped : fixed->channels;
+  for (n = n0; n <= n1; n++) {
+    int first = -1;
+    int last = -2;
+    int runs = 0;
+    int bad = 0;
+
+    hbf_check_station(event, line, n, &station);
+    hbf_aperture_at(fixed, &fixed->line[line], n, &aperture);
+    for (e = 0; e < elements; e++) {
+      struct hbf_track track;
+
+      if (hbf_aperture_inside(&aperture, e) != (station.aperture_low <= e && e <= station.aperture_high))
+        bad = 1;
+      hbf_track_at(&fixed->line[line], n, fixed->ex[e], fixed->ez[e], fixed->nx[e], fixed->nz[e], &track);
+      if (!hbf_direction_ok(fixed, &track))
+        continue;
+      if (last != e - 1)
+        runs++;
+      if (first < 0)
+        first = e;
+      last = e;
+    }
+
+    /* one run of passing elements, or an empty range placed on the array */
+    if (first < 0) {
+      empty++;
+      bad |= station.direction_high != station.direction_low - 1 || station.direction_low < 0 ||
+             station.direction_low > elements;
+    } else {
+      bad |= runs != 1 || station.direction_low != first || station.direction_high != last;
+    }
+    if (bad && wrong < 5)
+      printf("%s: depth %lld, station %lld to %lld, aperture %lld to %lld, lanes pass %d to %d in %d runs\n", what,
+             (long long)n, (long long)station.direction_low, (long long)station.direction_high,
+             (long long)station.aperture_low, (long long)station.aperture_high, first, last, runs);
+    wrong += bad;
+  }
+  printf("%s: stations of depths %lld to %lld, %lld with an empty range, %lld wrong\n", what, (long long)n0,
+         (long long)n1, (long long)empty, (long long)wrong);
+  expect(wrong == 0, what, (double)wrong, 0);
+  free(fixed);
+}
+
 /* the failing cases of the review of the span and lag rules */
 static void check_review_cases(void)
 {
@@ -1872,11 +1932,13 @@ static void check_review_cases(void)
   print_rules("cone_across_linear", &rule, &exact);
   expect(exact.span > 2048, "cone_across_linear above 2,048 rows", (double)exact.span, 2048);
   expect_refused("cone_across_linear", &rule, HBF_REASON_SPAN);
+  check_stations("cone_across_linear stations", &event, 0, 4096, 4352);
 
   event = review_event(1, 1, 2048, 16, 28378);
   event.line_pos0 = 27606;
   event.steer0 = 20673;
   check_cone("cone_across_convex", &event, 16, 36);
+  check_stations("cone_across_convex stations", &event, 0, 0, 256);
 
   /* near distance on a table whose x falls with the index */
   load_falling_probe(3, 128, 600e-6);

@@ -410,7 +410,22 @@ struct hbf_check_result {
   unsigned reason;
 };
 
+/* one line at one checkpoint, in 2^-10 u and elements; an empty directivity
+ * range is [y, y - 1] */
+struct hbf_check_station {
+  int64_t px;
+  int64_t pz;
+  int64_t transmit;
+  int64_t source;
+  int64_t aperture_low;
+  int64_t aperture_high;
+  int64_t nearest;
+  int64_t direction_low;
+  int64_t direction_high;
+};
+
 void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result);
+void hbf_check_station(const hbf_event_t *event, int line, int64_t n, struct hbf_check_station *out);
 void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result);
 void hbf_check_cone(const hbf_event_t *event, int line, int64_t n0, int64_t n1, int64_t *low, int64_t *high);
 double hbf_event_accuracy(struct hbf_trigger *trigger, int first_depth, int depth_count);
