@@ -303,6 +303,78 @@ static void hull(int64_t low0, int64_t high0, int64_t low1, int64_t high1, int64
   }
 }
 
+/* element sets, sags and end values of one line over one interval */
+static void line_interval(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line,
+                          const struct hbf_check_station *const *ends, const int64_t *depth,
+                          struct hbf_check_line_interval *out)
+{
+  int64_t h = depth[1] - depth[0];
+  int64_t direction_low;
+  int64_t direction_high;
+  int64_t rho;
+  int side;
+
+  memset(out, 0, sizeof(*out));
+
+  /* the unclamped aperture ends are affine between checkpoints */
+  hull(ends[0]->aperture_low, ends[0]->aperture_high, ends[1]->aperture_low, ends[1]->aperture_high,
+       &out->counted_low, &out->counted_high);
+  if (out->counted_low < 0)
+    out->counted_low = 0;
+  if (out->counted_high > lane_elements(fixed) - 1)
+    out->counted_high = lane_elements(fixed) - 1;
+  out->counted = out->counted_low <= out->counted_high;
+
+  /* an empty range at one end still bounds the cone by its place, and
+   * one element either side covers a cutoff that rounding moves */
+  direction_low = ends[0]->direction_low < ends[1]->direction_low ? ends[0]->direction_low : ends[1]->direction_low;
+  direction_high = ends[0]->direction_high > ends[1]->direction_high ? ends[0]->direction_high : ends[1]->direction_high;
+  if (direction_low <= direction_high) {
+    direction_low--;
+    direction_high++;
+  }
+  out->weighted_low = out->counted_low > direction_low ? out->counted_low : direction_low;
+  out->weighted_high = out->counted_high < direction_high ? out->counted_high : direction_high;
+  out->weighted = out->counted && out->weighted_low <= out->weighted_high;
+  if (!out->counted)
+    return;
+
+  /* receive distances are convex in depth */
+  if (fixed->kind == HBF_KIND_CONVEX) {
+    int64_t first = hbf_hypot_wide(ends[0]->px, ends[0]->pz - fixed->cz) + fixed->cz;
+    int64_t second = hbf_hypot_wide(ends[1]->px, ends[1]->pz - fixed->cz) + fixed->cz;
+
+    rho = segment_distance(line, ends[0], ends[1], 0, fixed->cz, first, second);
+  } else {
+    rho = (ends[0]->pz < ends[1]->pz ? ends[0]->pz : ends[1]->pz) - fixed->ez[0];
+  }
+  out->sag_receive = chord_sag(line, h, rho);
+
+  /* transmit: convex after the focus and diverging, concave before */
+  if (fixed->tx_mode != HBF_TX_PLANE) {
+    rho = segment_distance(line, ends[0], ends[1], fixed->sx, fixed->sz, ends[0]->source, ends[1]->source);
+    if (fixed->tx_mode == HBF_TX_FOCUSED && depth[1] < line->focal_sample)
+      out->sag_transmit = chord_sag(line, h, rho);
+    else
+      out->sag_source = chord_sag(line, h, rho);
+  }
+
+  for (side = 0; side < 2; side++) {
+    const struct hbf_check_station *s = ends[side];
+    int64_t largest;
+    int64_t least;
+    int64_t counted;
+
+    receive_extremes(fixed, s->px, s->pz, out->counted_low, out->counted_high, &counted, &least);
+    out->counted_delay_high[side] = s->transmit + counted + GUARD + out->sag_transmit;
+    if (out->weighted) {
+      receive_extremes(fixed, s->px, s->pz, out->weighted_low, out->weighted_high, &largest, &least);
+      out->weighted_delay_high[side] = s->transmit + largest + GUARD + out->sag_transmit;
+      out->weighted_delay_low[side] = s->transmit + least - GUARD - out->sag_receive - out->sag_source;
+    }
+  }
+}
+
 /* end-of-interval values, 2^-10 u before the delay offset */
 struct extremes {
   int weighted;
@@ -441,77 +513,19 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
     for (l = 0; l < lines; l++) {
       const struct hbf_fixed_line *line = &fixed->line[l];
       const struct hbf_check_station *ends[2] = {&stations[k * lines + l], &stations[last * lines + l]};
-      int64_t counted_low;
-      int64_t counted_high;
-      int64_t direction_low;
-      int64_t direction_high;
-      int64_t weighted_low;
-      int64_t weighted_high;
-      int64_t rho;
-      int64_t sag_high = 0;
-      int64_t sag_low;
+      struct hbf_check_line_interval values;
       int64_t latest = 0;
 
-      /* the unclamped aperture ends are affine between checkpoints */
-      hull(ends[0]->aperture_low, ends[0]->aperture_high, ends[1]->aperture_low, ends[1]->aperture_high, &counted_low,
-           &counted_high);
-      if (counted_low < 0)
-        counted_low = 0;
-      if (counted_high > lane_elements(fixed) - 1)
-        counted_high = lane_elements(fixed) - 1;
-      if (counted_low > counted_high) {
+      line_interval(fixed, line, ends, depth, &values);
+      if (!values.counted) {
         idle_keep(fixed, line, at, depth, reference[l], reference_depth[l]);
         continue;
       }
-
-      /* an empty range at one end still bounds the cone by its place, and
-       * one element either side covers a cutoff that rounding moves */
-      direction_low = ends[0]->direction_low < ends[1]->direction_low ? ends[0]->direction_low : ends[1]->direction_low;
-      direction_high = ends[0]->direction_high > ends[1]->direction_high ? ends[0]->direction_high : ends[1]->direction_high;
-      if (direction_low <= direction_high) {
-        direction_low--;
-        direction_high++;
-      }
-      weighted_low = counted_low > direction_low ? counted_low : direction_low;
-      weighted_high = counted_high < direction_high ? counted_high : direction_high;
-
-      /* receive distances are convex in depth */
-      if (fixed->kind == HBF_KIND_CONVEX) {
-        int64_t first = hbf_hypot_wide(ends[0]->px, ends[0]->pz - fixed->cz) + fixed->cz;
-        int64_t second = hbf_hypot_wide(ends[1]->px, ends[1]->pz - fixed->cz) + fixed->cz;
-
-        rho = segment_distance(line, ends[0], ends[1], 0, fixed->cz, first, second);
-      } else {
-        rho = (ends[0]->pz < ends[1]->pz ? ends[0]->pz : ends[1]->pz) - fixed->ez[0];
-      }
-      sag_low = chord_sag(line, h, rho);
-
-      /* transmit: convex after the focus and diverging, concave before */
-      if (fixed->tx_mode != HBF_TX_PLANE) {
-        rho = segment_distance(line, ends[0], ends[1], fixed->sx, fixed->sz, ends[0]->source, ends[1]->source);
-        if (fixed->tx_mode == HBF_TX_FOCUSED && depth[1] < line->focal_sample)
-          sag_high = chord_sag(line, h, rho);
-        else
-          sag_low += chord_sag(line, h, rho);
-      }
-
       for (side = 0; side < 2; side++) {
-        const struct hbf_check_station *s = ends[side];
-        int64_t largest;
-        int64_t least;
-        int64_t counted;
-        int64_t high = 0;
-        int64_t low = 0;
-
-        receive_extremes(fixed, s->px, s->pz, counted_low, counted_high, &counted, &least);
-        if (weighted_low <= weighted_high) {
-          receive_extremes(fixed, s->px, s->pz, weighted_low, weighted_high, &largest, &least);
-          high = s->transmit + largest + GUARD + sag_high;
-          low = s->transmit + least - GUARD - sag_low;
-        }
-        extremes_keep(&at[side], weighted_low <= weighted_high, high, low, s->transmit + counted + GUARD + sag_high);
-        if (side == 0 || s->transmit + counted + GUARD + sag_high - depth[side] * ROW > latest)
-          latest = s->transmit + counted + GUARD + sag_high - depth[side] * ROW;
+        extremes_keep(&at[side], values.weighted, values.weighted_delay_high[side], values.weighted_delay_low[side],
+                      values.counted_delay_high[side]);
+        if (side == 0 || values.counted_delay_high[side] - depth[side] * ROW > latest)
+          latest = values.counted_delay_high[side] - depth[side] * ROW;
       }
 
       /* the aperture reaches or leaves the array inside the interval, so the
@@ -566,6 +580,60 @@ void hbf_check_station(const hbf_event_t *event, int line, int64_t n, struct hbf
     abort();
   hbf_fixed_setup(fixed, event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
   station_at(fixed, &fixed->line[line], n, out);
+  free(fixed);
+}
+
+int hbf_check_points(const hbf_event_t *event, int64_t *points)
+{
+  struct hbf_fixed_event *fixed = calloc(1, sizeof(*fixed));
+  int64_t samples = event->samples > 0 ? event->samples : 1;
+  int count;
+
+  if (!fixed || samples > 16384)
+    abort();
+  hbf_fixed_setup(fixed, event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
+  count = checkpoints(fixed, samples, points);
+  free(fixed);
+  return count;
+}
+
+void hbf_check_interval(const hbf_event_t *event, int64_t n0, int64_t n1, struct hbf_check_interval *out)
+{
+  struct hbf_fixed_event *fixed = calloc(1, sizeof(*fixed));
+  int lines = event->lines < HBF_MAX_LINES ? (int)event->lines : HBF_MAX_LINES;
+  int64_t depth[2] = {n0, n1};
+  int64_t high[2];
+  int64_t low[2];
+  int side;
+  int l;
+
+  if (!fixed)
+    abort();
+  memset(out, 0, sizeof(*out));
+  hbf_fixed_setup(fixed, event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
+  out->span[0] = -1;
+  out->span[1] = -1;
+  for (l = 0; l < lines; l++) {
+    struct hbf_check_station stations[2];
+    const struct hbf_check_station *ends[2] = {&stations[0], &stations[1]};
+    struct hbf_check_line_interval *values = &out->line[l];
+
+    station_at(fixed, &fixed->line[l], n0, &stations[0]);
+    station_at(fixed, &fixed->line[l], n1, &stations[1]);
+    line_interval(fixed, &fixed->line[l], ends, depth, values);
+    if (!values->weighted)
+      continue;
+    for (side = 0; side < 2; side++) {
+      if (out->span[side] < 0 || values->weighted_delay_high[side] > high[side])
+        high[side] = values->weighted_delay_high[side];
+      if (out->span[side] < 0 || values->weighted_delay_low[side] < low[side])
+        low[side] = values->weighted_delay_low[side];
+      out->span[side] = 0;
+    }
+  }
+  for (side = 0; side < 2; side++)
+    if (out->span[side] == 0)
+      out->span[side] = ((high[side] - low[side]) >> 14) + 9;
   free(fixed);
 }
 

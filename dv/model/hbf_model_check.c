@@ -1435,6 +1435,7 @@ static void check_deep_echo(void)
 }
 
 struct rule_tally {
+  int intervals;
   int events;
   int64_t span_excess;
   int64_t lag_excess;
@@ -1456,6 +1457,28 @@ static int compare_excess(const void *a, const void *b)
   return (x > y) - (x < y);
 }
 
+/* the span of the rule again from its checkpoints and intervals */
+static void check_intervals(const hbf_event_t *event, const char *what, const struct hbf_check_result *rule)
+{
+  static struct hbf_check_interval interval;
+  int64_t points[HBF_CHECK_MAX_POINTS];
+  int64_t span = -1;
+  char label[160];
+  int count = hbf_check_points(event, points);
+  int k;
+
+  for (k = 0; k < (count > 1 ? count - 1 : 1); k++) {
+    int side;
+
+    hbf_check_interval(event, points[k], points[count > 1 ? k + 1 : k], &interval);
+    for (side = 0; side < 2; side++)
+      if (interval.span[side] > span)
+        span = interval.span[side];
+  }
+  snprintf(label, sizeof(label), "%s, span over the intervals", what);
+  expect(span == rule->span && count == rule->checkpoints, label, (double)span, (double)rule->span);
+}
+
 /* the checker rules against every lane at every depth */
 static void check_rules(const hbf_event_t *event, const char *what, struct rule_tally *tally,
                         struct hbf_check_result *rule, struct hbf_check_result *exact)
@@ -1464,6 +1487,8 @@ static void check_rules(const hbf_event_t *event, const char *what, struct rule_
 
   hbf_check_event(event, rule);
   hbf_check_exact(event, exact);
+  if (tally->intervals)
+    check_intervals(event, what, rule);
   printf("%s: span rule %lld exact %lld, lag rule %lld exact %lld, reason %u\n", what, (long long)rule->span,
          (long long)exact->span, (long long)rule->lag, (long long)exact->lag, rule->reason);
   snprintf(label, sizeof(label), "%s, span", what);
@@ -1521,6 +1546,7 @@ static void check_span_sweep(void)
   int variant;
 
   memset(&tally, 0, sizeof(tally));
+  tally.intervals = 1;
   setup_block(16);
   load_probe(3, HBF_KIND_PHASED, 63, 200e-6, 0.0);
   for (variant = 0; variant < 16; variant++) {
@@ -1622,6 +1648,7 @@ static void check_span_random(int reduced, int count)
     event.delay_offset = random_between(0, 3) == 0 ? random_between(-64, 256) : 0;
     snprintf(what, sizeof(what), "%s random %d, probe %d mode %d, %d lines, %d kHz, %d samples", reduced ? "reduced" : "full",
              i, probe, (int)event.tx_mode, lines, (int)event.fs_khz, (int)event.samples);
+    tally.intervals = i % 8 == 0;
     check_rules(&event, what, &tally, &rule, &exact);
   }
   tally_report(reduced ? "random events, reduced size" : "random events, full size", &tally);
@@ -1665,6 +1692,7 @@ static void check_span_cases(void)
   int high = 39727;
 
   memset(&tally, 0, sizeof(tally));
+  tally.intervals = 1;
   setup_block(16);
 
   event = base_event();
@@ -1891,6 +1919,7 @@ static void check_review_cases(void)
   hbf_event_t event;
 
   memset(&tally, 0, sizeof(tally));
+  tally.intervals = 1;
   setup_block(16);
 
   /* lines that reach the array from beside it */

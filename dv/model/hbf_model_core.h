@@ -424,8 +424,37 @@ struct hbf_check_station {
   int64_t direction_high;
 };
 
+/* one line over one interval: the counted set [A0, A1], the weighted set
+ * [W0, W1], the sags, and H_w, L_w and H_a at both ends in 2^-10 u before the
+ * delay offset, valid only where the line has the set */
+struct hbf_check_line_interval {
+  int counted;
+  int weighted;
+  int64_t counted_low;
+  int64_t counted_high;
+  int64_t weighted_low;
+  int64_t weighted_high;
+  int64_t sag_transmit;
+  int64_t sag_receive;
+  int64_t sag_source;
+  int64_t weighted_delay_high[2];
+  int64_t weighted_delay_low[2];
+  int64_t counted_delay_high[2];
+};
+
+/* checkpoints of an entry of at most 16,384 samples */
+#define HBF_CHECK_MAX_POINTS 165
+
+/* span(n) at both ends, -1 at an end without a weighted line */
+struct hbf_check_interval {
+  int64_t span[2];
+  struct hbf_check_line_interval line[HBF_MAX_LINES];
+};
+
 void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result);
 void hbf_check_station(const hbf_event_t *event, int line, int64_t n, struct hbf_check_station *out);
+int hbf_check_points(const hbf_event_t *event, int64_t *points);
+void hbf_check_interval(const hbf_event_t *event, int64_t n0, int64_t n1, struct hbf_check_interval *out);
 void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result);
 void hbf_check_cone(const hbf_event_t *event, int line, int64_t n0, int64_t n1, int64_t *low, int64_t *high);
 double hbf_event_accuracy(struct hbf_trigger *trigger, int first_depth, int depth_count);
