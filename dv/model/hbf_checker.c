@@ -709,7 +709,6 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
       struct hbf_aperture aperture;
       int64_t transmit;
       int64_t line_high = INT64_MIN;
-      int inside = 0;
 
       if (n % 256 == 0) {
         hbf_seed(line, n, fixed->sx, fixed->sz, 0, 0, &source);
@@ -722,21 +721,20 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
       }
       transmit = hbf_transmit(fixed, line, n, &source);
       hbf_aperture_at(fixed, line, n, &aperture);
+      /* every lane inside the aperture counts toward readiness, and only
+       * weighted lanes read a window */
       for (e = 0; e < channels; e++) {
         int64_t row;
 
         if (!hbf_aperture_inside(&aperture, e))
           continue;
-        inside = 1;
         track[e].distance = hbf_distance_root(track[e].squared);
-        if (!hbf_aperture_weight(&aperture, hbf.window, e, 1))
-          continue;
         row = hbf_applied_delay(fixed, transmit, track[e].distance) >> HBF_FRAC_BITS;
         if (row > counted_high[n])
           counted_high[n] = row;
         if (row > line_high)
           line_high = row;
-        if (!hbf_direction_ok(fixed, &track[e]))
+        if (!hbf_aperture_weight(&aperture, hbf.window, e, 1) || !hbf_direction_ok(fixed, &track[e]))
           continue;
         if (row > weighted_high[n])
           weighted_high[n] = row;
@@ -747,7 +745,7 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
       if (line_high != INT64_MIN) {
         reference = line_high;
         reference_depth = n;
-      } else if (!inside) {
+      } else {
         int64_t idle = reference + n - reference_depth;
 
         if (reference_depth < line->focal_sample && line->focal_sample <= n)

@@ -1981,6 +1981,19 @@ static void check_review_cases(void)
   expect(exact.span > 2048, "span_falling_table above 2,048 rows", (double)exact.span, 2048);
   expect_refused("span_falling_table", &rule, HBF_REASON_SPAN);
 
+  /* lines whose lanes inside the aperture have zero window entries, with
+   * entry 255 cleared as well as entry 0 */
+  write_register(HBF_TBL_WINDOW(255), 0);
+  load_probe(3, HBF_KIND_LINEAR, 128, 1e-3, 0.0);
+  event = review_event(3, 2, 16384, 16, 0);
+  event.fs_khz = 20000;
+  event.tx_angle = 40 * 286;
+  event.line_pos0 = 64 * 256;
+  event.line_pos_step = -128 * 256;
+  check_rules(&event, "lag_zero_entries_full", &tally, &rule, &exact);
+  print_rules("lag_zero_entries_full", &rule, &exact);
+  write_register(HBF_TBL_WINDOW(255), (unsigned)lround(32768.0 * 0.5 * (1.0 + cos(HBF_PI * 127 / 128.0))));
+
   /* elements without lanes at the reduced size */
   hbf_model_init(2, 2, 64);
   load_tables(17);
@@ -1993,6 +2006,20 @@ static void check_review_cases(void)
   check_rules(&event, "span_reduced_lanes", &tally, &rule, &exact);
   print_rules("span_reduced_lanes", &rule, &exact);
   expect(rule.span <= exact.span + 128, "span_reduced_lanes within 128 rows", (double)rule.span, (double)exact.span);
+
+  /* line 1 keeps only element 31, whose window entry is 0, from depth 1,250 */
+  event = review_event(0, 2, 16384, 16, 0);
+  event.fs_khz = 30000;
+  event.tx_angle = -8580;
+  event.line_pos0 = 4096;
+  event.line_pos_step = 20224;
+  check_rules(&event, "lag_zero_entries", &tally, &rule, &exact);
+  print_rules("lag_zero_entries", &rule, &exact);
+
+  event.fs_khz = 40000;
+  event.tx_angle = -20 * 286;
+  check_rules(&event, "lag_zero_entries_40", &tally, &rule, &exact);
+  print_rules("lag_zero_entries_40", &rule, &exact);
   tally_report("review cases", &tally);
 }
 
