@@ -781,11 +781,16 @@ through the model's rule and exact span and through the stated timing.
        narrower than about half the angle between elements. A short search
        found no event in which it carries the exact span above the rule.
      - medium
-     - Open. On a convex probe the side of ``m`` is to be taken from the
-       angle about the center of curvature, for example the sign of ``X(m)
-       x P`` against that of ``X(m) x X(m + 1)``.
-     - ``make -C dv/model span`` (cone set check over the interval 784 to
-       900 of this case, to be added)
+     - Fixed in the specification and the C prototype. The RTL does not
+       apply it yet. On a convex probe ``y`` is ``m + 1`` when the signs of
+       ``X(m) x P`` and ``X(j) x X(j + 1)`` agree and are not zero, with
+       ``j`` as in the linear test, and the text gives the widths of the
+       products (Delay-span rule, Stations). Linear and phased probes are
+       unchanged. On the case the range at depth 900 is ``[12, 11]``, and
+       the cone set of the interval 784 to 900 is elements 10 to 12, which
+       holds element 11 at each of its 81 passes. With the chord test the
+       same checks fail. No figure of the random or sweep events changed.
+     - ``make -C dv/model span``: ``cone_place_convex``
 
 The coverage argument of the readiness bound, phased lines steered 45
 degrees at 16,384 samples in all three transmit modes, the flags of a line

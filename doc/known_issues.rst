@@ -153,7 +153,8 @@ Known defects
        that the directivity cutoff weights, found with the lanes' own
        fixed-point test (Delay-span rule, Stations), and the engine-lag rule
        counts the readiness lead of the lanes it removes. An empty
-       directivity range keeps its place on the array, so a cone that
+       directivity range keeps its place on the array, found on a convex
+       probe from the angle about the center of curvature, so a cone that
        crosses the array between two checkpoints is counted. ``make -C
        dv/model span`` shows in C that two phased lines steered past the
        cutoff, which the present rule refuses at 2,233 rows, are accepted at

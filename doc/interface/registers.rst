@@ -808,17 +808,33 @@ where ``y`` is the number of elements on the low-index side of the cone:
 
 .. code-block:: text
 
-   y = m + 1   if (Px - Ex(m)) * (Ex(j + 1) - Ex(j)) + (Pz - Ez(m)) * (Ez(j + 1) - Ez(j)) > 0
+   y = m + 1   if t > 0
    y = m       otherwise
+   t = (Px - Ex(m)) * (Ex(j + 1) - Ex(j)) + (Pz - Ez(m)) * (Ez(j + 1) - Ez(j))    linear, phased
+   t = sgn(X(m) x P) * sgn(X(j) x X(j + 1))                                         convex
 
 with ``j = m`` below ``M - 1`` and ``j = M - 2`` at the last element, and
-``y = 0`` when ``M = 1``. The test asks whether the sample point lies beside
-``m`` towards higher indices, whichever way the table runs.
+``y = 0`` when ``M = 1``. On a convex probe ``X(i) = (Ex(i), Ez(i) - Cz)`` is
+the element seen from the center of curvature, ``P = (Px, Pz - Cz)`` is the
+sample point seen from there, and ``u x v = ux * vz - uz * vx``. The test asks
+whether the sample point lies beside ``m`` towards higher indices, whichever
+way the table runs. On a convex probe it compares angles about the center of
+curvature, because the chord from ``m`` to ``m + 1`` gives the wrong side once
+the sample point lies well outside the circle.
+
+Every cross product of the rule is exact. Because ``u x u = 0``, ``X(i) x
+P`` equals ``X(i) x (P - X(i))`` and ``X(i) x X(k)`` equals ``X(i) x (X(k) -
+X(i))``. Within the limits of the delay computation ``Ex(i)`` fits in 32
+bits signed and ``Ez(i) - Cz`` in 33 bits, the components of ``P - X(i)`` in
+30 bits, because every receive distance is below 2^29 in 2^-10 u, and those
+of ``X(k) - X(i)`` in 31 bits. A cross product with ``P`` therefore fits in
+63 bits signed, and one of two elements in 64 bits.
 
 The lanes test every element with this fixed-point arithmetic, so at a
 checkpoint the elements that lie in ``[a, b]``, in ``[p, s]`` and on the array
 are exactly the lanes that the directivity cutoff and the aperture pass. A
-lane whose window entry is zero is counted all the same.
+lane whose window entry is zero reads no window, but the rule takes it as
+weighted all the same.
 
 Span over an interval
 ^^^^^^^^^^^^^^^^^^^^^
@@ -863,8 +879,7 @@ rising order.
 
 On a convex probe the point lies between the arc's ends when ``X(i0) x P``
 and ``P x X(i1)`` are both at least zero, or both at most zero, with the same
-sign as ``X(i0) x X(i1)``, where ``X(i) = (Ex(i), Ez(i) - Cz)``, ``P = (Px, Pz
-- Cz)`` and ``u x v = ux * vz - uz * vx``.
+sign as ``X(i0) x X(i1)``, with ``X(i)`` and ``P`` as in `Stations`_.
 
 The values of the line at that end are
 
@@ -946,9 +961,14 @@ ends agree, and it can only pass the elements between the two places when
 they differ. On a convex probe the ends
 of the passing arc are not affine, and the rule relies on their moving in one
 direction between checkpoints, which the comparison in C (`Margin`_)
-supports but does not prove. Elements inside the cutoff somewhere in the
-interval then lie in ``[G0, G1]``, up to the rounding that the extra element
-covers, and every weighted lane of the interval lies in ``[W0, W1]``.
+supports but does not prove. The place of an empty range follows the angle
+of the sample point about the center of curvature, which moves in one
+direction along the line, and the rule relies on an empty cone staying
+between the same two elements when the places at both ends agree, which the
+comparison and the cone cases of `Margin`_ support but do not prove.
+Elements inside the cutoff somewhere in the interval then lie in ``[G0,
+G1]``, up to the rounding that the extra element covers, and every weighted
+lane of the interval lies in ``[W0, W1]``.
 
 For every lane of a fixed set, its delay ``T + r(i)`` is a sum of the terms
 above, so at every depth of the interval it lies below the chord of the

@@ -32,18 +32,39 @@ static int lane_direction_ok(const struct hbf_fixed_event *fixed, const struct h
   return hbf_direction_ok(fixed, &track);
 }
 
-/* the sample point lies on the side of element m towards higher indices */
+static __int128 cross(int64_t ax, int64_t az, int64_t bx, int64_t bz)
+{
+  return (__int128)ax * bz - (__int128)az * bx;
+}
+
+static int sign(__int128 x)
+{
+  return (x > 0) - (x < 0);
+}
+
+/* the sample point lies on the side of element m towards higher indices,
+ * about the centre of curvature on a convex probe because the chord gives
+ * the wrong side once the point lies well outside the circle */
 static int element_after(const struct hbf_fixed_event *fixed, const struct hbf_fixed_line *line, int64_t n, int m,
                          int elements)
 {
   int next = m + 1 < elements ? m + 1 : m;
   int previous = m + 1 < elements ? m : m - 1;
+  int64_t px = hbf_point_x(line, n);
+  int64_t pz = hbf_point_z(line, n);
   __int128 along;
 
   if (previous < 0 || next == previous)
     return 0;
-  along = (__int128)(hbf_point_x(line, n) - fixed->ex[m]) * (fixed->ex[next] - fixed->ex[previous]) +
-          (__int128)(hbf_point_z(line, n) - fixed->ez[m]) * (fixed->ez[next] - fixed->ez[previous]);
+  if (fixed->kind == HBF_KIND_CONVEX) {
+    int side = sign(cross(fixed->ex[m], fixed->ez[m] - fixed->cz, px, pz - fixed->cz));
+    int order =
+        sign(cross(fixed->ex[previous], fixed->ez[previous] - fixed->cz, fixed->ex[next], fixed->ez[next] - fixed->cz));
+
+    return side * order > 0;
+  }
+  along = (__int128)(px - fixed->ex[m]) * (fixed->ex[next] - fixed->ex[previous]) +
+          (__int128)(pz - fixed->ez[m]) * (fixed->ez[next] - fixed->ez[previous]);
   return along > 0;
 }
 
@@ -155,11 +176,6 @@ static void station_at(const struct hbf_fixed_event *fixed, const struct hbf_fix
   station->aperture_high = (centre + half) >> 24;
 
   direction_range(fixed, line, n, &station->nearest, &station->direction_low, &station->direction_high);
-}
-
-static __int128 cross(int64_t ax, int64_t az, int64_t bx, int64_t bz)
-{
-  return (__int128)ax * bz - (__int128)az * bx;
 }
 
 /* the ray from the circle's centre through the sample point meets the arc

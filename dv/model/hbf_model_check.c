@@ -1916,7 +1916,10 @@ static void check_review_cases(void)
   struct rule_tally tally;
   struct hbf_check_result rule;
   struct hbf_check_result exact;
+  struct hbf_check_station station;
   hbf_event_t event;
+  int64_t low;
+  int64_t high;
 
   memset(&tally, 0, sizeof(tally));
   tally.intervals = 1;
@@ -1968,6 +1971,24 @@ static void check_review_cases(void)
   event.steer0 = 20673;
   check_cone("cone_across_convex", &event, 16, 36);
   check_stations("cone_across_convex stations", &event, 0, 0, 256);
+
+  /* a convex cone that has passed element 11 and not yet reached 12, with
+   * the sample point well outside the circle */
+  load_probe(3, HBF_KIND_CONVEX, 38, 500e-6, 13e-3);
+  event = review_event(3, 1, 4096, 116, 32764);
+  event.line_pos0 = 300;
+  event.steer0 = 11058;
+  check_cone("cone_place_convex", &event, 784, 900);
+  hbf_check_cone(&event, 0, 784, 900, &low, &high);
+  expect(low <= 11 && 11 <= high, "cone_place_convex holds element 11", (double)low, 11);
+  hbf_check_station(&event, 0, 900, &station);
+  printf("cone_place_convex: range at depth 900 is %lld to %lld\n", (long long)station.direction_low,
+         (long long)station.direction_high);
+  expect(station.direction_low == 12 && station.direction_high == 11, "cone_place_convex place at depth 900",
+         (double)station.direction_low, 12);
+  check_stations("cone_place_convex stations", &event, 0, 700, 1100);
+  check_rules(&event, "cone_place_convex", &tally, &rule, &exact);
+  print_rules("cone_place_convex", &rule, &exact);
 
   /* near distance on a table whose x falls with the index */
   load_falling_probe(3, 128, 600e-6);
