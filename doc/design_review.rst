@@ -757,11 +757,20 @@ through the model's rule and exact span and through the stated timing.
        against 1,700 rows, inside the ring. The trigger spacing, which takes
        ``F`` from the same ``g``, is short by the same rows.
      - high
-     - Open. The rule, its prototype and the exact schedule of the model
-       must follow the reference of a line through intervals in which its
-       lanes may all have a zero window entry.
-     - ``make -C dv/model span`` (case to be added, expected to be refused
-       with code 11)
+     - Fixed in the product, not in the rule. The readiness bound counts
+       every lane inside the aperture, whatever its window entry (Beam
+       engine and lanes, Start conditions), so it follows the counted set of
+       the rule, whose formulas are unchanged. The register manual no longer
+       says that a lane of zero entry does not count, and the model's exact
+       schedule waits for every lane inside the aperture. The case now has
+       an exact lag of 340 rows against the rule's 467 and overwrites no
+       window. The 40 MS/s variant gives 643 against 953 and the full-size
+       layout 352 against 1,080. All three are accepted, with the rule at or
+       above the exact span and lag. With the former count the model gives
+       the exact lags 1,354, 996 and 1,700 of the finding, above the rule,
+       and all three cases fail. The engine RTL does not yet count these lanes.
+     - ``make -C dv/model span``: ``lag_zero_entries``,
+       ``lag_zero_entries_40``, ``lag_zero_entries_full``
    * - S10
      - The place of an empty directivity range is wrong on a convex probe.
        The test of ``y`` projects ``P - E(m)`` on the chord from ``m`` to

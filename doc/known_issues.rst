@@ -169,17 +169,19 @@ Known defects
        them, and gives the trigger spacing that its start assumes. The rule
        follows the readiness bound of a line while it has no counted lane.
        ``make -C dv/model span`` shows in C that the rule is never below the
-       exact schedule over 1,709 events at both sizes and accepts no event
+       exact schedule over 1,713 events at both sizes and accepts no event
        whose exact windows would be overwritten, and it refuses the lines
        that reach the array from beside it (``lag_beside_two_elements``,
        ``lag_shared_line``). ``span_moving`` at 39,727 kHz breaks both rules
        (lag 4,523 rows), and 38,414 kHz is the highest rate accepted. The
-       exact schedule waits for that bound only where no lane lies inside
-       the aperture. The engine also holds to an older reference where every
-       lane inside the aperture has a zero window entry, which neither
-       follows. Counted that way, full random event 307 of the span check
-       would have an exact lag of 492 against the rule's 490. Found by
-       reasoning. The RTL does not yet apply the rule, so an event such as
+       exact schedule waits for every lane inside the aperture, whatever its
+       window entry, as the readiness bound of the lane page does. The
+       engine RTL still counts only lanes with a nonzero window entry, so a
+       line whose lanes inside the aperture all have a zero entry holds it
+       to an older reference than the rule follows. ``lag_zero_entries``
+       (reduced size, rule lag 467) would then have an exact lag of 1,354
+       and overwrite windows from depth 10,706. The RTL does not yet apply
+       the rule, so an event such as
        ``span_moving`` is still accepted, and its lines carry the overrun
        flag from depth 14,541 on, where the store blocks the windows
    * - delay-span rule between checkpoints
@@ -197,20 +199,6 @@ Known defects
        can still accept an event whose span is a few rows above 2,048. The
        ring holds 4,080 rows at full size, so none of those windows is
        overwritten
-   * - open review rows of the new checker rules
-     - a second review of the specified rules found two faults, rows S9 and
-       S10 of the design review. Where every lane inside the aperture of a
-       line has a zero window entry (entry 0 of a Hann table, on the
-       aperture edge), the engine holds an older readiness reference that
-       the lag rule does not follow. At the reduced size the rule gives a
-       lag of 467 rows and accepts an event whose windows are overwritten
-       from depth 10,706 (exact lag 1,354), and the trigger spacing ``F`` is
-       short by the same amount. On a convex probe of small radius with a
-       narrow cutoff the place of an empty directivity range can lie on the
-       wrong side of its least-``D2`` element, so an element weighted only
-       between two checkpoints is left out of the interval's set. No case
-       was found where that puts the exact span above the rule. Both must be
-       fixed in the specification before the rules' RTL is written
    * - reset handshake of an AFE FIFO
      - an AFE domain reset alone drops its ready level for ``SYNC_STAGES +
        1`` frame edges and then runs again without waiting for the core's

@@ -1074,15 +1074,14 @@ to ``max(H_a)``. When the aperture ``[a, b]`` meets the elements ``0`` to ``M
 it, so the term is added at both ends twice, once with ``U`` and ``n_U`` from
 before the interval and once with those after it. The rest of the bound, ``(n
 - A_n) + 1 + entry_step``, is the lead that ``entry_step`` and the 24 rows of
-the ring test hold, as for a counted line. A lane whose window entry is zero
-does not count, so when the latest counted interval holds only such lanes the
-engine keeps an older reference, which the rule does not follow. Inside an
-interval without a counted set ``U`` and ``J`` are fixed, so the term is
-affine in depth. Like ``max(H_a)``, it is taken over every line of the event
-rather than over the lines of one engine.
+the ring test hold, as for a counted line. Inside an interval without a
+counted set ``U`` and ``J`` are fixed, so the term is affine in depth. Like
+``max(H_a)``, it is taken over every line of the event rather than over the
+lines of one engine.
 
 The counted set holds every lane inside the aperture, including those that
-the directivity cutoff removes, because the readiness bound counts them. The
+the directivity cutoff removes and those whose window entry is zero, because
+the readiness bound counts them. The
 rule therefore also covers the lead of the bound over the weighted window
 ends, which the span rule no longer holds since it counts only weighted
 lanes. At the reduced size the rule refuses every event whose windows the
@@ -1109,20 +1108,28 @@ Margin
 ``make -C dv/model span`` compares both rules with the exact figures of the C
 model, which forms the delay of every lane at every depth, takes the span over
 the weighted lanes, and runs the engine schedule of the lag rule depth by
-depth, waiting for the counted lanes with a nonzero window entry and, for a
-line with no lane inside its aperture, for its readiness bound less the lead
-that the ring test holds. The events are the 96 of the top-level geometry
-sweep, 800 random events at each size, half of them of one line and half of 2
-to 8 lines, the cases below and seven cases of lines that reach the array from
-beside it, cones that cross it between checkpoints, a falling element table
-and a probe with more elements than lanes. The random events draw the probe
-(linear, convex or phased), the transmit mode, the rate up to the rate limit,
-16 to 4,096 samples (16,384 in one of eight), the f-number, a cutoff of 90,
-60, 45 or 30 degrees, the line positions, the steering (up to 20 degrees, 45
-on the phased probe), the virtual source, the plane-wave angle and in one of
-four the delay offset. In every event both rules were at or above the exact
-figures, and no event was accepted whose exact windows the ring would
-overwrite. The run takes about a minute of processor time.
+depth, waiting for every lane inside the aperture, whatever its window entry,
+and, for a line with no lane inside its aperture, for its readiness bound less
+the lead that the ring test holds. The events are the 96 of the top-level
+geometry sweep, 800 random events at each size, half of them of one line and
+half of 2 to 8 lines, the cases below and the eleven cases of the review of
+these rules (Design review, Span rule, readiness bound and trigger spacing).
+These are lines that reach the array from beside it, cones that cross it
+between checkpoints or that lie between two elements of a convex probe, a
+falling element table, a probe with more elements than lanes, and lines whose
+lanes inside the aperture all have a zero window entry. The random events
+draw the probe (linear, convex or phased), the transmit mode, the rate up to
+the rate limit, 16 to 4,096 samples (16,384 in one of eight), the f-number, a
+cutoff of 90, 60, 45 or 30 degrees, the line positions, the steering (up to
+20 degrees, 45 on the phased probe), the virtual source, the plane-wave angle
+and in one of four the delay offset. In every one of the 1,713 events both
+rules were at or above the exact figures, and no event was accepted whose
+exact windows the ring would overwrite. The run also checks the exported
+pieces of the prototype. The stations of the cone cases match the lanes' own
+aperture and directivity tests at every depth of a stretch, and the single
+intervals give the span of the whole rule in the quoted, review and sweep
+events and in one random event in eight. It takes about a minute and a half
+of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -1153,7 +1160,15 @@ lines without counted lanes raised the largest lag margin from 51 to 66 rows
 at full size and from 84 to 348 at the reduced size, and moved the other
 figures by at most two rows. Of the random events, 8 at full size were refused
 by the span rule and 3 at the reduced size by the lag rule, and each of the 6
-whose exact windows would be overwritten was among them.
+whose exact windows would be overwritten was among them. Waiting for every
+lane inside the aperture, whatever its window entry, moved the exact lag of
+118 of the events by -1 to 8 rows and changed no rule figure.
+
+The rules take a lane whose window entry is zero as weighted, although it
+reads no window. In ``lag_zero_entries`` (reduced size, 2 lines, plane wave
+at -30 degrees) line 1 keeps only element 31, whose entry is zero, from depth
+1,250 on. The rules give a span of 372 and a lag of 467 rows against exact
+figures of 72 and 340, and the event is accepted.
 
 .. list-table::
    :header-rows: 1
@@ -1165,7 +1180,7 @@ whose exact windows would be overwritten was among them.
    * - convex plane wave (128 elements of 0.4 mm, radius 50 mm), 38,578 kHz,
        4,276 samples, ``steer0`` -2,692, ``line_pos0`` 16,353, ``fnum`` 30
      - 282, 283
-     - 275, 275
+     - 275, 277
      - accepted
    * - 7-line linear focused (128 elements of 0.3 mm), focus at
        ``tx_source_x`` 128,000, ``tx_source_z`` 367,750, 40 MS/s, 3,636
