@@ -54,25 +54,34 @@ the lanes. The exact span is, at every depth of the event, the largest window
 row less the smallest over every channel that the aperture and the directivity
 cutoff weight, plus the 8 taps, and the exact lag comes from the engine
 schedule of the lag rule run depth by depth. That schedule waits for the
-counted window ends of every line and, for a line with no lane inside its
-aperture at a depth, for its readiness bound at the least latency less the
-lead that the ring budget holds. It takes the events of
+window ends of every lane inside the aperture, whatever its window entry,
+and, for a line with no lane inside its aperture at a depth, for its
+readiness bound at the least latency less the lead that the ring budget
+holds. It takes the events of
 ``geometry_sweep`` and of its ``+heavy`` set at 10 and 40 MS/s, with 3 and 7
 lines and 512 and 16,384 samples, and the phased events steered 39 degrees at
 both depths as well (96 events), 800 random events at each size, the cases
 of the register manual's margin table and the failing cases of the design
 review of the span rule under their own names (``lag_beside_two_elements``,
 ``lag_beside_linear``, ``lag_shared_line``, ``span_reduced_lanes``,
-``cone_across_linear``, ``cone_across_convex`` and ``span_falling_table``).
-Over the sweep the exact span must also equal that of the model's own lane
-walker. Both rules must never be below the exact figures, no event whose
-exact windows would be overwritten may be accepted, and over the 96 sweep
-events the span rule must stay within 128 rows of the exact span. The review
+``cone_across_linear``, ``cone_across_convex``, ``cone_place_convex``,
+``span_falling_table``, ``lag_zero_entries``, ``lag_zero_entries_40`` and
+``lag_zero_entries_full``). Over the sweep the exact span must also equal
+that of the model's own lane walker. Both rules must never be below the
+exact figures, no event whose exact windows would be overwritten may be
+accepted, and over the 96 sweep events the span rule must stay within 128
+rows of the exact span. The review
 cases must also be refused where the exact figures pass the limits, the span
 of ``span_reduced_lanes`` must stay within 128 rows of the exact span, and in
-``cone_across_convex`` every element that the lanes pass between checkpoints
-16 and 36 must lie in the set that the rule forms for that interval. It runs outside CI. The register-level checker of the model
-and the RTL still apply the former rule.
+``cone_across_convex`` and ``cone_place_convex`` every element that the
+lanes pass between two checkpoints (16 and 36, 784 and 900) must lie in the
+set that the rule forms for that interval. The stations of the prototype
+(``hbf_check_station``) must give exactly the aperture and directivity range
+of the lanes' own tests at every depth of a stretch of the three cone cases,
+and the bounds of single intervals (``hbf_check_interval``) must give the
+span of the whole rule in the sweep, the quoted and review cases and one
+random event in eight. It runs outside CI. The register-level checker of
+the model and the RTL still apply the former rule.
 
 Unless a test sets its own scene, every top-level test runs on the point grid
 of the model (points every 5 mm from 5 to 150 mm deep, 2,000 codes peak) with
