@@ -161,7 +161,20 @@ Known defects
        119 rows with an exact span of 77, and that ``cone_across_linear`` is
        refused at 2,186 rows (exact 2,175), where the prototype before gave
        11. The RTL and the register-level checker of the model do not yet
-       apply the new rule, so they still refuse the first kind of event
+       apply the new rule, so they still refuse the first kind of event.
+       The rounding of ``D2`` and ``proj`` can also pass the element next to
+       the place of an empty range for a depth or two inside an interval
+       whose two ends are empty at that place, and the extra element of
+       ``[G0, G1]`` is not added there. A search of 10,000 random single-line
+       events on linear and convex probes, outside the span check, found 11
+       such events, all at the narrowest cutoff (``dir_cos`` 32,764). On a
+       linear probe of 11 elements of 0.4 mm (plane wave, 11,660 kHz,
+       ``fnum`` 78, ``line_pos0`` 720, ``steer0`` 718) element 3 passes at
+       depths 39 and 40 while the stations at 36 and 64 are both ``[4, 3]``.
+       Whether this can put the exact span or lag above the rule was not
+       searched. Adding the extra element to empty ranges as well raises the
+       largest span margin over the random events from 88 to 1,720 rows, so
+       the rule is left as it is. Found by a search
    * - engine rate within an event
      - the register manual now specifies the engine-lag rule (code 11),
        which refuses an event whose windows an engine at its full rate,
