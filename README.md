@@ -93,17 +93,8 @@ engines, rings of 1,008 rows, frames padded to the full-size length). Every
 top-level test runs on echo data from the model (a point grid or speckle
 with noise) and compares the DRAM image with the model bit for bit.
 
-`bash .ci/run` in a clean clone, with an empty `HOME` and limited to two
-cores (`env -i HOME= PATH=$PATH TERM=xterm taskset -c 0,1 bash .ci/run`),
-took 5,089 s and reported 92 passed and 1 failed, on this tree before its
-last RTL change: lint, which that change fixed (a select of a quotient that
-a generate branch did not need), and which `make lint` passes since. Lint
-took 227 s, elab 765 s and formal 860 s beside the builds, the unit builds
-2,125 s, the full-size top-level build 1,947 s, the top-level tests ended at
-4,126 s, and the planted faults took 2,791 s beside the top-level build and
-tests. Every test passed except `top-accuracy` and `top-span_moving`, which
-fail as listed. That misses the aim of 30 minutes, and lies inside the
-120 minutes that CI allows.
+The CI run on two cores and its timing are described on the verification
+page ("Continuous integration").
 
 ## Measured results
 
@@ -146,6 +137,26 @@ register-boundary table). The whole block has not been synthesized as one.
 | the top at the reduced size with its 17 units as black boxes | 85,275 cells; worst path +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; worst path into logic +1,034.2 ps in the engine's weight product | no negative slack | `make synth-top SIZE=reduced` |
 | layout of `hbf_timebase` at full size | 164 cells, 17.4 of 26.6 um2; setup +1,803.9 ps (slow) and +2,126.5 ps (fast), hold +106.8 and +9.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_timebase`, `make gate-timebase` |
 | layout of `hbf_engine_seq` at full size | 5,359 cells, 641 of 1,417 um2; setup +216.8 ps (slow) and +410.5 ps (fast), hold +65.1 and +6.1 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_engine_seq`, `make gate-engine_seq` |
+
+## Layout sizes
+
+`make pnr` lays out every unit alone from `syn/config.mk` and
+`syn/unit.sdc`. A unit of more than about 40,000 cells at full size is laid
+out at a reduced size of its own parameters, with every pipeline stage kept
+(`make pnr-unit-NAME SIZE=reduced`). The full size has 8 channel groups of 16
+channels, 8 engines of 16 lanes and banks of 256 words.
+
+| Unit | Layout size | Parameters |
+| --- | --- | --- |
+| `hbf_timebase`, `hbf_engine_seq`, `hbf_apod`, `hbf_geom`, `hbf_out` | full | |
+| `hbf_ingress` | reduced | 1 channel group, 1 engine |
+| `hbf_store` | reduced | 1 channel group, 1 engine, banks of 64 words |
+| `hbf_xbar` | reduced | 2 channel groups, 2 engines |
+| `hbf_dly` | reduced | 1 channel group, 1 engine |
+| `hbf_interp` | reduced | 1 lane (`LANE_COUNT`) |
+| `hbf_sum` | reduced | 2 engines |
+| `hbf_iq` | reduced | 1 engine |
+| `hbf_ctl` | reduced | 2 channel groups, 2 engines, banks of 64 words |
 
 ## Release status
 
