@@ -314,19 +314,38 @@ Reduced size
 The top level runs at the reduced size (two groups and engines, 32 channels,
 rings of 1,008 rows) with frames of 8 cycles. The tests space their
 triggers by the engine time as well as the rows of each event (Registers and
-event sequencing, Trigger spacing). Every test of ``dv/tests/top_tests.txt``
-except those below passes there at seed 1 (``make top-NAME SIZE=reduced``):
-``smoke``, ``element``, ``lines8_10``, ``skew_40``, ``skew_10``,
-``focal_40``, ``focal_10``, ``clock_stop``, ``rejoin_40``, ``rejoin_10``,
-``core_reset_dead``, ``desc_ring``, ``ring_wrap``, ``all_stop``,
-``compound_inflight``, ``rate_change``, ``table_swap``, ``random_1`` to
-``random_5``, ``resets``, ``fnum4``, ``afe_reset``, ``engine_lag``,
-``mixed64``, ``fnum05_plane``, ``entry_step``, ``dropout_40``,
-``span_limit``, ``skip``, ``probe_change`` and ``zero_entry``. Every one of them except ``span_limit``, which checks only
-the configuration checker, compares the DRAM image on the point grid with
-noise and finds it bit-exact with the model. ``entry_step`` and ``mixed64``,
-which CI runs at full size, were run at the reduced size on this tree's
-parts before their last merge and on this tree respectively.
+event sequencing, Trigger spacing).
+
+Every test of ``dv/tests/top_tests.txt`` was run at the reduced size and
+seed 1 on commit ``b363ec3`` (``make top-NAME SIZE=reduced SEED=1``). The 34
+tests below passed, and the 11 of the table that follows failed for the
+reasons given there. Every passing test except ``span_limit``, which checks
+only the configuration checker, compared the DRAM image with the model and
+found it bit-exact. ``entry_step`` and ``mixed64`` are run at full size by
+CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Seed
+     - Tests passed at the reduced size on ``b363ec3``
+   * - 1
+     - ``smoke``, ``element``, ``lines8_10``, ``skew_40``, ``skew_10``,
+       ``focal_40``, ``focal_10``, ``clock_stop``, ``rejoin_40``,
+       ``rejoin_10``, ``core_reset_dead``, ``desc_ring``, ``ring_wrap``,
+       ``all_stop``, ``compound_inflight``, ``rate_change``,
+       ``table_swap``, ``random_1`` to ``random_5``, ``resets``, ``fnum4``,
+       ``afe_reset``, ``engine_lag``, ``mixed64``, ``fnum05_plane``,
+       ``entry_step``, ``dropout_40``, ``span_limit``, ``skip``,
+       ``probe_change`` and ``zero_entry``
+   * - 2
+     - the same 34 tests
+   * - 3
+     - ``mixed64`` and ``skip``
+   * - 6 to 14
+     - ``random`` (``make top-random``), and at seed 11 also ``random``
+       with ``TOP_ARGS=+long``
 
 ``skip`` takes its last frame from a different set of events at the reduced
 size. At full size its four short events of one line per engine are
@@ -338,9 +357,9 @@ is skipped with a context. The reduced frame has four lines of 256 samples
 at 20 MS/s near element 5, off the axis of a transmit focused in front of
 the array centre. Each reads 149 rows, while the engines take 250 sample
 periods for it (Registers and event sequencing, Trigger spacing), so
-triggers 8 rows after those rows outpace the engines. At seed 1 (``make
-top-skip SIZE=reduced``) the run binds 28 triggers, skips 7 with a context
-and 5 with none, and the image is bit-exact.
+triggers 8 rows after those rows outpace the engines. At seed 1 the run
+binds 28 triggers, skips 7 with a context and 5 with none, and the image is
+bit-exact.
 
 .. list-table::
    :header-rows: 1
@@ -351,16 +370,38 @@ and 5 with none, and the image is bit-exact.
    * - ``lines8_40``, ``lines32_10``, ``throughput``, ``accuracy``,
        ``delay_sweep``, ``iq_full``, ``axi_errors``, ``geometry_sweep``,
        ``span_moving``, ``aperture_limit``
-     - not expressible: their events need eight engines, 32 lines or the
+     - not expressible. Their events need eight engines, 32 lines or the
        full array, and the checker refuses them at two engines with the rate
-       or line rule, so no context waits for a trigger
+       or line rule, so each run stops with no context waiting for a
+       trigger
    * - ``ring_span``
-     - its point is the full-size ring. At 32 channels no transmit angle
-       reaches 2,048 rows (658 at most)
+     - not expressible. Its point is the full-size ring, and at 32 channels
+       no transmit angle reaches 2,048 rows (658 at most, at the largest
+       angle searched, 20,000). The test then runs that event, two lines of
+       3,072 samples under a plane wave steered 70 degrees, and 12,766 of
+       its 18,576 image words differ from the model, from sample 1,481 of
+       line 0 of the first trigger. Every lane delay matches the model. The
+       windows advance fewer rows per depth sample than the engine forms
+       frames, so the engine falls behind the ring. A probe of the store
+       responses in a scratch copy showed the oldest windows blocked with
+       ``RING_OVERWRITTEN`` from committed row 1,739 of the first event on,
+       and every line header with wrong samples carries the overrun flag,
+       which the model, having no timing, does not expect.
+       The triggers follow the rows of each event by 4 rows, less than the
+       engine time of 3,072 depth samples, so line 0 of the later triggers
+       starts behind the ring and is wrong from sample 0. The engine-lag rule
+       of the register manual refuses the event with code 11. Its C
+       prototype (``hbf_check_event`` and ``hbf_check_exact`` of the model),
+       called on this event at the reduced size, gives a lag of 1,473 rows
+       (exact 1,467) against the ring of 1,008, and the exact schedule
+       overwrites a window first at depth 1,417. The failure therefore
+       follows only from the checker of the RTL, which applies no engine-lag
+       rule yet (see "engine rate within an event")
 
 The delay-span rule of the checker is the full-size limit of 2,048 samples
-at both sizes, so at the reduced size it accepts events whose windows the
-ring cannot hold. Such an event is flagged overrun instead of refused.
+at both sizes, and the checker has no engine-lag rule yet, so at the reduced
+size it accepts events whose windows the ring cannot hold. Such an event is
+flagged overrun instead of refused.
 
 Not built
 ---------
