@@ -316,13 +316,13 @@ rings of 1,008 rows) with frames of 8 cycles. The tests space their
 triggers by the engine time as well as the rows of each event (Registers and
 event sequencing, Trigger spacing).
 
-Every test of ``dv/tests/top_tests.txt`` was run at the reduced size and
-seed 1 on commit ``b363ec3`` (``make top-NAME SIZE=reduced SEED=1``). The 34
-tests below passed, and the 11 of the table that follows failed for the
-reasons given there. Every passing test except ``span_limit``, which checks
-only the configuration checker, compared the DRAM image with the model and
-found it bit-exact. ``entry_step`` and ``mixed64`` are run at full size by
-CI.
+Every test of ``dv/tests/top_tests.txt`` was run at the reduced size on
+commit ``b363ec3`` (``make top-NAME SIZE=reduced SEED=N``). The 34 tests of
+the table below passed at seeds 1 to 4, and the 11 of the table after it
+failed at seed 1 for the reasons given there. Every passing test except
+``span_limit``, which checks only the configuration checker, compared the
+DRAM image with the model and found it bit-exact. ``entry_step`` and
+``mixed64`` are run at full size by CI.
 
 .. list-table::
    :header-rows: 1
@@ -330,7 +330,7 @@ CI.
 
    * - Seed
      - Tests passed at the reduced size on ``b363ec3``
-   * - 1
+   * - 1 to 4
      - ``smoke``, ``element``, ``lines8_10``, ``skew_40``, ``skew_10``,
        ``focal_40``, ``focal_10``, ``clock_stop``, ``rejoin_40``,
        ``rejoin_10``, ``core_reset_dead``, ``desc_ring``, ``ring_wrap``,
@@ -339,10 +339,6 @@ CI.
        ``afe_reset``, ``engine_lag``, ``mixed64``, ``fnum05_plane``,
        ``entry_step``, ``dropout_40``, ``span_limit``, ``skip``,
        ``probe_change`` and ``zero_entry``
-   * - 2
-     - the same 34 tests
-   * - 3
-     - ``mixed64`` and ``skip``
    * - 6 to 14
      - ``random`` (``make top-random``), and at seed 11 also ``random``
        with ``TOP_ARGS=+long``
