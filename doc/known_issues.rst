@@ -340,8 +340,10 @@ DRAM image with the model and found it bit-exact. ``entry_step`` and
        ``entry_step``, ``dropout_40``, ``span_limit``, ``skip``,
        ``probe_change`` and ``zero_entry``
    * - 6 to 14
-     - ``random`` (``make top-random``), and at seed 11 also ``random``
-       with ``TOP_ARGS=+long``
+     - ``random`` (``make top-random``)
+   * - 11 to 18
+     - ``random`` with ``TOP_ARGS=+long``, the seeds of ``make
+       random-long``
 
 ``skip`` takes its last frame from a different set of events at the reduced
 size. At full size its four short events of one line per engine are
