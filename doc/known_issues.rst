@@ -339,11 +339,14 @@ DRAM image with the model and found it bit-exact. ``entry_step`` and
        ``afe_reset``, ``engine_lag``, ``mixed64``, ``fnum05_plane``,
        ``entry_step``, ``dropout_40``, ``span_limit``, ``skip``,
        ``probe_change`` and ``zero_entry``
-   * - 6 to 14
+   * - 6 to 26
      - ``random`` (``make top-random``)
    * - 11 to 18
      - ``random`` with ``TOP_ARGS=+long``, the seeds of ``make
        random-long``
+   * - 1
+     - ``mixed64`` with ``TOP_ARGS=+long`` (128 triggers, worst lane idle
+       12 cycles at an event change)
 
 ``skip`` takes its last frame from a different set of events at the reduced
 size. At full size its four short events of one line per engine are
@@ -376,18 +379,18 @@ bit-exact.
      - not expressible. Its point is the full-size ring, and at 32 channels
        no transmit angle reaches 2,048 rows (658 at most, at the largest
        angle searched, 20,000). The test then runs that event, two lines of
-       3,072 samples under a plane wave steered 70 degrees, and 12,766 of
-       its 18,576 image words differ from the model, from sample 1,481 of
+       3,072 samples under a plane wave steered about 70 degrees, and 12,766
+       of its 18,576 image words differ from the model, from sample 1,481 of
        line 0 of the first trigger. Every lane delay matches the model. The
        windows advance fewer rows per depth sample than the engine forms
        frames, so the engine falls behind the ring. A probe of the store
        responses in a scratch copy showed the oldest windows blocked with
        ``RING_OVERWRITTEN`` from committed row 1,739 of the first event on,
        and every line header with wrong samples carries the overrun flag,
-       which the model, having no timing, does not expect.
-       The triggers follow the rows of each event by 4 rows, less than the
-       engine time of 3,072 depth samples, so line 0 of the later triggers
-       starts behind the ring and is wrong from sample 0. The engine-lag rule
+       which the model, having no timing, does not expect. The triggers
+       follow the rows of each event by 4 rows, less than the engine time of
+       3,072 depth samples, so line 0 of the later triggers starts behind
+       the ring and is wrong from sample 0. The engine-lag rule
        of the register manual refuses the event with code 11. Its C
        prototype (``hbf_check_event`` and ``hbf_check_exact`` of the model),
        called on this event at the reduced size, gives a lag of 1,473 rows
