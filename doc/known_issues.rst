@@ -317,9 +317,10 @@ triggers by the engine time as well as the rows of each event (Registers and
 event sequencing, Trigger spacing).
 
 Every test of ``dv/tests/top_tests.txt`` was run at the reduced size on
-commit ``b363ec3`` (``make top-NAME SIZE=reduced SEED=N``). The 34 tests of
-the table below passed at seeds 1 to 4, and the 11 of the table after it
-failed at seed 1 for the reasons given there. Every passing test except
+commit ``b363ec3`` (``make top-NAME SIZE=reduced SEED=N``). The 34 tests in
+the first row of the table below passed at seeds 1 to 4, and so did the
+further runs of its other rows. The 11 tests of the table after it failed at
+seed 1 for the reasons given there. Every passing test except
 ``span_limit``, which checks only the configuration checker, compared the
 DRAM image with the model and found it bit-exact. ``entry_step`` and
 ``mixed64`` are run at full size by CI.
