@@ -30,6 +30,11 @@ module hbf_geom_collect #(
   localparam int unsigned BASE_SHIFT = TX_FRAC - COORD_FRAC;
   localparam int unsigned DISTANCE_SHIFT = TX_FRAC - DIST_FRAC;
   localparam int unsigned JUMP_SHIFT = DIST_FRAC + PHASE_W - 1;
+  localparam int unsigned FOCAL_JUMP_MARGIN = 2;
+
+  // rows past the window start of the first sample that its window reaches
+  localparam int unsigned FIRST_BOUND_MARGIN = 5;
+  localparam logic [LANE_W-1:0] LAST_LANE = LANE_W'(LANES - 1);
 
   rx_seed_t [LANES-1:0] row;
   logic [ROOT_IN_W/2-1:0] aperture_max;
@@ -162,7 +167,7 @@ module hbf_geom_collect #(
       seed.setup_valid <= 1'b0;
       seed.done_valid <= 1'b0;
     end else begin
-      seed.wr_valid <= result_odd_valid && result_odd.tag.lane == 4'd15;
+      seed.wr_valid <= result_odd_valid && result_odd.tag.lane == LAST_LANE;
       seed.setup_valid <= 1'b0;
       seed.done_valid <= 1'b0;
       case (collect_state)
@@ -182,7 +187,7 @@ module hbf_geom_collect #(
   end
 
   always_ff @(posedge clk) begin
-    if (result_odd_valid && result_odd.tag.lane == 4'd15) begin
+    if (result_odd_valid && result_odd.tag.lane == LAST_LANE) begin
       seed.wr_engine <= result_odd.tag.engine;
       seed.wr_buf <= result_odd.tag.buffer;
       seed.wr_slot <= result_odd.tag.slot;
@@ -204,10 +209,10 @@ module hbf_geom_collect #(
       seed.setup_buf <= collect_job.buffer;
       seed.setup_slot <= SLOT_W'(collect_job.line >> ENGINE_BITS);
       seed.setup.diff2 <= collect_job.diff2;
-      seed.setup.first_bound <= DELAY_W'((first_delay >>> FRAC_W) + 5);
+      seed.setup.first_bound <= DELAY_W'((first_delay >>> FRAC_W) + FIRST_BOUND_MARGIN);
       seed.setup.focal_sample <= collect_job.focal_sample;
       seed.setup.focal_jump <= collect_job.focal ?
-          DELAY_W'(focal_distance >> JUMP_SHIFT) + DELAY_W'(2) : '0;
+          DELAY_W'(focal_distance >> JUMP_SHIFT) + DELAY_W'(FOCAL_JUMP_MARGIN) : '0;
       seed.setup.entry_step <= event_entry[collect_job.buffer];
       seed.setup.ap_center0 <= collect_job.ap_center0;
       seed.setup.ap_center_step <= collect_job.ap_center_step;

@@ -43,6 +43,9 @@ module hbf_geom_focal #(
   localparam int unsigned MULTIPLIERS = 4;
   localparam int unsigned WRITE_GAP = 24;
   localparam int unsigned GAP_W = $clog2(WRITE_GAP + 1);
+  localparam int unsigned CENTER_W = 24;
+  localparam logic signed [CENTER_W-1:0] CENTER_MAX = {1'b0, {(CENTER_W - 1) {1'b1}}};
+  localparam logic signed [CENTER_W-1:0] CENTER_MIN = {1'b1, {(CENTER_W - 1) {1'b0}}};
 
   function automatic logic [DEN_W-1:0] magnitude(input logic signed [25:0] value);
     return (value < 0) ? -DEN_W'(value) : DEN_W'(value);
@@ -211,14 +214,14 @@ module hbf_geom_focal #(
       focal_sum <= PRODUCT_W'(focal_product[0]) + PRODUCT_W'(focal_product[1]);
       line_const.ap_center_step <= '0;
       if (kind == PROBE_PHASED) begin
-        line_const.ap_center0 <= 24'({1'b0, count} - 1) <<< (CENTER_FRAC_W - 1);
+        line_const.ap_center0 <= CENTER_W'({1'b0, count} - 1) <<< (CENTER_FRAC_W - 1);
       end else begin
         logic signed [POS_ACC_W+8:0] center;
         center = (POS_ACC_W + 9)'(focal_position) <<< (CENTER_FRAC_W - POS_FRAC_W);
         focal_center <= center;
-        if (center > (POS_ACC_W + 9)'(24'sh7fffff)) center = (POS_ACC_W + 9)'(24'sh7fffff);
-        if (center < (POS_ACC_W + 9)'(24'sh800000)) center = (POS_ACC_W + 9)'(24'sh800000);
-        line_const.ap_center0 <= 24'(center);
+        if (center > (POS_ACC_W + 9)'(CENTER_MAX)) center = (POS_ACC_W + 9)'(CENTER_MAX);
+        if (center < (POS_ACC_W + 9)'(CENTER_MIN)) center = (POS_ACC_W + 9)'(CENTER_MIN);
+        line_const.ap_center0 <= CENTER_W'(center);
       end
     end
     if (focal_state == F_FOCAL) begin
@@ -237,12 +240,12 @@ module hbf_geom_focal #(
         center = (FOCAL_NUM_W + 1)'(focal_center);
         center = (focal_steer < 0) ? center - (FOCAL_NUM_W + 1)'(aperture_quotient) :
             center + (FOCAL_NUM_W + 1)'(aperture_quotient);
-        if (center > (FOCAL_NUM_W + 1)'(24'sh7fffff)) center = (FOCAL_NUM_W + 1)'(24'sh7fffff);
-        if (center < (FOCAL_NUM_W + 1)'(24'sh800000)) center = (FOCAL_NUM_W + 1)'(24'sh800000);
-        line_const.ap_center0 <= 24'(center);
+        if (center > (FOCAL_NUM_W + 1)'(CENTER_MAX)) center = (FOCAL_NUM_W + 1)'(CENTER_MAX);
+        if (center < (FOCAL_NUM_W + 1)'(CENTER_MIN)) center = (FOCAL_NUM_W + 1)'(CENTER_MIN);
+        line_const.ap_center0 <= CENTER_W'(center);
       end else begin
-        line_const.ap_center_step <= line_const.dir_x < 0 ? -24'(aperture_quotient) :
-            24'(aperture_quotient);
+        line_const.ap_center_step <= line_const.dir_x < 0 ? -CENTER_W'(aperture_quotient) :
+            CENTER_W'(aperture_quotient);
       end
     end
   end

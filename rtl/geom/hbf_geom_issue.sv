@@ -298,7 +298,7 @@ module hbf_geom_issue #(
     item.tag.buffer = job_buffer;
     item.tag.slot = SLOT_W'(job_line >> ENGINE_BITS);
     item.tag.group = GROUP_W'(issue_element >> LANE_W);
-    item.tag.lane = issue_element[3:0];
+    item.tag.lane = issue_element[LANE_W-1:0];
     item.tag.block = job_block;
     offset = (26'(issue_element) <<< CENTER_FRAC_W) - 26'(job_center);
     item.tag.in_aperture = (8'(issue_element) < job_limit) &&
@@ -333,7 +333,7 @@ module hbf_geom_issue #(
     item_valid = issue_valid;
 
     item_odd = item;
-    item_odd.tag.lane = issue_element[3:0] | 4'd1;
+    item_odd.tag.lane = issue_element[LANE_W-1:0] | LANE_W'(1);
     offset = offset + (26'sd1 <<< CENTER_FRAC_W);
     item_odd.tag.in_aperture = (8'(issue_element) + 8'd1 < job_limit) &&
         (offset <= 26'(FIRST_BOUND_REACH)) && (offset >= -26'(FIRST_BOUND_REACH));

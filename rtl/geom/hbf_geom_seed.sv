@@ -21,6 +21,12 @@ module hbf_geom_seed (
   localparam int unsigned DELAY_ADDR_W = $clog2(DELAY_DEPTH);
   localparam int unsigned VALID_STAGES = 2 * MUL_LAT + 4;
 
+  // the root keeps one fraction bit past the distance, for its rounding
+  localparam int unsigned ROOT_ROUND_W = 1;
+
+  // (d - 1/2)^2 = d^2 - d + 1/4, with the quarter in the squared format
+  localparam int QUARTER_SQUARE = 1 <<< (SQUARE_SHIFT - 2);
+
   typedef struct packed {
     item_kind_e kind;
     seed_tag_t tag;
@@ -300,9 +306,9 @@ module hbf_geom_seed (
           + DIFF_W'({1'b0, carry_sum.s2});
     end
     if (carry_sum.kind == ITEM_BASE) begin
-      operand <= ROOT_IN_W'(dist2_sum) << 2;
+      operand <= ROOT_IN_W'(dist2_sum) << (2 * ROOT_ROUND_W);
     end else begin
-      operand <= ROOT_IN_W'(dist2_sum >> (SQUARE_SHIFT - 2));
+      operand <= ROOT_IN_W'(dist2_sum >> (SQUARE_SHIFT - 2 * ROOT_ROUND_W));
     end
   end
 
@@ -358,7 +364,7 @@ module hbf_geom_seed (
 
   always_ff @(posedge clk) begin
     payload_root[0] <= payload_delayed;
-    distance[0] <= ROOT_W'((root + 1'b1) >> 1);
+    distance[0] <= ROOT_W'((root + 1'b1) >> ROOT_ROUND_W);
     for (int i = 1; i <= MUL_LAT; i++) begin
       payload_root[i] <= payload_root[i-1];
       distance[i] <= distance[i-1];
@@ -398,7 +404,7 @@ module hbf_geom_seed (
         {2'b00, payload_root[MUL_LAT].dist2}
     ) - ($signed(
         {2'b00, SQ_W'(square) - SQ_W'(distance[MUL_LAT])}
-    ) <<< SQUARE_SHIFT) - (1 <<< (SQUARE_SHIFT - 2)));
+    ) <<< SQUARE_SHIFT) - QUARTER_SQUARE);
     result.diff1 <= payload_root[MUL_LAT].diff1;
     result.proj <= payload_root[MUL_LAT].proj;
     result.proj_step <= payload_root[MUL_LAT].proj_step;

@@ -22,7 +22,7 @@ module hbf_interp
   localparam int unsigned OUT_FRAC_W = 1;
   localparam int unsigned BLEND_W = COEF_W + SUBPHASE_W;
   localparam int unsigned PRODUCT_W = SAMPLE_W + BLEND_W;
-  localparam int unsigned SUM_W = PRODUCT_W + 3;
+  localparam int unsigned SUM_W = PRODUCT_W + TAP_SEL_W;
   localparam int unsigned SHIFT = COEF_FRAC_W - OUT_FRAC_W + SUBPHASE_W;
   localparam int unsigned SET_ENTRIES = INTERP_ROWS * TAPS;
   localparam int unsigned SET_SHIFT = $clog2(INTERP_SET_STRIDE);

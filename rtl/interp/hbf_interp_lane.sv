@@ -18,7 +18,8 @@ module hbf_interp_lane
   localparam int unsigned DIFF_W = COEF_W + 1;
   localparam int unsigned BLEND_W = COEF_W + SUBPHASE_W;
   localparam int unsigned PRODUCT_W = SAMPLE_W + BLEND_W;
-  localparam int unsigned HALF_W = PRODUCT_W + 2;
+  localparam int unsigned HALF_TAPS = TAPS / 2;
+  localparam int unsigned HALF_W = PRODUCT_W + $clog2(HALF_TAPS);
 
   typedef logic signed [COEF_W-1:0] coef_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
@@ -73,8 +74,8 @@ module hbf_interp_lane
 
     // two adder levels
     for (int h = 0; h < 2; h++) begin
-      half_q[h] <= (half_t'(product_q[4*h]) + half_t'(product_q[4*h+1]))
-          + (half_t'(product_q[4*h+2]) + half_t'(product_q[4*h+3]));
+      half_q[h] <= (half_t'(product_q[HALF_TAPS*h]) + half_t'(product_q[HALF_TAPS*h+1]))
+          + (half_t'(product_q[HALF_TAPS*h+2]) + half_t'(product_q[HALF_TAPS*h+3]));
     end
 
     // last level with the rounding constant
