@@ -873,9 +873,9 @@ and the frame strides are fixed powers of two so that the address
 multipliers reduce to shifts. Note that the property covers writes whose
 address has been issued. A compounding read that overtakes an older write
 whose address is not yet issued is covered only by ``a_hazard`` of
-``hbf_out_chk`` in simulation. Sixteen cycles cover the guard's pipeline from
-job intake to read issue, with the committing slot compared separately, but
-not a full table of 64 slots or 16 outstanding transfers.
+``hbf_out_chk`` in simulation. Sixteen cycles cover the address pipeline from
+job intake to read issue, but not a full table of 64 slots or 16 outstanding
+transfers.
 
 In ``sum_credit`` and ``sum_order`` the wrapper plays the engine and the
 merge. It starts a frame only with a credit in hand, as the engine's

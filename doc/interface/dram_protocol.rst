@@ -291,25 +291,26 @@ Comparison with the RTL
 -----------------------
 
 ``hbf_out_xfer`` keeps the places in a table of 64 slots with fill, commit,
-read-pass, write-address, write-data and response pointers. A compounding
-read whose address matched a live slot at commit waits until the newest of the
-matching slots has its write response. Responses return in order, so the older
-matching slots have theirs by then, and the read waits exactly as the rules
-above require. The unit is stricter in one place, which the DRAM interface
-section allows: a descriptor takes a slot and waits until every earlier slot
-has its write response.
+read-pass, write-address, write-data and response pointers. The slots from
+the response pointer up to the commit pointer are exactly the places that
+wait for their write responses. A compounding read is issued only when no
+slot from the response pointer up to its own holds the same block address, so
+it waits until the newest earlier write of its block has its response, exactly
+as the rules above require. The match is made at the read pass, against the
+addresses that the slots took at commit, so an address is held from the
+commit of its place. The unit is stricter in one place, which the DRAM
+interface section allows: a descriptor takes a slot and waits until every
+earlier slot has its write response.
 ``hbf_out_intake`` frees a gather block when the transfer unit takes its job
 into a slot, through a job queue of four entries that the models do not have.
-The address of a job is formed in a five-stage pipeline of ``hbf_out_guard``,
-inside the transfer unit, and compared at the commit stage with every live slot and, through a bypass, with the slot that
-commits in the same cycle. The pipeline model has neither the address pipeline
-nor the bypass, so the bypass was checked by reading the RTL only. Its run
-``pipe_rtl`` has the guard of the unit, with the match taken when the place is
-taken and the read held until no earlier place has the same address, and frees
-a gather block when its block takes a place. It finds no error, so the unit's
-rules add no deadlock at the model's size.
+The address of a job is formed in a four-stage pipeline of ``hbf_out_guard``
+and written into its slot at commit, which the models do not have either.
+Its run ``pipe_rtl`` has the guard of the unit, with the address held from
+the moment the place is taken and the read held until no earlier place has
+the same address, and frees a gather block when its block takes a place. It
+finds no error, so the unit's rules add no deadlock at the model's size.
 
-With the guard of a copy of ``hbf_out_guard`` disabled (``commit_wait_q`` tied
+With the guard of a copy of ``hbf_out_guard`` disabled (``pass_blocked`` tied
 low) and the bound checkers left out, ``header_hazard`` run first fails at its
 first compounding header read, where the DRAM model of the testbench finds a
 read of a block whose write is still outstanding. The unmodified unit passes

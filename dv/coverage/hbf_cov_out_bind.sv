@@ -22,5 +22,5 @@ bind hbf_out hbf_cov_out u_cov_out (
 bind hbf_out_xfer hbf_cov_out_xfer u_cov_out_xfer (
     .clk      (clk),
     .rst_n    (rst_n),
-    .read_held(pass_pending && slot_compound_q[pass_slot] && !pass_clear)
+    .read_held(pass_pending && slot_compound_q[pass_slot] && pass_blocked)
 );

@@ -7,7 +7,7 @@ depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL hbf_pkg.sv hbf_out_pkg.sv hbf_axi_if.sv hbf_out_job_if.sv hbf_ram_1r1w.sv hbf_out_msb.sv hbf_out_guard.sv hbf_out_xfer.sv hbf_out_guard_prop.sv --top hbf_out_guard_prop
+read_slang -DFORMAL hbf_pkg.sv hbf_out_pkg.sv hbf_axi_if.sv hbf_out_job_if.sv hbf_ram_1r1w.sv hbf_out_guard.sv hbf_out_xfer.sv hbf_out_guard_prop.sv --top hbf_out_guard_prop
 prep -top hbf_out_guard_prop
 
 [files]
@@ -17,7 +17,6 @@ prep -top hbf_out_guard_prop
 ../../rtl/if/hbf_axi_if.sv
 ../../rtl/out/hbf_out_job_if.sv
 ../../rtl/lib/hbf_ram_1r1w.sv
-../../rtl/out/hbf_out_msb.sv
 ../../rtl/out/hbf_out_guard.sv
 ../../rtl/out/hbf_out_xfer.sv
 hbf_out_guard_prop.sv

@@ -43,7 +43,7 @@ fi
 
 if build_one out_guard_prop \
   "$root/rtl/pkg/hbf_pkg.sv" "$root/rtl/out/hbf_out_pkg.sv" "$root/rtl/if/hbf_axi_if.sv" \
-  "$root/rtl/out/hbf_out_job_if.sv" "$root/rtl/lib/hbf_ram_1r1w.sv" "$root/rtl/out/hbf_out_msb.sv" "$root/rtl/out/hbf_out_guard.sv" "$root/rtl/out/hbf_out_xfer.sv" \
+  "$root/rtl/out/hbf_out_job_if.sv" "$root/rtl/lib/hbf_ram_1r1w.sv" "$root/rtl/out/hbf_out_guard.sv" "$root/rtl/out/hbf_out_xfer.sv" \
   "$here/hbf_out_guard_prop.sv" "$here/hbf_tb_out_guard_prop.sv"; then
   run_one out_guard_prop
 else

@@ -26,7 +26,6 @@ bind hbf_out_xfer hbf_out_chk u_out_chk (
     .aw_ptr       (aw_ptr_q),
     .w_ptr        (w_ptr_q),
     .commit_ptr   (commit_ptr_q),
-    .slot_live    (slot_live_q),
     .slot_addr    (slot_addr_q),
     .r_beat       (r_beat_q),
     .release_valid(release_valid_q),

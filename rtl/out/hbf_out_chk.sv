@@ -29,37 +29,33 @@ module hbf_out_chk
     input slot_ptr_t aw_ptr,
     input slot_ptr_t w_ptr,
     input slot_ptr_t commit_ptr,
-    input logic [OUT_SLOTS-1:0] slot_live,
     input logic [BLOCK_ADDR_W-1:0] slot_addr[OUT_SLOTS],
     input logic [BEAT_W-1:0] r_beat,
     input logic release_valid,
     input logic desc_written
 );
 
-  // live slots older than the one being read
+  // committed slots without a write response, and those older than the read
   logic [OUT_SLOTS-1:0] older_match;
+  slot_ptr_t live_count;
   slot_ptr_t pass_age;
+  slot_ptr_t age;
 
   always_comb begin
+    live_count = commit_ptr - b_ptr;
     pass_age = pass_ptr - b_ptr;
     for (int i = 0; i < OUT_SLOTS; i++) begin
-      older_match[i] = slot_live[i] && slot_addr[i] == slot_addr[pass_slot] &&
-          slot_ptr_t'(out_slot_t'(out_slot_t'(i) - b_ptr[OUT_SLOT_W-1:0])) < pass_age;
+      age = slot_ptr_t'(out_slot_t'(out_slot_t'(i) - b_ptr[OUT_SLOT_W-1:0]));
+      older_match[i] = age < live_count && age < pass_age &&
+          slot_addr[i] == slot_addr[pass_slot];
     end
   end
 
   a_hazard :
   assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> older_match == '0);
 
-  // exactly the committed slots without a write response are live
-  int live_ones;
-  int live_count;
-
-  assign live_ones  = $countones(slot_live);
-  assign live_count = int'(slot_ptr_t'(commit_ptr - b_ptr));
-
-  a_live_count :
-  assert property (@(posedge clk) disable iff (!rst_n) live_ones == live_count);
+  a_pass_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> pass_age < live_count);
 
   a_reads_limit :
   assert property (@(posedge clk) disable iff (!rst_n) reads_out <= COUNT_W'(MAX_READS));

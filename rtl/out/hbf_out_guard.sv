@@ -13,30 +13,28 @@ module hbf_out_guard
     input block_t data_block,
     input entry_t data_entry,
     input line_index_t data_line_index,
-    input logic [OUT_SLOTS-1:0] slot_live,
     input logic [BLOCK_ADDR_W-1:0] slot_addr[OUT_SLOTS],
     input slot_ptr_t b_ptr,
-    input slot_ptr_t commit_ptr,
+    input slot_ptr_t pass_ptr,
+    input logic [BLOCK_ADDR_W-1:0] pass_addr,
     output fill_meta_t commit,
     output logic [BLOCK_ADDR_W-1:0] commit_addr,
-    output logic commit_wait,
-    output slot_ptr_t commit_wait_ptr
+    output logic pass_blocked
 );
 
   fill_meta_t offset_stage_q;
   fill_meta_t sum_stage_q;
-  fill_meta_t address_stage_q;
   fill_meta_t commit_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       offset_stage_q <= '0;
       sum_stage_q <= '0;
-      address_stage_q <= '0;
+      commit_q <= '0;
     end else begin
       offset_stage_q <= data_stage;
       sum_stage_q <= offset_stage_q;
-      address_stage_q <= sum_stage_q;
+      commit_q <= sum_stage_q;
     end
   end
 
@@ -69,79 +67,25 @@ module hbf_out_guard
     address_q   <= BLOCK_ADDR_W'((sum_frame_q + sum_line_q) >> BLOCK_SHIFT);
   end
 
-  // A compounding read waits for the newest older write of its block. The
-  // slot committing in this cycle is not live yet, so it is compared
-  // separately.
-  logic [OUT_SLOTS-1:0] address_match;
-  logic commit_match;
-  logic [BLOCK_ADDR_W-1:0] commit_addr_q;
-  logic [OUT_SLOTS-1:0] match_q;
-  logic commit_match_q;
-  slot_ptr_t match_b_ptr_q;
-  slot_ptr_t match_commit_ptr_q;
-  logic commit_wait_q;
-
-  always_comb begin
-    for (int i = 0; i < OUT_SLOTS; i++) begin
-      address_match[i] = slot_live[i] && slot_addr[i] == address_q;
-    end
-    commit_match = commit_q.valid && commit_addr_q == address_q;
-  end
-
-  always_ff @(posedge clk) begin
-    commit_addr_q <= address_q;
-    match_q <= address_match;
-    commit_match_q <= commit_match;
-    match_b_ptr_q <= b_ptr;
-    match_commit_ptr_q <= commit_ptr;
-  end
-
-  assign commit_wait_q = |match_q || commit_match_q;
-
-  // Live slots run from b_ptr up to the commit pointer, so the newest match
-  // is the highest one below the commit slot, or else the highest above it.
-  logic [OUT_SLOTS-1:0] match_below;
-  out_slot_t newest_below;
-  out_slot_t newest_any;
-  out_slot_t newest_slot;
-
-  always_comb begin
-    for (int i = 0; i < OUT_SLOTS; i++) begin
-      match_below[i] = match_q[i] && out_slot_t'(i) < match_commit_ptr_q[OUT_SLOT_W-1:0];
-    end
-  end
-
-  hbf_out_msb u_newest_below (
-      .bits (match_below),
-      .index(newest_below)
-  );
-
-  hbf_out_msb u_newest_any (
-      .bits (match_q),
-      .index(newest_any)
-  );
-
-  assign newest_slot = (|match_below) ? newest_below : newest_any;
-
-  always_comb begin
-    if (commit_match_q) begin
-      commit_wait_ptr = match_commit_ptr_q + 1'b1;
-    end else begin
-      commit_wait_ptr = match_b_ptr_q + slot_ptr_t'(out_slot_t'(newest_slot -
-          match_b_ptr_q[OUT_SLOT_W-1:0])) + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_q <= '0;
-    end else begin
-      commit_q <= address_stage_q;
-    end
-  end
-
   assign commit = commit_q;
-  assign commit_addr = commit_addr_q;
-  assign commit_wait = commit_wait_q;
+  assign commit_addr = address_q;
+
+  // A compounding read is held while a slot older than its own still holds
+  // its block. Slots from b_ptr up to the read pass are committed and still
+  // wait for their write response, so the slot age alone marks them live.
+  out_slot_t b_slot;
+  out_slot_t pass_age;
+  logic [OUT_SLOTS-1:0] older_match;
+
+  assign b_slot   = b_ptr[OUT_SLOT_W-1:0];
+  assign pass_age = out_slot_t'(pass_ptr - b_ptr);
+
+  always_comb begin
+    for (int i = 0; i < OUT_SLOTS; i++) begin
+      older_match[i] = out_slot_t'(out_slot_t'(i) - b_slot) < pass_age && slot_addr[i] == pass_addr;
+    end
+  end
+
+  assign pass_blocked = |older_match;
 
 endmodule

@@ -298,7 +298,7 @@ module hbf_out_intake
   logic [GATHER_ADDR_W-1:0] gather_waddr;
   logic [BLOCK_WORDS-1:0][WORD_W-1:0] gather_rdata;
 
-  assign gather_waddr = {word.line, word_half};
+  assign gather_waddr = GATHER_ADDR_W'({word.line, word_half});
   assign jobs.gather_data = gather_rdata;
 
   for (genvar bank = 0; bank < BLOCK_WORDS; bank++) begin : g_gather

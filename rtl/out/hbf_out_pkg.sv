@@ -24,7 +24,14 @@ package hbf_out_pkg;
   localparam int unsigned BLOCK_BITS = BLOCK_BYTES * 8;
 
   // gather buffer, two blocks per line and one bank per word
-  localparam int unsigned GATHER_WORDS = MAX_LINES * 2;
+  localparam int unsigned GATHER_BLOCKS = MAX_LINES * 2;
+
+  // The banks are made at least as deep as the smallest register-file macro,
+  // so that the RAM wrapper maps them to macros at every size. At two engines
+  // the banks of 16 words stayed in flip-flops and held most of the unit.
+  localparam int unsigned GATHER_MIN_WORDS = 32;
+  localparam int unsigned GATHER_WORDS =
+      (GATHER_BLOCKS > GATHER_MIN_WORDS) ? GATHER_BLOCKS : GATHER_MIN_WORDS;
   localparam int unsigned GATHER_ADDR_W = $clog2(GATHER_WORDS);
 
   // old block buffer, one row per beat

@@ -30,9 +30,6 @@ module hbf_out_xfer
   logic [OUT_SLOTS-1:0] slot_iq_q;
   line_t slot_line_q[OUT_SLOTS];
   logic [BLOCK_ADDR_W-1:0] slot_addr_q[OUT_SLOTS];
-  logic [OUT_SLOTS-1:0] slot_wait_q;
-  slot_ptr_t slot_wait_ptr_q[OUT_SLOTS];
-  logic [OUT_SLOTS-1:0] slot_live_q;
   logic [OUT_SLOTS-1:0] slot_read_done_q;
   logic [OUT_SLOTS-1:0] slot_read_error_q;
   logic [OUT_SLOTS-1:0] slot_line_error_q;
@@ -62,7 +59,7 @@ module hbf_out_xfer
 
   // the gather block is read as the job is taken, which frees it for the next block
   assign jobs.gather_read = fill_start && jobs.job.kind == JOB_DATA;
-  assign jobs.gather_addr = {jobs.job.line, jobs.job.half};
+  assign jobs.gather_addr = GATHER_ADDR_W'({jobs.job.line, jobs.job.half});
   assign jobs.free_valid = jobs.gather_read;
   assign jobs.free_line = jobs.job.line;
   assign jobs.free_half = jobs.job.half;
@@ -119,11 +116,37 @@ module hbf_out_xfer
     end
   end
 
-  // block address and the newest older write of the same block
+  // read issue in slot order
+  out_slot_t pass_slot;
+  logic [BLOCK_ADDR_W-1:0] pass_addr;
+  logic pass_pending;
+  logic pass_blocked;
+  logic read_issue;
+  logic pass_skip;
+  logic ar_valid_q;
+  logic [AXI_ADDR_W-1:0] ar_addr_q;
+  logic [COUNT_W-1:0] reads_out_q;
+  out_slot_t read_slot_q[MAX_READS];
+  logic [READ_PTR_W-1:0] read_push_q;
+  logic [READ_PTR_W-1:0] read_pop_q;
+
+  assign pass_slot = pass_ptr_q[OUT_SLOT_W-1:0];
+  assign pass_addr = slot_addr_q[pass_slot];
+  assign pass_pending = pass_ptr_q != commit_ptr_q;
+  assign read_issue = pass_pending && slot_compound_q[pass_slot] && !pass_blocked &&
+      (!ar_valid_q || axi.arready) && reads_out_q < COUNT_W'(MAX_READS);
+  assign pass_skip = pass_pending && !slot_compound_q[pass_slot];
+
+  always_ff @(posedge clk) begin
+    if (read_issue) begin
+      ar_addr_q <= {pass_addr, BLOCK_SHIFT'(0)};
+      read_slot_q[read_push_q] <= pass_slot;
+    end
+  end
+
+  // block address and the hazard of the read pass
   fill_meta_t commit_q;
   logic [BLOCK_ADDR_W-1:0] commit_addr_q;
-  logic commit_wait_q;
-  slot_ptr_t commit_wait_ptr;
 
   hbf_out_guard u_guard (
       .clk            (clk),
@@ -137,45 +160,14 @@ module hbf_out_xfer
       .data_block     (data_block_q),
       .data_entry     (data_entry_q),
       .data_line_index(data_line_index_q),
-      .slot_live      (slot_live_q),
       .slot_addr      (slot_addr_q),
       .b_ptr          (b_ptr_q),
-      .commit_ptr     (commit_ptr_q),
+      .pass_ptr       (pass_ptr_q),
+      .pass_addr      (pass_addr),
       .commit         (commit_q),
       .commit_addr    (commit_addr_q),
-      .commit_wait    (commit_wait_q),
-      .commit_wait_ptr(commit_wait_ptr)
+      .pass_blocked   (pass_blocked)
   );
-
-  // read issue in slot order
-  out_slot_t pass_slot;
-  logic pass_pending;
-  logic pass_clear;
-  logic read_issue;
-  logic pass_skip;
-  logic ar_valid_q;
-  logic [AXI_ADDR_W-1:0] ar_addr_q;
-  logic [COUNT_W-1:0] reads_out_q;
-  out_slot_t read_slot_q[MAX_READS];
-  logic [READ_PTR_W-1:0] read_push_q;
-  logic [READ_PTR_W-1:0] read_pop_q;
-
-  assign pass_slot = pass_ptr_q[OUT_SLOT_W-1:0];
-  assign pass_pending = pass_ptr_q != commit_ptr_q;
-  slot_ptr_t pass_wait_left;
-
-  assign pass_wait_left = slot_wait_ptr_q[pass_slot] - b_ptr_q;
-  assign pass_clear = !slot_wait_q[pass_slot] || pass_wait_left[PTR_W-1] || pass_wait_left == '0;
-  assign read_issue = pass_pending && slot_compound_q[pass_slot] && pass_clear &&
-      (!ar_valid_q || axi.arready) && reads_out_q < COUNT_W'(MAX_READS);
-  assign pass_skip = pass_pending && !slot_compound_q[pass_slot];
-
-  always_ff @(posedge clk) begin
-    if (read_issue) begin
-      ar_addr_q <= {slot_addr_q[pass_slot], BLOCK_SHIFT'(0)};
-      read_slot_q[read_push_q] <= pass_slot;
-    end
-  end
 
 
   // read data
@@ -370,10 +362,8 @@ module hbf_out_xfer
       aw_ptr_q <= '0;
       w_ptr_q <= '0;
       b_ptr_q <= '0;
-      slot_live_q <= '0;
       slot_compound_q <= '0;
       slot_iq_q <= '0;
-      slot_wait_q <= '0;
       slot_read_done_q <= '0;
       slot_read_error_q <= '0;
       slot_line_error_q <= '0;
@@ -421,9 +411,6 @@ module hbf_out_xfer
         slot_iq_q[commit_q.slot] <= commit_q.iq;
         slot_line_q[commit_q.slot] <= commit_q.line;
         slot_addr_q[commit_q.slot] <= commit_addr_q;
-        slot_wait_q[commit_q.slot] <= commit_wait_q;
-        slot_wait_ptr_q[commit_q.slot] <= commit_wait_ptr;
-        slot_live_q[commit_q.slot] <= 1'b1;
         slot_read_done_q[commit_q.slot] <= 1'b0;
         slot_read_error_q[commit_q.slot] <= 1'b0;
         slot_line_error_q[commit_q.slot] <= 1'b0;
@@ -494,7 +481,6 @@ module hbf_out_xfer
 
       // write response
       if (b_fire) begin
-        slot_live_q[b_slot] <= 1'b0;
         b_ptr_q <= b_ptr_q + 1'b1;
         write_error_q <= axi.bresp[1];
         desc_written_q <= slot_kind_q[b_slot] == JOB_DESC;
