@@ -174,13 +174,14 @@ synth:
 	-$(MAKE) --no-print-directory -k -j$(SYNTH_PARALLEL) synth-top $(addprefix synth-unit-,$(SYNTH_UNITS))
 	python3 scripts/synth_report.py --units $(SYN_WORK) $(SYNTH_UNITS) hbf_top_shell
 
-# one unit alone at full size, such as synth-unit-hbf_iq
+# one unit alone at full size, such as synth-unit-hbf_iq, or at its reduced
+# size with SIZE=reduced
 synth-unit-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	$(ORFS) HBF_UNIT=$* synth
-	$(ORFS) HBF_UNIT=$* run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) \
-		RUN_LOG_NAME_STEM=1_3_synth_timing
-	python3 scripts/synth_report.py $(SYN_WORK)/reports/asap7/$*/base
+	$(ORFS) HBF_UNIT=$* HBF_REDUCED_DEFINES="$(PNR_DEFINES)" synth
+	$(ORFS) HBF_UNIT=$* HBF_REDUCED_DEFINES="$(PNR_DEFINES)" run \
+		RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=1_3_synth_timing
+	python3 scripts/synth_report.py $(SYN_WORK)/reports/asap7/$(PNR_NICKNAME)/base
 
 # The top with the units black-boxed after elaboration, flat, timed by OpenSTA
 # alone because OpenROAD cannot link a cell without LEF. Each unit is modelled

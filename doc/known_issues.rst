@@ -260,12 +260,6 @@ Known defects
        at 40 MS/s with one slot. At full size the
        ring keeps 2,032 rows beyond the delay span, and ``top-ring_span``
        passes with this bound. Found by reasoning, not seen in a test
-   * - size of ``hbf_out`` at the reduced size
-     - 92,984 cells against 48,474 at full size, because each of the 16
-       gather banks of ``hbf_out_intake`` holds 16 words of 32 bits there,
-       under the wrapper's 1,024-bit macro threshold, and stays in flip-flops
-       (9,869 of the intake's 53,600 cells, 7,322 um2 against about 4,640 um2
-       at full size). The unit is too large to lay out at the reduced size
    * - delays past a probe's last element
      - the top-level delay monitor skips channels at and past the probe's
        element count, whose delays come from table words the tests never
@@ -401,7 +395,7 @@ Not built
        and ``hbf_geom`` have no size parameter that brings them near 40,000
        cells, so their layouts would run far longer than two hours, and
        ``hbf_interp`` has no size parameter. ``hbf_out`` is laid out at
-       full size (48,474 cells), because fewer engines make it larger. The
+       full size (44,997 cells), because two engines give hardly fewer. The
        other units have not finished a layout with the present
        constraints. No netlist of the block
        has run a top-level test. ``make gate-top`` runs ``smoke`` on the

@@ -43,7 +43,9 @@ of a unit is reached when the unit's output delay leaves the rest of the
 period. A direct wire between two units therefore has a slack of exactly
 zero, and a negative slack there means that the two units' budgets disagree.
 ``make synth-top SIZE=reduced`` builds the top at the reduced size, with two
-engines.
+engines, and ``make synth-unit-NAME SIZE=reduced`` builds a unit at the
+reduced size that its layout uses (see "Layout"), or else at the block's
+reduced size.
 
 Unit ports take the interfaces' default parameters, so some port widths
 differ from the unit's use in ``hbf_top``. The reduced size is selected by
@@ -206,12 +208,9 @@ Results
 ``make synth`` has not been run as a whole on this RTL. The figures below
 come from ``make synth-unit-NAME`` runs on this RTL, on the shared
 development machine at a load average of about 30. The netlists of
-``hbf_timebase``, ``hbf_engine_seq``, ``hbf_apod``, ``hbf_out`` and
-``hbf_sum`` were made before the port budgets changed and were timed again
-with the timing step of the same target and the present ``syn/unit.sdc``.
-The netlist of ``hbf_out`` is also older than the change that made the input
-buffer and job queue of ``hbf_out_intake`` instances of the shared
-``hbf_fifo``.
+``hbf_timebase``, ``hbf_engine_seq``, ``hbf_apod`` and ``hbf_sum`` were made
+before the port budgets changed and were timed again with the timing step of
+the same target and the present ``syn/unit.sdc``.
 The flow's synthesis takes only the clock period from the SDC, so a new run
 gives the same netlist. Every unit below meets 3,000 ps at the slow corner
 (WC) before placement, data pins only.
@@ -242,10 +241,10 @@ gives the same netlist. Every unit below meets 3,000 ps at the slow corner
      - 16 ``fakeram7_256x32``
      - +502.0 ps, the last ``valid_q`` register to ``out_valid`` (1 cell)
    * - ``hbf_out``
-     - 48,474
-     - 12,981.5
+     - 44,997
+     - 12,472.7
      - 24 ``fakeregfile_64x64``, 4 ``fakeregfile_128x64``
-     - +493.4 ps, the descriptor write index register of ``u_intake`` to
+     - +489.9 ps, the descriptor write index register of ``u_intake`` to
        ``ctl.out_desc_write_index`` (1 cell)
    * - ``hbf_sum``
      - 60,000
@@ -257,12 +256,12 @@ gives the same netlist. Every unit below meets 3,000 ps at the slow corner
 In every unit above the worst path is an output register driving its port
 against the 600 ps left by the neighbour. The worst paths into logic are
 +1,161.5 ps in ``hbf_apod`` (``ctl.tbl_valid`` to the enable of a window
-macro, 6 cells), +1,297.2 ps in ``hbf_out`` (the line stride in ``ctl.glb``
-to the line offset product of ``u_xfer/u_guard``, 25 cells) and +1,558.9 ps
-in ``hbf_sum`` (the event shift in ``ctl.ctx_cfg`` to the rounding register
-of an engine, 19 cells), as before the change of budgets. ``hbf_out``
-receives ``strm.data`` from logic of ``hbf_iq`` and leaves it 600 ps, and
-meets that by +526.6 ps.
+macro, 6 cells) and +1,558.9 ps in ``hbf_sum`` (the event shift in
+``ctl.ctx_cfg`` to the rounding register of an engine, 19 cells), as before
+the change of budgets, and +1,262.5 ps in ``hbf_out``, from the read-pass
+pointer through the address match of ``u_xfer/u_guard`` back to the pointer
+(34 cells). ``hbf_out`` receives ``strm.data`` from logic of ``hbf_iq`` and
+leaves it 600 ps, and meets that by +526.6 ps.
 
 ``make synth-top SIZE=reduced`` (two engines) gives 85,275 cells, the 17
 black boxes included, and 14,046.7 um2 without them, and meets 3,000 ps. Its
@@ -354,13 +353,62 @@ their time and with the earlier uniform budget of 600 ps per port:
      - +764 ps, into the read enable of a history macro (2 cells)
      - ``make synth-unit-hbf_iq``
 
-``hbf_out`` has 48,474 cells at full size, 3,697 more than before the
-newest-write guard (44,777). Before the guard moved into ``hbf_out_guard``
-the same run gave 47,856 cells. At the reduced size it has 92,984 cells,
-because the 16 gather banks of ``hbf_out_intake`` hold 16 words of 32 bits
-each there, under the wrapper's 1,024-bit macro threshold, so they stay in
-flip-flops (9,869 flip-flops, 7,322 um2 for the intake against about
-4,640 um2 with its macros at full size).
+``hbf_out`` has 44,997 cells at full size and 43,962 cells (9,961.9 um2,
+28 macros, +493.9 ps) at the reduced size (``make synth-unit-hbf_out
+SIZE=reduced``). On the RTL before the two changes below the same flow gave
+48,671 and 93,056 cells, and the full size had 44,777 before the
+newest-write guard. The hazard match is made at the read pass, against the
+slots from the response pointer up to the read (compounding protocol,
+"Comparison with the RTL"), so the match register, the two priority encoders
+and a wait pointer per slot are gone. The gather banks of ``hbf_out_intake``
+are at least 32 words deep, so the wrapper maps each to one
+``fakeregfile_32x46`` at the reduced size. With 16 words of 32 bits a bank
+fell under the wrapper's 1,024-bit threshold, and the 16 banks took 9,869
+flip-flops and most of the intake's cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module (cells)
+     - Full, before
+     - Full, after
+     - Reduced, before
+     - Reduced, after
+   * - ``hbf_out_intake``
+     - 7,257
+     - 7,257
+     - 52,857
+     - 6,872
+   * - ``hbf_out_xfer``, its own logic
+     - 34,135
+     - 30,342
+     - 32,924
+     - 29,787
+   * - ``hbf_out_guard``
+     - 6,924
+     - 7,043
+     - 6,968
+     - 6,948
+   * - RAM wrappers
+     - 355
+     - 355
+     - 307
+     - 355
+   * - ``hbf_out``
+     - 48,671
+     - 44,997
+     - 93,056
+     - 43,962
+
+Most of what remains is the slot table of ``hbf_out_xfer``. Its 64 block
+addresses, kinds, lines and flags are flip-flops (about 3,000 of the 4,128
+of ``hbf_out_xfer``), because the guard compares every address at once and five pointers
+(read pass, write address, write data, read and write response) read the
+table in the same cycle. ``hbf_out_guard`` holds the 64 address comparators
+of 34 bits and the two products of the block address. The block data itself
+is in macros: the gather banks, the new block of each slot (8
+``fakeregfile_64x64``) and the old block read for compounding (4
+``fakeregfile_128x64``).
 
 The submodules of ``hbf_out`` take their control signals as plain ports,
 because two instances of one modport would each declare every output and
@@ -450,9 +498,9 @@ full size.
    * - ``hbf_out``
      - full
      - none
-     - 48,474
-     - 28 macros. Fewer engines make it larger (92,984 cells at two),
-       because its gather banks then fall under the macro threshold
+     - 44,997
+     - 28 macros. Two engines give 43,962 cells, because the slot table
+       does not depend on the engine count
    * - ``hbf_interp``
      - full
      - none

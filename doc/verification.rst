@@ -751,9 +751,10 @@ its result, whether it is full or bounded, its depth and its run time. The
 run times below are those of one ``make formal`` on the shared development
 machine at a load average of about 30 on its 8 cores, so they are longer
 than on an idle machine. The whole target, the Verilator builds and runs
-included, took 6 minutes there. The ``sum_order`` time is that of the proof
-alone (``dv/formal/run.sh``) at a load average of 35, after it moved from
-yices to bitwuzla, which needs 20 s of CPU time for it against 74 s.
+included, took 6 minutes there. The ``sum_order`` and ``out_guard`` times
+are those of the proofs alone (``dv/formal/run.sh``) at load averages of 35
+and 12. ``sum_order`` moved from yices to bitwuzla, which needs 20 s of CPU
+time for it against 74 s.
 
 .. list-table::
    :header-rows: 1
@@ -780,7 +781,7 @@ yices to bitwuzla, which needs 20 s of CPU time for it against 74 s.
        accepted and whose write response has not
      - smtbmc bitwuzla
      - bounded, 16 cycles
-     - 39 s
+     - 67 s
    * - ``sum_credit``
      - one ``hbf_sum_engine`` at full size (8 result credits, frames of 8
        cycles)

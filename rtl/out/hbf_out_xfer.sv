@@ -169,7 +169,6 @@ module hbf_out_xfer
       .pass_blocked   (pass_blocked)
   );
 
-
   // read data
   out_slot_t r_slot;
   logic r_fire;

@@ -69,7 +69,7 @@ make formal        # SymbiYosys proofs and their Verilator twins
 make coverage      # the unit and reduced-size tests, then the coverage report
 make model         # Murphi models of the compounding protocol, outside CI
 make synth         # every unit alone at full size and the top with its units as black boxes, outside CI
-make synth-unit-NAME  # one unit synthesized alone at full size, outside CI
+make synth-unit-NAME  # one unit synthesized alone at full size (SIZE=reduced for its reduced size), outside CI
 make synth-top     # the top with its units as black boxes (SIZE=reduced for the reduced size), outside CI
 make pnr           # every unit laid out at its layout size, outside CI
 make pnr-unit-NAME # one unit through the whole flow (SIZE=reduced for its reduced size), outside CI
@@ -122,7 +122,7 @@ register-boundary table). The whole block has not been synthesized as one.
 | output error below output RMS, fs/4, whole lines (points, speckle) | 44.5 to 45.5 dB, 39.2 to 43.8 dB, 35 of 36 depth bands met (missed, worst band 39.2 dB) | 40 dB | `make top-accuracy` |
 | the same, 12 deeper cases, fs/8 | 55.3 to 64.1 dB, 52.1 to 59.5 dB, 89 of 90 bands met (missed, 49.1 dB, set by the 1/128-sample delay step) | 50 dB | `make top-accuracy TOP_ARGS=+long` |
 | the same, 12 deeper cases, fs/4 | 42.7 to 45.6 dB, 37.1 to 44.7 dB, 88 of 90 bands met (missed) | 40 dB | `make top-accuracy TOP_ARGS=+long` |
-| 8 lines at 40 MS/s with compounding, 500 ns DRAM latency, write-ready low on 12,550 of 25,038 write cycles | no sample dropped, image bit-exact, 1,040 compounded blocks compared | no sample dropped | `make top-throughput` |
+| 8 lines at 40 MS/s with compounding, 500 ns DRAM latency, write-ready low on 12,578 of 25,066 write cycles | no sample dropped, image bit-exact, 1,040 compounded blocks compared | no sample dropped | `make top-throughput` |
 | lane idle cycles per event change beyond the sample-period slack, 64-event mixed sequence | 63 changes measured, worst 15, mean 4.9, no trigger skipped, image bit-exact, 757 compounded blocks compared | 64 | `make top-mixed64` |
 | readiness bound against the largest weighted window end, convex entry case | 495 frames, never short, lead at most 38 rows | never short | `make unit-engine` |
 | delay-span and engine-lag rules of the register manual, as prototyped in C, against the exact span and lag of every weighted lane at every depth, 1,709 events at both sizes (96 geometry-sweep events, 800 random at each size, the quoted and review cases) | never below; span at most 21 rows above over the sweep and 88 (full) and 85 (reduced) over the random events, lag at most 12, 66 and 348 rows above; no event accepted whose exact windows are overwritten. The RTL still applies the former rule | never below | `make -C dv/model span` |
@@ -134,7 +134,7 @@ register-boundary table). The whole block has not been synthesized as one.
 | `hbf_timebase` alone | 73 cells, 11 um2, +463.3 ps | no negative slack | `make synth-unit-hbf_timebase` |
 | `hbf_engine_seq` alone | 4,522 cells, 571 um2, +492.8 ps | no negative slack | `make synth-unit-hbf_engine_seq` |
 | `hbf_apod` alone | 32,353 cells, 9,621 um2, 16 macros, +502.0 ps | no negative slack | `make synth-unit-hbf_apod` |
-| `hbf_out` alone, netlist of the RTL before its two intake queues became instances of `hbf_fifo` | 48,474 cells, 12,982 um2, 28 macros, +493.4 ps | no negative slack | `make synth-unit-hbf_out` |
+| `hbf_out` alone | 44,997 cells, 12,473 um2, 28 macros, +489.9 ps | no negative slack | `make synth-unit-hbf_out` |
 | `hbf_sum` alone | 60,000 cells, 9,101 um2, +464.3 ps | no negative slack | `make synth-unit-hbf_sum` |
 | `hbf_xbar` alone | 158,864 cells, 20,770 um2, +502.0 ps | no negative slack | `make synth-unit-hbf_xbar` |
 | `hbf_ctl` alone | 299,133 cells, 45,377 um2, 29 macros, +425.3 ps | no negative slack | `make synth-unit-hbf_ctl` |
