@@ -395,7 +395,7 @@ Not built
        and ``hbf_geom`` have no size parameter that brings them near 40,000
        cells, so their layouts would run far longer than two hours, and
        ``hbf_interp`` has no size parameter. ``hbf_out`` is laid out at
-       full size (44,997 cells), because two engines give hardly fewer. The
+       full size (43,895 cells), because two engines give hardly fewer. The
        other units have not finished a layout with the present
        constraints. No netlist of the block
        has run a top-level test. ``make gate-top`` runs ``smoke`` on the

@@ -241,10 +241,10 @@ gives the same netlist. Every unit below meets 3,000 ps at the slow corner
      - 16 ``fakeram7_256x32``
      - +502.0 ps, the last ``valid_q`` register to ``out_valid`` (1 cell)
    * - ``hbf_out``
-     - 44,997
-     - 12,472.7
+     - 43,895
+     - 12,297.7
      - 24 ``fakeregfile_64x64``, 4 ``fakeregfile_128x64``
-     - +489.9 ps, the descriptor write index register of ``u_intake`` to
+     - +491.7 ps, the descriptor write index register of ``u_intake`` to
        ``ctl.out_desc_write_index`` (1 cell)
    * - ``hbf_sum``
      - 60,000
@@ -258,9 +258,9 @@ against the 600 ps left by the neighbour. The worst paths into logic are
 +1,161.5 ps in ``hbf_apod`` (``ctl.tbl_valid`` to the enable of a window
 macro, 6 cells) and +1,558.9 ps in ``hbf_sum`` (the event shift in
 ``ctl.ctx_cfg`` to the rounding register of an engine, 19 cells), as before
-the change of budgets, and +1,262.5 ps in ``hbf_out``, from the read-pass
+the change of budgets, and +1,283.8 ps in ``hbf_out``, from the read-pass
 pointer through the address match of ``u_xfer/u_guard`` back to the pointer
-(34 cells). ``hbf_out`` receives ``strm.data`` from logic of ``hbf_iq`` and
+(36 cells). ``hbf_out`` receives ``strm.data`` from logic of ``hbf_iq`` and
 leaves it 600 ps, and meets that by +526.6 ps.
 
 ``make synth-top SIZE=reduced`` (two engines) gives 85,275 cells, the 17
@@ -353,10 +353,10 @@ their time and with the earlier uniform budget of 600 ps per port:
      - +764 ps, into the read enable of a history macro (2 cells)
      - ``make synth-unit-hbf_iq``
 
-``hbf_out`` has 44,997 cells at full size and 43,962 cells (9,961.9 um2,
-28 macros, +493.9 ps) at the reduced size (``make synth-unit-hbf_out
-SIZE=reduced``). On the RTL before the two changes below the same flow gave
-48,671 and 93,056 cells, and the full size had 44,777 before the
+``hbf_out`` has 43,895 cells at full size and 42,972 cells (9,797.7 um2,
+28 macros, +494.7 ps) at the reduced size (``make synth-unit-hbf_out
+SIZE=reduced``). On the RTL before the three changes below the same flow
+gave 48,671 and 93,056 cells, and the full size had 44,777 before the
 newest-write guard. The hazard match is made at the read pass, against the
 slots from the response pointer up to the read (compounding protocol,
 "Comparison with the RTL"), so the match register, the two priority encoders
@@ -364,7 +364,9 @@ and a wait pointer per slot are gone. The gather banks of ``hbf_out_intake``
 are at least 32 words deep, so the wrapper maps each to one
 ``fakeregfile_32x46`` at the reduced size. With 16 words of 32 bits a bank
 fell under the wrapper's 1,024-bit threshold, and the 16 banks took 9,869
-flip-flops and most of the intake's cells.
+flip-flops and most of the intake's cells. The jobs carry only the fields
+of a header or descriptor, 118 bits in place of the 256-bit image of its
+first two beats, and the block is laid out when its slot is filled.
 
 .. list-table::
    :header-rows: 1
@@ -376,19 +378,19 @@ flip-flops and most of the intake's cells.
      - Reduced, after
    * - ``hbf_out_intake``
      - 7,257
-     - 7,257
+     - 6,329
      - 52,857
-     - 6,872
+     - 5,991
    * - ``hbf_out_xfer``, its own logic
      - 34,135
-     - 30,342
+     - 30,190
      - 32,924
-     - 29,787
+     - 29,582
    * - ``hbf_out_guard``
      - 6,924
-     - 7,043
+     - 7,021
      - 6,968
-     - 6,948
+     - 7,044
    * - RAM wrappers
      - 355
      - 355
@@ -396,15 +398,15 @@ flip-flops and most of the intake's cells.
      - 355
    * - ``hbf_out``
      - 48,671
-     - 44,997
+     - 43,895
      - 93,056
-     - 43,962
+     - 42,972
 
 Most of what remains is the slot table of ``hbf_out_xfer``. Its 64 block
-addresses, kinds, lines and flags are flip-flops (about 3,000 of the 4,128
-of ``hbf_out_xfer``), because the guard compares every address at once and five pointers
-(read pass, write address, write data, read and write response) read the
-table in the same cycle. ``hbf_out_guard`` holds the 64 address comparators
+addresses, kinds, lines and flags are flip-flops (about 3,000 of the 4,054
+of ``hbf_out_xfer``), because the guard compares every address at once and
+five pointers (read pass, write address, write data, read and write
+response) read the table in the same cycle. ``hbf_out_guard`` holds the 64 address comparators
 of 34 bits and the two products of the block address. The block data itself
 is in macros: the gather banks, the new block of each slot (8
 ``fakeregfile_64x64``) and the old block read for compounding (4
@@ -498,8 +500,8 @@ full size.
    * - ``hbf_out``
      - full
      - none
-     - 44,997
-     - 28 macros. Two engines give 43,962 cells, because the slot table
+     - 43,895
+     - 28 macros. Two engines give 42,972 cells, because the slot table
        does not depend on the engine count
    * - ``hbf_interp``
      - full

@@ -151,37 +151,33 @@ module hbf_out_intake
                                                                next_entry_sum);
 
   // job payloads
-  header_t header;
-  desc_t desc;
+  header_fields_t header;
+  desc_fields_t desc;
   logic desc_incomplete;
 
   always_comb begin
-    header = '0;
-    header.beat.line = word_line_index;
-    header.beat.frame = frame_current_q[15:0];
-    header.beat.samples = word.depth;
-    header.beat.iq = event_iq_q;
-    header.beat.angles = event_angles_q;
-    header.beat.angle_mask = 32'd1 << event_angle_q;
-    header.beat.flags = word.flags;
-    header.tail.trigger = event_trigger_q;
-    header.tail.seq_index = event_seq_q;
-    header.tail.angle = event_angle_q;
+    header.line = word_line_index;
+    header.frame = frame_current_q[15:0];
+    header.samples = word.depth;
+    header.iq = event_iq_q;
+    header.angles = event_angles_q;
+    header.flags = word.flags;
+    header.trigger = event_trigger_q;
+    header.seq_index = event_seq_q;
+    header.angle = event_angle_q;
   end
 
   always_comb begin
-    desc = '0;
-    desc.beat.frame = frame_current_q;
-    desc.beat.slot = frame_entry_q;
-    desc.beat.events = frame_events_q;
-    desc.beat.line_span = frame_span_q;
-    desc.beat.incomplete = desc_incomplete;
-    desc.beat.invalid_lines = frame_invalid_q != '0;
-    desc.beat.invalid_count = frame_invalid_q;
-    desc.tail.first_trigger = frame_first_trigger_q;
-    desc.tail.first_seq_index = frame_first_seq_q;
-    desc.tail.last_trigger = frame_last_trigger_q;
-    desc.tail.last_seq_index = frame_last_seq_q;
+    desc.frame = frame_current_q;
+    desc.slot = frame_entry_q;
+    desc.events = frame_events_q;
+    desc.line_span = frame_span_q;
+    desc.incomplete = desc_incomplete;
+    desc.invalid_count = frame_invalid_q;
+    desc.first_trigger = frame_first_trigger_q;
+    desc.first_seq_index = frame_first_seq_q;
+    desc.last_trigger = frame_last_trigger_q;
+    desc.last_seq_index = frame_last_seq_q;
   end
 
   // word decode

@@ -26,9 +26,9 @@ package hbf_out_pkg;
   // gather buffer, two blocks per line and one bank per word
   localparam int unsigned GATHER_BLOCKS = MAX_LINES * 2;
 
-  // The banks are made at least as deep as the smallest register-file macro,
-  // so that the RAM wrapper maps them to macros at every size. At two engines
-  // the banks of 16 words stayed in flip-flops and held most of the unit.
+  // The banks are at least as deep as the smallest register-file macro, so
+  // that the RAM wrapper maps them to macros at every size. With fewer than
+  // 16 lines they would fall under its threshold and become flip-flops.
   localparam int unsigned GATHER_MIN_WORDS = 32;
   localparam int unsigned GATHER_WORDS =
       (GATHER_BLOCKS > GATHER_MIN_WORDS) ? GATHER_BLOCKS : GATHER_MIN_WORDS;
@@ -115,7 +115,37 @@ package hbf_out_pkg;
     desc_beat_t beat;
   } desc_t;
 
-  localparam int unsigned PAYLOAD_W = $bits(desc_t);
+  // The jobs carry only the fields of a header or descriptor, and the block
+  // is laid out when its slot is filled, so the job queue holds no zero bits.
+  typedef struct packed {
+    logic [4:0] angle;
+    logic [5:0] seq_index;
+    logic [15:0] trigger;
+    line_flags_t flags;
+    logic [5:0] angles;
+    logic iq;
+    logic [DEPTH_W-1:0] samples;
+    logic [15:0] frame;
+    line_index_t line;
+  } header_fields_t;
+
+  typedef struct packed {
+    logic [5:0] last_seq_index;
+    logic [15:0] last_trigger;
+    logic [5:0] first_seq_index;
+    logic [15:0] first_trigger;
+    logic [15:0] invalid_count;
+    logic incomplete;
+    line_index_t line_span;
+    logic [7:0] events;
+    entry_t slot;
+    logic [31:0] frame;
+  } desc_fields_t;
+
+  localparam int unsigned HEADER_FIELDS_W = $bits(header_fields_t);
+  localparam int unsigned DESC_FIELDS_W = $bits(desc_fields_t);
+  localparam int unsigned PAYLOAD_W =
+      (HEADER_FIELDS_W > DESC_FIELDS_W) ? HEADER_FIELDS_W : DESC_FIELDS_W;
 
   // a slot fill on its way to the slot table
   typedef struct packed {
@@ -190,6 +220,39 @@ package hbf_out_pkg;
     return merged;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic header_t header_block(input header_fields_t fields);
+    header_t header;
+    header = '0;
+    header.beat.line = fields.line;
+    header.beat.frame = fields.frame;
+    header.beat.samples = fields.samples;
+    header.beat.iq = fields.iq;
+    header.beat.angles = fields.angles;
+    header.beat.angle_mask = 32'd1 << fields.angle;
+    header.beat.flags = fields.flags;
+    header.tail.trigger = fields.trigger;
+    header.tail.seq_index = fields.seq_index;
+    header.tail.angle = fields.angle;
+    return header;
+  endfunction
+
+  function automatic desc_t desc_block(input desc_fields_t fields);
+    desc_t desc;
+    desc = '0;
+    desc.beat.frame = fields.frame;
+    desc.beat.slot = fields.slot;
+    desc.beat.events = fields.events;
+    desc.beat.line_span = fields.line_span;
+    desc.beat.incomplete = fields.incomplete;
+    desc.beat.invalid_lines = fields.invalid_count != '0;
+    desc.beat.invalid_count = fields.invalid_count;
+    desc.tail.first_trigger = fields.first_trigger;
+    desc.tail.first_seq_index = fields.first_seq_index;
+    desc.tail.last_trigger = fields.last_trigger;
+    desc.tail.last_seq_index = fields.last_seq_index;
+    return desc;
+  endfunction
 
   function automatic desc_beat_t mark_write_error(input desc_beat_t beat, input logic error);
     desc_beat_t marked;

@@ -104,16 +104,20 @@ module hbf_out_xfer
   logic [BLOCK_BITS-1:0] store_data;
 
   always_comb begin
-    store_data = BLOCK_BITS'(data_payload_q);
-    if (data_kind_q == JOB_DATA) begin
-      for (int i = 0; i < BLOCK_WORDS; i++) begin
-        if ((WORD_INDEX_W + 1)'(i) < data_words_q) begin
-          store_data[i*WORD_W+:WORD_W] = jobs.gather_data[i*WORD_W+:WORD_W];
-        end else begin
-          store_data[i*WORD_W+:WORD_W] = '0;
+    case (data_kind_q)
+      JOB_HEADER:
+      store_data = BLOCK_BITS'(header_block(header_fields_t'(data_payload_q[HEADER_FIELDS_W-1:0])));
+      JOB_DESC: store_data = BLOCK_BITS'(desc_block(desc_fields_t'(data_payload_q[DESC_FIELDS_W-1:0])));
+      default: begin
+        for (int i = 0; i < BLOCK_WORDS; i++) begin
+          if ((WORD_INDEX_W + 1)'(i) < data_words_q) begin
+            store_data[i*WORD_W+:WORD_W] = jobs.gather_data[i*WORD_W+:WORD_W];
+          end else begin
+            store_data[i*WORD_W+:WORD_W] = '0;
+          end
         end
       end
-    end
+    endcase
   end
 
   // read issue in slot order

@@ -134,7 +134,7 @@ register-boundary table). The whole block has not been synthesized as one.
 | `hbf_timebase` alone | 73 cells, 11 um2, +463.3 ps | no negative slack | `make synth-unit-hbf_timebase` |
 | `hbf_engine_seq` alone | 4,522 cells, 571 um2, +492.8 ps | no negative slack | `make synth-unit-hbf_engine_seq` |
 | `hbf_apod` alone | 32,353 cells, 9,621 um2, 16 macros, +502.0 ps | no negative slack | `make synth-unit-hbf_apod` |
-| `hbf_out` alone | 44,997 cells, 12,473 um2, 28 macros, +489.9 ps | no negative slack | `make synth-unit-hbf_out` |
+| `hbf_out` alone | 43,895 cells, 12,298 um2, 28 macros, +491.7 ps | no negative slack | `make synth-unit-hbf_out` |
 | `hbf_sum` alone | 60,000 cells, 9,101 um2, +464.3 ps | no negative slack | `make synth-unit-hbf_sum` |
 | `hbf_xbar` alone | 158,864 cells, 20,770 um2, +502.0 ps | no negative slack | `make synth-unit-hbf_xbar` |
 | `hbf_ctl` alone | 299,133 cells, 45,377 um2, 29 macros, +425.3 ps | no negative slack | `make synth-unit-hbf_ctl` |
