@@ -169,10 +169,15 @@ SYNTH_PARALLEL ?= 2
 
 .PHONY: synth synth-top
 
+# A run that fails can leave the reports of an earlier run behind, so the
+# table is printed either way and the target fails with the run.
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	-$(MAKE) --no-print-directory -k -j$(SYNTH_PARALLEL) synth-top $(addprefix synth-unit-,$(SYNTH_UNITS))
-	python3 scripts/synth_report.py --units $(SYN_WORK) $(SYNTH_UNITS) hbf_top_shell
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(SYNTH_PARALLEL) synth-top $(addprefix synth-unit-,$(SYNTH_UNITS)) || \
+		{ status=1; echo "synth: a run did not finish"; }; \
+	python3 scripts/synth_report.py --units $(SYN_WORK) $(SYNTH_UNITS) hbf_top_shell || status=1; \
+	exit $$status
 
 # one unit alone at full size, such as synth-unit-hbf_iq
 synth-unit-%:
@@ -186,7 +191,8 @@ synth-unit-%:
 # alone because OpenROAD cannot link a cell without LEF. Each unit is modelled
 # by the port budgets of its own run.
 SHELL_NICKNAME = hbf_top_shell$(if $(filter reduced,$(SIZE)),_reduced)
-SHELL_ORFS = $(ORFS) DESIGN_NICKNAME=$(SHELL_NICKNAME) HBF_REDUCED_DEFINES="$(PNR_DEFINES_$(SIZE))" \
+SHELL_ORFS = $(ORFS) DESIGN_NICKNAME=$(SHELL_NICKNAME) \
+	HBF_REDUCED_DEFINES="$(if $(filter reduced,$(SIZE)),$(REDUCED_SLANG_DEFS))" \
 	SYNTH_HIERARCHICAL=0 SYNTH_CANONICALIZE_TCL=$(abspath syn/blackbox_units.tcl)
 SHELL_DIR = asap7/$(SHELL_NICKNAME)/base
 

@@ -88,7 +88,10 @@ def print_unit(reports):
                 print(f"  {name} {float(slack):.1f} ps, depth {depth}, {start} -> {end}")
 
     worst = worst_clock_path(paths)
-    violated = worst is not None and float(worst[2]) < 0
+    if worst is None:
+        print("no timed path at the slow corner")
+        return False
+    violated = float(worst[2]) < 0
     print("setup " + ("violated" if violated else "met") + " at the slow corner")
     return not violated
 
@@ -128,7 +131,8 @@ def print_table(root, units):
         cost = f"{seconds / 60:>6.1f} {peak / 1048576:>5.1f}"
         if worst is None:
             print(f"{unit:<16} {cells:>9} {area:>10.1f} {macro_count:>6} {'none':>9} {cost}  "
-                  "unconstrained")
+                  "no timed path")
+            met = False
             continue
         _, _, slack, depth, start, end = worst
         met = met and float(slack) >= 0
@@ -138,7 +142,7 @@ def print_table(root, units):
     total_area = sum(row[2] for row in rows)
     print(f"{'sum':<16} {total_cells:>9} {total_area:>10.1f} {sum(row[3] for row in rows):>6}")
     print("setup met at the slow corner in every unit" if met else
-          "setup violated at the slow corner")
+          "setup violated or not timed at the slow corner")
     return met
 
 
