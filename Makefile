@@ -193,7 +193,7 @@ synth-unit-%:
 SHELL_NICKNAME = hbf_top_shell$(if $(filter reduced,$(SIZE)),_reduced)
 SHELL_ORFS = $(ORFS) DESIGN_NICKNAME=$(SHELL_NICKNAME) \
 	HBF_REDUCED_DEFINES="$(if $(filter reduced,$(SIZE)),$(REDUCED_SLANG_DEFS))" \
-	SYNTH_HIERARCHICAL=0 SYNTH_CANONICALIZE_TCL=$(abspath syn/blackbox_units.tcl)
+	HBF_UNITS="$(SYNTH_UNITS)" SYNTH_HIERARCHICAL=0 SYNTH_CANONICALIZE_TCL=$(abspath syn/blackbox_units.tcl)
 SHELL_DIR = asap7/$(SHELL_NICKNAME)/base
 
 synth-top:

@@ -32,8 +32,12 @@ elaborate the whole design, where every interface becomes flat ports, and
 ``syn/blackbox_units.tcl`` turns the unit modules into black boxes
 afterwards. It runs in the canonicalization step of the flow through
 ``SYNTH_CANONICALIZE_TCL``, and also writes the port declarations of the
-black boxes. The top is synthesized flat (``SYNTH_HIERARCHICAL=0``), because
-the flow's hierarchy pass refuses a black box without a cost. OpenROAD cannot
+black boxes. The flow's hierarchy pass refuses a black box without a cost,
+so the top is synthesized with ``SYNTH_HIERARCHICAL=0``, and the script
+marks the module of every engine ``keep_hierarchy`` instead. The top's own
+wiring is flattened, while the logic of each engine between its parts (the
+weight products of its 16 lanes among it) stays a module of its own, so ABC
+maps the engines one at a time and never the whole shell at once. OpenROAD cannot
 link a cell that has no LEF, so ``syn/shell_timing.tcl`` times the netlist in
 OpenSTA alone. It first writes a liberty cell for every black box, whose
 arcs carry the same port budgets as ``syn/unit.sdc``, from

@@ -1,11 +1,8 @@
 # Black-box the units only after slang has elaborated the whole design,
 # because slang refuses a black box with interface ports. Slang names the
 # module of every instance NAME$PATH.
-set units {hbf_ctl hbf_timebase hbf_ingress hbf_store hbf_xbar hbf_geom hbf_sum hbf_iq hbf_out
-  hbf_engine_seq hbf_dly hbf_apod hbf_interp}
-
 set boxes {}
-foreach unit $units {
+foreach unit $::env(HBF_UNITS) {
   foreach module [tee -q -s result.string select -list-mod ${unit}\$*] {
     blackbox $module
     lappend boxes $module
@@ -16,3 +13,9 @@ foreach unit $units {
 select {*}[lmap box $boxes {string cat = $box}]
 write_verilog -blackboxes -selected -noattr $::env(RESULTS_DIR)/1_1_blackboxes.v
 select -clear
+
+# Keep each engine's own logic a module of its own, so that ABC maps the
+# eight engines one at a time instead of the whole shell at once.
+foreach module [tee -q -s result.string select -list-mod hbf_engine\$*] {
+  setattr -mod -set keep_hierarchy 1 $module
+}
