@@ -259,17 +259,35 @@ gate-%:
 	vvp -n $(BUILD)/gate/$*/gate.vvp > $(BUILD)/gate/$*/run.log 2>&1; status=$$?; \
 		tail -3 $(BUILD)/gate/$*/run.log; grep -q "^TEST PASSED" $(BUILD)/gate/$*/run.log && [ $$status -eq 0 ]
 
-# reduced hbf_top synthesized whole, outside CI
+# The reduced hbf_top for gate-top, bottom-up and outside CI: the shell of
+# synth-top SIZE=reduced, and every unit in a run of its own inside the whole
+# elaborated top, so that its modules have the names and ports of the shell's
+# black boxes. The runs go SYNTH_PARALLEL at a time, the longest first, and
+# their netlists are linked into one.
 .PHONY: synth-top-reduced gate-top
 
-synth-top-reduced:
+TOP_PARTS := hbf_interp hbf_dly hbf_geom hbf_ctl hbf_iq hbf_ingress hbf_out hbf_xbar hbf_apod \
+  hbf_store hbf_sum hbf_engine_seq hbf_timebase
+TOP_PART_DIR = asap7/hbf_top_reduced_$(1)/base
+TOP_PART_ORFS = $(ORFS) DESIGN_NICKNAME=hbf_top_reduced_$* HBF_REDUCED_DEFINES="$(REDUCED_SLANG_DEFS)" \
+	HBF_UNITS="$(SYNTH_UNITS)" HBF_KEEP_UNIT=$* SYNTH_CANONICALIZE_TCL=$(abspath syn/unit_in_top.tcl)
+GATE_TOP_NETLIST = $(SYN_WORK)/results/asap7/hbf_top_reduced/hbf_top.v
+
+synth-top-part-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	$(ORFS) HBF_REDUCED_DEFINES="$(REDUCED_SLANG_DEFS)" synth
+	$(TOP_PART_ORFS) $(SYN_WORK)/results/$(call TOP_PART_DIR,$*)/1_2_yosys.v
+
+synth-top-reduced:
+	$(MAKE) --no-print-directory -k -j$(SYNTH_PARALLEL) $(addprefix synth-top-part-,$(TOP_PARTS)) \
+		synth-top SIZE=reduced
+	@mkdir -p $(dir $(GATE_TOP_NETLIST))
+	python3 scripts/link_netlist.py hbf_top $(GATE_TOP_NETLIST) \
+		$(addprefix $(SYN_WORK)/results/asap7/hbf_top_shell_reduced/base/,1_2_yosys.v 1_1_blackboxes.v) \
+		$(foreach unit,$(TOP_PARTS),$(SYN_WORK)/results/$(call TOP_PART_DIR,$(unit))/1_2_yosys.v)
 
 # its netlist in the top-level testbench under Verilator, GATE_TEST=smoke by
 # default; the testbench leaves out the probes and monitors of internal signals
 GATE_TOP_DIR = $(BUILD)/gate/top
-GATE_TOP_NETLIST = $(SYN_WORK)/results/asap7/hbf_top_reduced/base/1_2_yosys.v
 GATE_TOP_LIBS = $(wildcard $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
   AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
   SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz))

@@ -53,6 +53,28 @@ Unit ports take the interfaces' default parameters, so some port widths
 differ from the unit's use in ``hbf_top``. The reduced size is selected by
 passing ``HBF_REDUCED_DEFINES`` to the same config.
 
+Netlist of the reduced top
+--------------------------
+
+``make synth-top-reduced`` writes one netlist of the whole reduced top for
+the gate-level test (see the verification page, "Gate-level simulation").
+Synthesized in one run, the reduced top had not reached ABC after 105
+minutes at 8.6 GB, so it is built bottom-up from the shell of ``make
+synth-top SIZE=reduced`` and one run per unit (``make
+synth-top-part-NAME``). In a unit's run, ``syn/unit_in_top.tcl`` lets slang
+elaborate the whole reduced top, black-boxes the other units, deletes the
+shell's own logic and keeps every instance of the unit. The unit's modules
+therefore have the names and ports of the shell's black boxes, with the
+interface widths of the top and not the defaults of a unit alone. The shell
+nets that lose their driver are tied to zero, and the unit is synthesized
+with its hierarchy kept, so no constant reaches its logic. The runs go
+``SYNTH_PARALLEL`` at a time, the longest first. ``scripts/link_netlist.py``
+then joins the shell and the units' modules into
+``results/asap7/hbf_top_reduced/hbf_top.v`` under ``WORK_HOME``. It fails
+if a black box has no module of exactly its ports, if a module comes from
+two runs, or if a run's top has other ports than the shell. The unit runs
+are not timed.
+
 RAM mapping
 -----------
 

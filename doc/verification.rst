@@ -573,11 +573,12 @@ Gate-level simulation
 
 ``make gate-top`` runs a top-level test on the synthesized netlist of the
 reduced top (``REDUCED_DEFS``, two channel groups and two engines). ``make
-synth-top-reduced`` synthesizes ``hbf_top`` at that size with the stock flow,
-``syn/config.mk`` and ``syn/constraint.sdc``, with the hierarchy kept. ``make
-gate-top`` then builds the top-level testbench around that netlist
-(``1_2_yosys.v``) under Verilator and runs the test named by ``GATE_TEST``
-(``smoke`` by default) at ``SEED``.
+synth-top-reduced`` builds that netlist bottom-up with the stock flow and
+``syn/config.mk``, from the shell of the top and one run per unit, linked
+into one file (see the synthesis page, "Netlist of the reduced top"). ``make
+gate-top`` then builds the top-level testbench around the linked netlist
+under Verilator and runs the test named by ``GATE_TEST`` (``smoke`` by
+default) at ``SEED``.
 
 Verilator cannot read the ASAP7 cell models, whose flip-flops are
 user-defined primitives. Yosys therefore writes the cells as plain Verilog
