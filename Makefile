@@ -162,9 +162,10 @@ ORFS = TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) \
 # Bottom-up: every unit of hbf_top alone at full size, the engine through its
 # four parts, and each unit once however often it is instantiated, then the
 # top and the engines' own logic with every unit as a black box.
-# The units are listed roughly from the shortest run to the longest.
-SYNTH_UNITS := hbf_timebase hbf_engine_seq hbf_sum hbf_out hbf_interp hbf_apod hbf_ctl \
-  hbf_ingress hbf_xbar hbf_iq hbf_store hbf_dly hbf_geom
+# The longest runs are listed first, so that the parallel runs end close
+# together.
+SYNTH_UNITS := hbf_geom hbf_interp hbf_dly hbf_iq hbf_ingress hbf_ctl hbf_xbar hbf_out \
+  hbf_sum hbf_apod hbf_engine_seq hbf_timebase hbf_store
 SYNTH_PARALLEL ?= 2
 
 .PHONY: synth synth-top
