@@ -42,11 +42,14 @@ for {set port 0} {$port < $ports} {incr port} {
   set_max_delay $clk_period -from [get_clocks $afe_clk] -to [get_clocks core_clk]
   set_false_path -hold -from [get_clocks core_clk] -to [get_clocks $afe_clk]
   set_false_path -hold -from [get_clocks $afe_clk] -to [get_clocks core_clk]
+}
 
-  # no logic joins two afe ports
+# No logic joins two afe ports. These paths are cut only once every clock
+# exists, because the loop above cannot name a clock it has not made yet.
+for {set port 0} {$port < $ports} {incr port} {
   for {set other 0} {$other < $ports} {incr other} {
     if {$other != $port} {
-      set_false_path -from [get_clocks $afe_clk] -to [get_clocks afe_clk_$other]
+      set_false_path -from [get_clocks afe_clk_$port] -to [get_clocks afe_clk_$other]
     }
   }
 }
