@@ -277,8 +277,8 @@ Synthesis timing
 ``make synth`` synthesizes every unit alone at full size and the top with
 the units as black boxes (ASAP7, slow corner, 3,000 ps, before placement,
 data pins only), with port delays taken from the register boundary of each
-interface. Every unit with figures on this RTL meets 3,000 ps (see the
-synthesis page, "Results"). What is still open:
+interface. It was started from an empty build folder on commit 27ccf46 and
+did not complete (see the synthesis page, "Results"). What is open:
 
 .. list-table::
    :header-rows: 1
@@ -286,23 +286,29 @@ synthesis page, "Results"). What is still open:
 
    * - Part
      - Reason
-   * - ``hbf_store``
-     - misses 3,000 ps by 8,323.5 ps before placement. The ``row.take``
-       register drives the write address of all 1,024 bank macros and
-       ``ring.committed_row`` through one unbuffered net and 8 to 15 cells.
-       A registered copy of the address per group or lane is needed in the
-       RTL. First attempt
-   * - ``hbf_geom``
-     - no figures on this RTL. Its run did not start before the session's
-       runs ended
-   * - ``make synth-top`` at full size
-     - not finished. The flat top holds the product multipliers of all
-       eight engines, and ABC was given 350,149 generic gates in one module.
-       The run was stopped after about 20 minutes at a load average of about
-       40. The reduced size (two engines) meets 3,000 ps
    * - ``make synth`` as a whole
-     - not run from a clean clone on this RTL. The unit figures come from
-       single-unit runs (see the synthesis page, "Results")
+     - not completed. With two runs side by side on the shared machine at a
+       load average of 25 to 30, the top and ``hbf_geom`` took 75 and 121
+       minutes, and the run had not reached most units when these figures
+       were taken
+   * - ``hbf_interp``, ``hbf_dly``
+     - still in ABC when the figures were taken, so there are no figures of
+       this run. ``hbf_dly`` has figures of unchanged RTL, ``hbf_interp``
+       only of earlier RTL
+   * - ``hbf_iq``, ``hbf_ingress``, ``hbf_ctl``, ``hbf_store``
+     - not started in this run. Their figures are of earlier runs, on
+       unchanged RTL except ``hbf_ctl``
+   * - ``hbf_store``
+     - missed 3,000 ps by 8,323.5 ps on the same RTL in an earlier run. The
+       ``row.take`` register drives the write address of all 1,024 bank
+       macros and ``ring.committed_row`` through one unbuffered net and 8 to
+       15 cells. A registered copy of the address per group or lane is
+       needed in the RTL. First attempt
+   * - per-block list of ``make synth-top``
+     - the timing step lists the worst 20,000 endpoints, which at full size
+       are all direct wires between units at 0.0 ps, so the list names only
+       two of the eight engines. The engines' own worst path was found by a
+       query of every endpoint, outside the make target
    * - the units' timing models in ``make synth-top``
      - each black box carries the port budgets of its unit, not its own
        timing. A path across an interface is covered only if both units
@@ -389,9 +395,9 @@ Not built
        integration"), so the top level is still verilated flat
    * - ``make synth``
      - bottom-up, every unit alone at full size, two at a time, then the top
-       with the units as black boxes. It has not been run as a whole from a
-       clean clone on this RTL. ``hbf_store`` misses 3,000 ps and ``hbf_geom``
-       has no figures on it (see "Synthesis timing")
+       with the units as black boxes. It did not complete from an empty
+       build folder on this RTL, and ``hbf_store`` missed 3,000 ps in an
+       earlier run on the same RTL (see "Synthesis timing")
    * - ``make pnr``
      - lays out every unit, those past about 40,000 cells at a reduced size
        of their own parameters (see the synthesis page, "Layout"). Only

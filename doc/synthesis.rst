@@ -229,164 +229,216 @@ port.
 Results
 -------
 
-``make synth`` has not been run as a whole on this RTL. The figures below
-come from ``make synth-unit-NAME`` runs on this RTL, on the shared
-development machine at a load average of about 30. The netlists of
-``hbf_timebase``, ``hbf_engine_seq``, ``hbf_apod``, ``hbf_out`` and
-``hbf_sum`` were made before the port budgets changed and were timed again
-with the timing step of the same target and the present ``syn/unit.sdc``.
-The netlist of ``hbf_out`` is also older than the change that made the input
-buffer and job queue of ``hbf_out_intake`` instances of the shared
-``hbf_fifo``.
-The flow's synthesis takes only the clock period from the SDC, so a new run
-gives the same netlist. Every unit below meets 3,000 ps at the slow corner
-(WC) before placement, data pins only.
+``make synth SYNTH_PARALLEL=2`` was started from an empty build folder on
+commit 27ccf46, whose ``rtl/`` is that of ``main`` at b363ec3, on the shared
+development machine at a load average of 25 to 30. Each run of the flow had
+about a third of one core. ``make synth-top`` and ``hbf_geom`` finished, and
+``hbf_interp`` and ``hbf_dly`` were still in ABC when these figures were
+taken (see the known issues, "Synthesis timing"). The six shortest units
+were run beside it with ``make synth-unit-NAME``, in a build folder of their
+own, on the same RTL. Every unit below meets 3,000 ps at the slow corner
+(WC) before placement, data pins only. Run time is the wall time of the
+flow's synthesis steps and the timing step, and memory is the largest peak
+of any step.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 10 18 46
+   :widths: 14 9 9 16 32 10 10
 
    * - Unit
      - Cells
      - Area (um2)
      - Macros
      - Worst setup slack, path
+     - Run time, peak memory
+     - Measured by
    * - ``hbf_timebase``
      - 73
      - 11.0
      - none
-     - +463.3 ps, ``issue_cycle`` to the ``sched.issue_k`` output
-       (2 cells)
+     - +463.3 ps, ``issue_cycle`` to the ``sched.issue_k`` output (2 cells)
+     - 0.8 min, 0.3 GB
+     - ``make synth-unit-hbf_timebase``
    * - ``hbf_engine_seq``
      - 4,522
      - 571.2
      - none
      - +492.8 ps, the ``eng_ctx`` register to its output (1 cell)
+     - 2.2 min, 0.3 GB
+     - ``make synth-unit-hbf_engine_seq``
    * - ``hbf_apod``
-     - 32,353
-     - 9,621.0
+     - 32,518
+     - 9,648.8
      - 16 ``fakeram7_256x32``
-     - +502.0 ps, the last ``valid_q`` register to ``out_valid`` (1 cell)
-   * - ``hbf_out``
-     - 48,474
-     - 12,981.5
-     - 24 ``fakeregfile_64x64``, 4 ``fakeregfile_128x64``
-     - +493.4 ps, the descriptor write index register of ``u_intake`` to
-       ``ctl.out_desc_write_index`` (1 cell)
+     - +502.0 ps, the ``out_inside`` register to its output (1 cell)
+     - 18.5 min, 0.4 GB
+     - ``make synth-unit-hbf_apod``
    * - ``hbf_sum``
      - 60,000
      - 9,101.3
      - none
      - +464.3 ps, the stream data register of ``u_merge`` to ``strm.data``
        (2 cells)
+     - 16.1 min, 0.4 GB
+     - ``make synth-unit-hbf_sum``
+   * - ``hbf_out``
+     - 48,671
+     - 12,994.3
+     - 24 ``fakeregfile_64x64``, 4 ``fakeregfile_128x64``
+     - +489.9 ps, the descriptor write index of ``u_intake`` to
+       ``ctl.out_desc_write_index`` (1 cell)
+     - 7.2 min, 0.4 GB
+     - ``make synth-unit-hbf_out``
+   * - ``hbf_geom``
+     - 359,454
+     - 57,209.2
+     - 32 ``fakeregfile_128x64``, 12 ``fakeregfile_32x46``, 4
+       ``fakeregfile_64x64``
+     - +499.7 ps, the ``seed.wr_engine`` register of ``u_collect`` to its
+       output (1 cell)
+     - 121.4 min, 1.3 GB
+     - ``make synth``
+   * - ``hbf_top``, units as black boxes
+     - 345,536 (41 black boxes)
+     - 57,748.1 (black boxes left out)
+     - none
+     - 0.0 ps, the wire from ``u_ctl/irq`` to the ``irq`` port (1 cell)
+     - 75.2 min, 1.5 GB
+     - ``make synth`` (``make synth-top``)
 
-In every unit above the worst path is an output register driving its port
-against the 600 ps left by the neighbour. The worst paths into logic are
-+1,161.5 ps in ``hbf_apod`` (``ctl.tbl_valid`` to the enable of a window
-macro, 6 cells), +1,297.2 ps in ``hbf_out`` (the line stride in ``ctl.glb``
-to the line offset product of ``u_xfer/u_guard``, 25 cells) and +1,558.9 ps
-in ``hbf_sum`` (the event shift in ``ctl.ctx_cfg`` to the rounding register
-of an engine, 19 cells), as before the change of budgets. ``hbf_out``
-receives ``strm.data`` from logic of ``hbf_iq`` and leaves it 600 ps, and
-meets that by +526.6 ps.
-
-``make synth-top SIZE=reduced`` (two engines) gives 85,275 cells, the 17
-black boxes included, and 14,046.7 um2 without them, and meets 3,000 ps. Its
-worst slack is 0.0 ps, on the direct wires between units, whose budgets add
-up to the period exactly (the first was ``irq`` from ``hbf_ctl`` to the
-port). The engines' own logic has its worst paths in the product of an
-interpolator sample and its weight, +1,034.2 ps from ``u_interp/out_sample``
-to the ``product`` register (30 cells), and in the slot selection of the
-line setup, +719.9 ps from ``u_dly/dly.setup`` to ``u_apod/in_center0`` and
-``in_half_step`` (6 cells). The first run of this target found four inputs
-that their units do not use, fed by logic of ``hbf_timebase`` and
-``hbf_ingress``, whose budgets disagreed by 1,800 ps. They are listed in
-``syn/boundary.tcl`` since. At full size, ABC was given 350,149 generic
-gates in one module, because the top is flat and holds the product
-multipliers of all eight engines, and that run was stopped after about 20
-minutes at a load average of about 40.
-
-``hbf_interp`` gives 492,079 cells and 57,017.4 um2 with no macro, and meets
-3,000 ps by +502.0 ps on an output register against its port budget. Its
-lanes are modules of their own (``hbf_interp_lane``), so that ABC maps
-sixteen netlists of 26,521 generic gates each instead of one of the whole
-unit. The worst path inside a lane is +853.9 ps, 32 cells from the set
-select ``in_set`` to the difference register (``make synth-unit-hbf_interp``,
-56 minutes at 2.0 GB beside other runs).
-
-``hbf_xbar`` gives 158,864 cells and 20,770.4 um2 with no macro, and meets
-3,000 ps by +502.0 ps, on a response data register of an engine port
-against its 600 ps (``make synth-unit-hbf_xbar``).
-
-``hbf_dly`` gives 264,084 cells and 53,221.5 um2 with 112 macros (64
-``fakeregfile_32x46``, 48 ``fakeregfile_64x64``) and meets 3,000 ps by
-+478.0 ps. ``hbf_iq`` gives 344,692 cells and 48,991.1 um2 with 64
-``fakeregfile_32x46`` and meets it by +500.7 ps. ``hbf_ingress`` gives
-295,796 cells and 44,876.3 um2 and meets it by +493.1 ps on the core clock
-and +2,844.0 ps on the frame clocks. In each the worst path is a register
-driving its port (``make synth-unit-NAME``).
-
-``hbf_store`` misses 3,000 ps by 8,323.5 ps (265,679 cells, 378,668.7 um2,
-1,024 ``fakeram7_256x32``). The worst paths start at the ``row.take``
-register and reach the address pins of every bank macro of every group and
-``ring.committed_row`` through 8 to 15 cells, one unbuffered net that fans
-out to all 1,024 macros. The fix is a registered copy of the write address
-per group or per lane, as the engine's tracker address got, and it has not
-been made. This is the first attempt at the unit.
-
-``hbf_ctl`` kept the special checkpoint depths of ``hbf_ctl_span_limits`` in
-one table of 4,800 bits (32 lines of 150 bits), which the flow infers as a
-memory past its limit of 4,096 bits and stops on. The table is now one array
-per kind of checkpoint, and ``hbf_ctl`` gives 299,133 cells and 45,377.4 um2
-with 29 macros (24 ``fakeregfile_128x64``, 5 ``fakeregfile_32x46``). It
-meets 3,000 ps by +425.3 ps, on a table data register to its port
-``ctl.tbl_data``. The checker's worst path into logic is +558.3 ps, 54
-cells from an element position register to a ray product of its line unit
-(``make synth-unit-hbf_ctl``, 44 minutes at 1.4 GB beside other runs).
-Earlier runs of single units at full size, on the RTL of
-their time and with the earlier uniform budget of 600 ps per port:
+In every unit above the worst path is a register driving its port against
+the 600 ps left by the neighbour. The worst paths into logic are:
 
 .. list-table::
    :header-rows: 1
+   :widths: 16 12 72
+
+   * - Unit
+     - Slack
+     - Path
+   * - ``hbf_apod``
+     - +1,161.5 ps
+     - ``ctl.tbl_valid`` to the enable of a window macro (6 cells)
+   * - ``hbf_sum``
+     - +1,558.9 ps
+     - the event shift in ``ctl.ctx_cfg`` to the rounding register of an
+       engine (19 cells)
+   * - ``hbf_out``
+     - +526.6 ps
+     - ``strm.data``, which leaves ``hbf_iq`` from logic, into the input
+       FIFO of ``u_intake`` (2 cells)
+   * - ``hbf_out``
+     - +1,235.7 ps
+     - the line stride in ``ctl.glb`` to the line offset product of
+       ``u_xfer/u_guard`` (26 cells)
+   * - ``hbf_geom``
+     - +597.1 ps
+     - an element position register of ``u_line`` to the first ray product
+       (52 cells)
+   * - ``hbf_geom``
+     - +834.5 ps
+     - one stage of ``u_line/u_cordic`` to the next, two micro-rotations of
+       52 bits (44 cells)
+   * - ``hbf_top``
+     - +721.0 ps
+     - the slot selection of each engine, from ``u_dly/dly.setup`` to
+       ``u_apod/in_half_step`` (6 cells)
+
+In ``make synth-top`` every direct wire between two units has a slack of
+exactly zero, because the two budgets fill the period. The per-block list of
+the timing step takes the worst 20,000 endpoints, which at full size are all
+such wires, so it names only two of the eight engines. The engines' own
+worst path in the table above comes from an OpenSTA query of every endpoint
+of the same netlist, with ``syn/shell_timing.tcl``'s libraries and
+constraints, and is the same in all eight engines. Its 8 engines are mapped
+by ABC one after another (42,966 to 43,525 cells each), about 8 minutes each
+at this load.
+
+``make synth-top SIZE=reduced`` (two engines) gave 85,275 cells, the 17
+black boxes included, and 14,046.7 um2 without them, and met 3,000 ps with
+0.0 ps on the wire from ``u_ctl/irq`` to ``irq``, on the RTL of commit
+360a5af. The RTL has changed since.
+
+``hbf_geom`` spent 120 minutes in the flow's synthesis step, at 42% of one
+core (50 minutes of CPU time). Its hierarchy is kept, so ABC maps 45 modules
+one at a time. The largest is ``hbf_geom_cordic``, 79,244 generic gates
+(14 stages of two 52-bit rotations with their 32-bit angle update), which
+took about 20 minutes of this. The other modules are mostly its 32
+two-stage multipliers (``hbf_geom_mul``, two or three minutes each) and four
+dividers. No module is flattened into its parent, and the time is that of
+the load on the machine, not of one step that stalls.
+
+Figures of earlier single-unit runs, for the units whose run had not
+finished. The RTL of ``hbf_dly``, ``hbf_iq``, ``hbf_ingress``,
+``hbf_store`` and ``hbf_xbar``, and the shared packages, interfaces and
+libraries, are unchanged from the commit named to this tree, and so are
+``syn/unit.sdc`` and ``syn/boundary.tcl``. The RTL of ``hbf_ctl`` and
+``hbf_interp`` has changed since.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 10 20 30 16
 
    * - Unit
      - Cells
      - Area (um2)
      - Macros
-     - Worst setup slack
-     - Measured by
-   * - ``hbf_dly``
-     - 264,084
-     - 53,222
-     - 112
-     - +907 ps, ``command`` to the transmit tracker's first stage
-     - ``make synth-unit-hbf_dly``
-   * - ``hbf_geom``, before its pipelined preparation
-     - 273,802
-     - 47,039
-     - 48
-     - +305 ps, ``u_line/element_z`` to a multiplier of the line unit
-     - ``make synth-unit-hbf_geom``
+     - Worst setup slack, path
+     - RTL of commit
    * - ``hbf_xbar``
      - 158,864
-     - 20,770
+     - 20,770.4
      - none
-     - +1,779 ps, ``group.committed_row`` to ``engine.committed_row``
-     - ``make synth-unit-hbf_xbar``
+     - +502.0 ps, a response data register of an engine port to its output
+     - 781a4da, unchanged
+   * - ``hbf_dly``
+     - 264,084
+     - 53,221.5
+     - 64 ``fakeregfile_32x46``, 48 ``fakeregfile_64x64``
+     - +478.0 ps, a register driving its port
+     - 9013a8f, unchanged
    * - ``hbf_iq``
-     - 345,115
-     - 49,056
+     - 344,692
+     - 48,991.1
      - 64 ``fakeregfile_32x46``
-     - +764 ps, into the read enable of a history macro (2 cells)
-     - ``make synth-unit-hbf_iq``
+     - +500.7 ps, a register driving its port
+     - 9013a8f, unchanged
+   * - ``hbf_ingress``
+     - 295,796
+     - 44,876.3
+     - none
+     - +493.1 ps on the core clock, +2,844.0 ps on the frame clocks, a
+       register driving its port
+     - 9013a8f, unchanged
+   * - ``hbf_store``
+     - 265,679
+     - 378,668.7
+     - 1,024 ``fakeram7_256x32``
+     - -8,323.5 ps, the ``row.take`` register to the address pins of every
+       bank macro and ``ring.committed_row`` (8 to 15 cells)
+     - 9013a8f, unchanged
+   * - ``hbf_ctl``
+     - 299,133
+     - 45,377.4
+     - 24 ``fakeregfile_128x64``, 5 ``fakeregfile_32x46``
+     - +425.3 ps, a table data register to ``ctl.tbl_data``
+     - d50b2f2, changed since
+   * - ``hbf_interp``
+     - 492,079
+     - 57,017.4
+     - none
+     - +502.0 ps, an output register to its port. Inside a lane +853.9 ps,
+       the set select ``in_set`` to the difference register (32 cells)
+     - 6762b89, changed since
 
-``hbf_out`` has 48,474 cells at full size, 3,697 more than before the
-newest-write guard (44,777). Before the guard moved into ``hbf_out_guard``
-the same run gave 47,856 cells. At the reduced size it has 92,984 cells,
+``hbf_store`` misses because the ``row.take`` register drives the write
+address of all 1,024 bank macros through one unbuffered net. A registered
+copy of the address per group or per lane is needed in the RTL.
+
+``hbf_out`` has 92,984 cells at the reduced size, more than at full size,
 because the 16 gather banks of ``hbf_out_intake`` hold 16 words of 32 bits
 each there, under the wrapper's 1,024-bit macro threshold, so they stay in
-flip-flops (9,869 flip-flops, 7,322 um2 for the intake against about
-4,640 um2 with its macros at full size).
+flip-flops.
 
 The submodules of ``hbf_out`` take their control signals as plain ports,
 because two instances of one modport would each declare every output and

@@ -108,9 +108,10 @@ fail as listed. That misses the aim of 30 minutes, and lies inside the
 ## Measured results
 
 Figures at seed 1 from the simulations, proofs and runs named in the last
-column. Synthesis figures are for single units at full size (ASAP7, slow
-corner, 3.0 ns, before placement, with the port budgets of the design page's
-register-boundary table). The whole block has not been synthesized as one.
+column. Synthesis figures are for single units at full size and for the top with
+its units as black boxes (ASAP7, slow corner, 3.0 ns, before placement, with
+the port budgets of the design page's register-boundary table), each on the
+RTL of the commit named.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
@@ -131,19 +132,21 @@ register-boundary table). The whole block has not been synthesized as one.
 | formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; sum credits and the five context allocator proofs in full, the others bounded at 28, 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
 | RTL lines and branches covered, unit tests and 31 reduced-size top-level tests | 99.7% and 99.5% after exclusions; 56 of 57 cover points hit, `c_mix_below` listed as unreachable | 90%, every cover point | `make coverage` |
 | planted faults | 30 active rows, 29 killed, m20 waived | 30, at most two waived | `make mutants` |
-| `hbf_timebase` alone | 73 cells, 11 um2, +463.3 ps | no negative slack | `make synth-unit-hbf_timebase` |
-| `hbf_engine_seq` alone | 4,522 cells, 571 um2, +492.8 ps | no negative slack | `make synth-unit-hbf_engine_seq` |
-| `hbf_apod` alone | 32,353 cells, 9,621 um2, 16 macros, +502.0 ps | no negative slack | `make synth-unit-hbf_apod` |
-| `hbf_out` alone, netlist of the RTL before its two intake queues became instances of `hbf_fifo` | 48,474 cells, 12,982 um2, 28 macros, +493.4 ps | no negative slack | `make synth-unit-hbf_out` |
-| `hbf_sum` alone | 60,000 cells, 9,101 um2, +464.3 ps | no negative slack | `make synth-unit-hbf_sum` |
-| `hbf_xbar` alone | 158,864 cells, 20,770 um2, +502.0 ps | no negative slack | `make synth-unit-hbf_xbar` |
-| `hbf_ctl` alone | 299,133 cells, 45,377 um2, 29 macros, +425.3 ps | no negative slack | `make synth-unit-hbf_ctl` |
-| `hbf_interp` alone | 492,079 cells, 57,017 um2, +502.0 ps | no negative slack | `make synth-unit-hbf_interp` |
-| `hbf_dly` alone | 264,084 cells, 53,222 um2, 112 macros, +478.0 ps | no negative slack | `make synth-unit-hbf_dly` |
-| `hbf_iq` alone | 344,692 cells, 48,991 um2, 64 macros, +500.7 ps | no negative slack | `make synth-unit-hbf_iq` |
-| `hbf_ingress` alone | 295,796 cells, 44,876 um2, +493.1 ps (core clock), +2,844.0 ps (frame clocks) | no negative slack | `make synth-unit-hbf_ingress` |
-| `hbf_store` alone | 265,679 cells, 378,669 um2, 1,024 macros, -8,323.5 ps (missed: one unbuffered address net to every bank macro) | no negative slack | `make synth-unit-hbf_store` |
-| the top at the reduced size with its 17 units as black boxes | 85,275 cells; worst path +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; worst path into logic +1,034.2 ps in the engine's weight product | no negative slack | `make synth-top SIZE=reduced` |
+| `hbf_timebase` alone, RTL of 27ccf46 | 73 cells, 11 um2, +463.3 ps, 0.8 min | no negative slack | `make synth-unit-hbf_timebase` |
+| `hbf_engine_seq` alone, RTL of 27ccf46 | 4,522 cells, 571 um2, +492.8 ps, 2.2 min | no negative slack | `make synth-unit-hbf_engine_seq` |
+| `hbf_apod` alone, RTL of 27ccf46 | 32,518 cells, 9,649 um2, 16 macros, +502.0 ps, 18.5 min | no negative slack | `make synth-unit-hbf_apod` |
+| `hbf_sum` alone, RTL of 27ccf46 | 60,000 cells, 9,101 um2, +464.3 ps, 16.1 min | no negative slack | `make synth-unit-hbf_sum` |
+| `hbf_out` alone, RTL of 27ccf46 | 48,671 cells, 12,994 um2, 28 macros, +489.9 ps, 7.2 min | no negative slack | `make synth-unit-hbf_out` |
+| `hbf_geom` alone, RTL of 27ccf46 | 359,454 cells, 57,209 um2, 48 macros, +499.7 ps (worst path into logic +597.1 ps, 52 cells to a ray product), 121 min at 1.3 GB | no negative slack | `make synth` |
+| the top at full size with its units as 41 black boxes, RTL of 27ccf46 | 345,536 cells, 57,748 um2 without the black boxes; +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; engines' own logic +721.0 ps; 75 min at 1.5 GB | no negative slack | `make synth` (`make synth-top`) |
+| `hbf_xbar` alone, RTL of 781a4da (unchanged) | 158,864 cells, 20,770 um2, +502.0 ps | no negative slack | `make synth-unit-hbf_xbar` |
+| `hbf_dly` alone, RTL of 9013a8f (unchanged) | 264,084 cells, 53,222 um2, 112 macros, +478.0 ps | no negative slack | `make synth-unit-hbf_dly` |
+| `hbf_iq` alone, RTL of 9013a8f (unchanged) | 344,692 cells, 48,991 um2, 64 macros, +500.7 ps | no negative slack | `make synth-unit-hbf_iq` |
+| `hbf_ingress` alone, RTL of 9013a8f (unchanged) | 295,796 cells, 44,876 um2, +493.1 ps (core clock), +2,844.0 ps (frame clocks) | no negative slack | `make synth-unit-hbf_ingress` |
+| `hbf_store` alone, RTL of 9013a8f (unchanged) | 265,679 cells, 378,669 um2, 1,024 macros, -8,323.5 ps (missed: one unbuffered address net to every bank macro) | no negative slack | `make synth-unit-hbf_store` |
+| `hbf_ctl` alone, RTL of d50b2f2 (changed since) | 299,133 cells, 45,377 um2, 29 macros, +425.3 ps | no negative slack | `make synth-unit-hbf_ctl` |
+| `hbf_interp` alone, RTL of 6762b89 (changed since) | 492,079 cells, 57,017 um2, +502.0 ps | no negative slack | `make synth-unit-hbf_interp` |
+| the top at the reduced size with its units as 17 black boxes, RTL of 360a5af (changed since) | 85,275 cells; worst path +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; worst path into logic +1,034.2 ps in the engine's weight product | no negative slack | `make synth-top SIZE=reduced` |
 | layout of `hbf_timebase` at full size | 164 cells, 17.4 of 26.6 um2; setup +1,803.9 ps (slow) and +2,126.5 ps (fast), hold +106.8 and +9.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_timebase`, `make gate-timebase` |
 | layout of `hbf_engine_seq` at full size | 5,359 cells, 641 of 1,417 um2; setup +216.8 ps (slow) and +410.5 ps (fast), hold +65.1 and +6.1 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_engine_seq`, `make gate-engine_seq` |
 
@@ -161,10 +164,11 @@ This is not release 1.0. What stands between it and 1.0:
   on them are open (zero window entries inside the aperture, the place of an
   empty directivity range on a small convex probe) and their RTL is not
   written.
-- `make synth` has not completed. `hbf_store` misses 3.0 ns by 8.3 ns
-  through one unbuffered write-address net to its 1,024 macros, `hbf_geom`
-  has no figures on this RTL, and the full-size top with its units as black
-  boxes did not finish.
+- `make synth` has not completed from an empty build folder. The full-size
+  top with its units as black boxes and `hbf_geom` meet 3.0 ns, but the run
+  had not reached most units when its figures were taken, and `hbf_store`
+  missed 3.0 ns by 8.3 ns on the same RTL through one unbuffered
+  write-address net to its 1,024 macros.
 - `make pnr` has clean layouts of `hbf_timebase` and `hbf_engine_seq` only.
   `hbf_ctl`, `hbf_geom` and `hbf_interp` have no size parameter that brings
   them near 40,000 cells, and the reduced top has not run a test as a
