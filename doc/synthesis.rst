@@ -232,7 +232,7 @@ Results
 ``make synth SYNTH_PARALLEL=2`` was started from an empty build folder on
 commit 27ccf46, whose ``rtl/`` is that of ``main`` at b363ec3, on the shared
 development machine at a load average of 25 to 30. Each run of the flow had
-about a third of one core. ``make synth-top`` and ``hbf_geom`` finished, and
+between a quarter and a half of one core. ``make synth-top`` and ``hbf_geom`` finished, and
 ``hbf_interp`` and ``hbf_dly`` were still in ABC when these figures were
 taken (see the known issues, "Synthesis timing"). The six shortest units
 were run beside it with ``make synth-unit-NAME``, in a build folder of their
@@ -349,10 +349,10 @@ exactly zero, because the two budgets fill the period. The per-block list of
 the timing step takes the worst 20,000 endpoints, which at full size are all
 such wires, so it names only two of the eight engines. The engines' own
 worst path in the table above comes from an OpenSTA query of every endpoint
-of the same netlist, with ``syn/shell_timing.tcl``'s libraries and
-constraints, and is the same in all eight engines. Its 8 engines are mapped
-by ABC one after another (42,966 to 43,525 cells each), about 8 minutes each
-at this load.
+of the same netlist, read with the libraries and constraints of
+``syn/shell_timing.tcl``, and is the same in all eight engines. ABC maps the
+eight engines one after another (42,966 to 43,525 cells each), about 8
+minutes each at this load.
 
 ``make synth-top SIZE=reduced`` (two engines) gave 85,275 cells, the 17
 black boxes included, and 14,046.7 um2 without them, and met 3,000 ps with
@@ -360,10 +360,10 @@ black boxes included, and 14,046.7 um2 without them, and met 3,000 ps with
 360a5af. The RTL has changed since.
 
 ``hbf_geom`` spent 120 minutes in the flow's synthesis step, at 42% of one
-core (50 minutes of CPU time). Its hierarchy is kept, so ABC maps 45 modules
+core (50 minutes of CPU time). Its hierarchy is kept, so ABC maps 59 modules
 one at a time. The largest is ``hbf_geom_cordic``, 79,244 generic gates
 (14 stages of two 52-bit rotations with their 32-bit angle update), which
-took about 20 minutes of this. The other modules are mostly its 32
+took about 20 minutes of this. The other modules are mostly its 34
 two-stage multipliers (``hbf_geom_mul``, two or three minutes each) and four
 dividers. No module is flattened into its parent, and the time is that of
 the load on the machine, not of one step that stalls.
