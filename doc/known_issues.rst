@@ -292,8 +292,8 @@ did not complete (see the synthesis page, "Results"). What is open:
        minutes, and the run had not reached most units when these figures
        were taken
    * - ``hbf_interp``, ``hbf_dly``
-     - still in ABC when the figures were taken, so there are no figures of
-       this run. ``hbf_dly`` has figures of unchanged RTL, ``hbf_interp``
+     - still in the flow's synthesis step when the figures were taken, so
+       there are no figures of this run. ``hbf_dly`` has figures of unchanged RTL, ``hbf_interp``
        only of earlier RTL
    * - ``hbf_iq``, ``hbf_ingress``, ``hbf_ctl``, ``hbf_store``
      - not started in this run. Their figures are of earlier runs, on

@@ -232,9 +232,10 @@ Results
 ``make synth SYNTH_PARALLEL=2`` was started from an empty build folder on
 commit 27ccf46, whose ``rtl/`` is that of ``main`` at b363ec3, on the shared
 development machine at a load average of 25 to 30. Each run of the flow had
-between a quarter and a half of one core. ``make synth-top`` and ``hbf_geom`` finished, and
-``hbf_interp`` and ``hbf_dly`` were still in ABC when these figures were
-taken (see the known issues, "Synthesis timing"). The six shortest units
+between a quarter and a half of one core. ``make synth-top`` and
+``hbf_geom`` finished, and ``hbf_interp`` and ``hbf_dly`` were still in the
+flow's synthesis step when these figures were taken (see the known issues,
+"Synthesis timing"). The six shortest units
 were run beside it with ``make synth-unit-NAME``, in a build folder of their
 own, on the same RTL. Every unit below meets 3,000 ps at the slow corner
 (WC) before placement, data pins only. Run time is the wall time of the
