@@ -239,8 +239,10 @@ flow's synthesis step when these figures were taken (see the known issues,
 were run beside it with ``make synth-unit-NAME``, in a build folder of their
 own, on the same RTL. Every unit below meets 3,000 ps at the slow corner
 (WC) before placement, data pins only. Run time is the wall time of the
-flow's synthesis steps and the timing step, and memory is the largest peak
-of any step.
+flow's synthesis steps, as ``scripts/synth_report.py`` sums it from the
+logs, and memory is the largest peak of any step. For the top it includes
+the timing step. For a unit it leaves the timing step out, because that log
+records no time (the step took 23 minutes for ``hbf_xbar``).
 
 .. list-table::
    :header-rows: 1
@@ -290,6 +292,14 @@ of any step.
        ``ctl.out_desc_write_index`` (1 cell)
      - 7.2 min, 0.4 GB
      - ``make synth-unit-hbf_out``
+   * - ``hbf_xbar``
+     - 158,864
+     - 20,770.4
+     - none
+     - +502.0 ps, a response data register of an engine port to its output
+       (1 cell)
+     - 15.2 min, 0.7 GB
+     - ``make synth-unit-hbf_xbar``
    * - ``hbf_geom``
      - 359,454
      - 57,209.2
@@ -370,8 +380,8 @@ dividers. No module is flattened into its parent, and the time is that of
 the load on the machine, not of one step that stalls.
 
 Figures of earlier single-unit runs, for the units whose run had not
-finished. The RTL of ``hbf_dly``, ``hbf_iq``, ``hbf_ingress``,
-``hbf_store`` and ``hbf_xbar``, and the shared packages, interfaces and
+finished. The RTL of ``hbf_dly``, ``hbf_iq``, ``hbf_ingress`` and
+``hbf_store``, and the shared packages, interfaces and
 libraries, are unchanged from the commit named to this tree, and so are
 ``syn/unit.sdc`` and ``syn/boundary.tcl``. The RTL of ``hbf_ctl`` and
 ``hbf_interp`` has changed since.
@@ -386,12 +396,6 @@ libraries, are unchanged from the commit named to this tree, and so are
      - Macros
      - Worst setup slack, path
      - RTL of commit
-   * - ``hbf_xbar``
-     - 158,864
-     - 20,770.4
-     - none
-     - +502.0 ps, a response data register of an engine port to its output
-     - 781a4da, unchanged
    * - ``hbf_dly``
      - 264,084
      - 53,221.5

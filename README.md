@@ -137,9 +137,9 @@ RTL of the commit named.
 | `hbf_apod` alone, RTL of 27ccf46 | 32,518 cells, 9,649 um2, 16 macros, +502.0 ps, 18.5 min | no negative slack | `make synth-unit-hbf_apod` |
 | `hbf_sum` alone, RTL of 27ccf46 | 60,000 cells, 9,101 um2, +464.3 ps, 16.1 min | no negative slack | `make synth-unit-hbf_sum` |
 | `hbf_out` alone, RTL of 27ccf46 | 48,671 cells, 12,994 um2, 28 macros, +489.9 ps, 7.2 min | no negative slack | `make synth-unit-hbf_out` |
+| `hbf_xbar` alone, RTL of 27ccf46 | 158,864 cells, 20,770 um2, +502.0 ps, 15.2 min | no negative slack | `make synth-unit-hbf_xbar` |
 | `hbf_geom` alone, RTL of 27ccf46 | 359,454 cells, 57,209 um2, 48 macros, +499.7 ps (worst path into logic +597.1 ps, 52 cells to a ray product), 121 min at 1.3 GB | no negative slack | `make synth` |
 | the top at full size with its units as 41 black boxes, RTL of 27ccf46 | 345,536 cells, 57,748 um2 without the black boxes; +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; engines' own logic +721.0 ps; 75 min at 1.5 GB | no negative slack | `make synth` (`make synth-top`) |
-| `hbf_xbar` alone, RTL of 781a4da (unchanged) | 158,864 cells, 20,770 um2, +502.0 ps | no negative slack | `make synth-unit-hbf_xbar` |
 | `hbf_dly` alone, RTL of 9013a8f (unchanged) | 264,084 cells, 53,222 um2, 112 macros, +478.0 ps | no negative slack | `make synth-unit-hbf_dly` |
 | `hbf_iq` alone, RTL of 9013a8f (unchanged) | 344,692 cells, 48,991 um2, 64 macros, +500.7 ps | no negative slack | `make synth-unit-hbf_iq` |
 | `hbf_ingress` alone, RTL of 9013a8f (unchanged) | 295,796 cells, 44,876 um2, +493.1 ps (core clock), +2,844.0 ps (frame clocks) | no negative slack | `make synth-unit-hbf_ingress` |
