@@ -180,11 +180,15 @@ synth:
 	python3 scripts/synth_report.py --units $(SYN_WORK) $(SYNTH_UNITS) hbf_top_shell || status=1; \
 	exit $$status
 
+# the time line of the flow's own logs, which scripts/synth_report.py reads
+TIME_FORMAT = Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB.
+
 # one unit alone at full size, such as synth-unit-hbf_iq
 synth-unit-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	$(ORFS) HBF_UNIT=$* synth
-	$(ORFS) HBF_UNIT=$* run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) \
+	/usr/bin/time -a -o $(SYN_WORK)/logs/asap7/$*/base/1_3_synth_timing.log -f '$(TIME_FORMAT)' \
+		env $(ORFS) HBF_UNIT=$* run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) \
 		RUN_LOG_NAME_STEM=1_3_synth_timing
 	python3 scripts/synth_report.py $(SYN_WORK)/reports/asap7/$*/base
 
@@ -204,7 +208,7 @@ synth-top:
 	RESULTS_DIR=$(SYN_WORK)/results/$(SHELL_DIR) REPORTS_DIR=$(SYN_WORK)/reports/$(SHELL_DIR) \
 		HBF_SYN_DIR=$(abspath syn) DESIGN_NAME=hbf_top SDC_FILE=$(abspath syn/constraint.sdc) \
 		LIB_FILES="$$($(SHELL_ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-		/usr/bin/time -f 'Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB.' \
+		/usr/bin/time -f '$(TIME_FORMAT)' \
 		sta -no_splash -exit $(abspath syn/shell_timing.tcl) > $(SYN_WORK)/logs/$(SHELL_DIR)/1_3_shell_timing.log 2>&1
 	python3 scripts/synth_report.py $(SYN_WORK)/reports/$(SHELL_DIR)
 

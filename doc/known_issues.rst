@@ -310,9 +310,9 @@ did not complete (see the synthesis page, "Results"). What is open:
        two of the eight engines. The engines' own worst path was found by a
        query of every endpoint, outside the make target
    * - run time of a unit
-     - the timing step of ``make synth-unit-NAME`` records no time in its
-       log, so ``scripts/synth_report.py`` leaves it out of the run time. It
-       took 23 minutes for ``hbf_xbar``
+     - the unit figures on the synthesis page leave out the timing step,
+       whose log recorded no time then (23 minutes for ``hbf_xbar``). The
+       target now appends it, which has been run on ``hbf_timebase`` only
    * - the units' timing models in ``make synth-top``
      - each black box carries the port budgets of its unit, not its own
        timing. A path across an interface is covered only if both units

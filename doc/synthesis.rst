@@ -242,7 +242,9 @@ own, on the same RTL. Every unit below meets 3,000 ps at the slow corner
 flow's synthesis steps, as ``scripts/synth_report.py`` sums it from the
 logs, and memory is the largest peak of any step. For the top it includes
 the timing step. For a unit it leaves the timing step out, because that log
-records no time (the step took 23 minutes for ``hbf_xbar``).
+recorded no time in this run (the step took 23 minutes for ``hbf_xbar``).
+``make synth-unit-NAME`` now appends the time of its timing step to that
+log.
 
 .. list-table::
    :header-rows: 1
