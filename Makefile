@@ -162,24 +162,34 @@ ORFS = TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) \
 # Bottom-up: every unit of hbf_top alone at full size, the engine through its
 # four parts, and each unit once however often it is instantiated, then the
 # top and the engines' own logic with every unit as a black box.
-# The units are listed roughly from the shortest run to the longest.
-SYNTH_UNITS := hbf_timebase hbf_engine_seq hbf_sum hbf_out hbf_interp hbf_apod hbf_ctl \
-  hbf_ingress hbf_xbar hbf_iq hbf_store hbf_dly hbf_geom
+# The longest runs are listed first, so that the parallel runs end close
+# together.
+SYNTH_UNITS := hbf_geom hbf_interp hbf_dly hbf_iq hbf_ingress hbf_ctl hbf_xbar hbf_out \
+  hbf_sum hbf_apod hbf_engine_seq hbf_timebase hbf_store
 SYNTH_PARALLEL ?= 2
 
 .PHONY: synth synth-top
 
+# A run that fails can leave the reports of an earlier run behind, so the
+# table is printed either way and the target fails with the run.
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	-$(MAKE) --no-print-directory -k -j$(SYNTH_PARALLEL) synth-top $(addprefix synth-unit-,$(SYNTH_UNITS))
-	python3 scripts/synth_report.py --units $(SYN_WORK) $(SYNTH_UNITS) hbf_top_shell
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(SYNTH_PARALLEL) synth-top $(addprefix synth-unit-,$(SYNTH_UNITS)) || \
+		{ status=1; echo "synth: a run did not finish"; }; \
+	python3 scripts/synth_report.py --units $(SYN_WORK) $(SYNTH_UNITS) hbf_top_shell || status=1; \
+	exit $$status
+
+# the time line of the flow's own logs, which scripts/synth_report.py reads
+TIME_FORMAT = Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB.
 
 # one unit alone at full size, such as synth-unit-hbf_iq, or at its reduced
 # size with SIZE=reduced
 synth-unit-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	$(ORFS) HBF_UNIT=$* HBF_REDUCED_DEFINES="$(PNR_DEFINES)" synth
-	$(ORFS) HBF_UNIT=$* HBF_REDUCED_DEFINES="$(PNR_DEFINES)" run \
+	/usr/bin/time -a -o $(SYN_WORK)/logs/asap7/$(PNR_NICKNAME)/base/1_3_synth_timing.log -f '$(TIME_FORMAT)' \
+		env $(ORFS) HBF_UNIT=$* HBF_REDUCED_DEFINES="$(PNR_DEFINES)" run \
 		RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=1_3_synth_timing
 	python3 scripts/synth_report.py $(SYN_WORK)/reports/asap7/$(PNR_NICKNAME)/base
 
@@ -187,8 +197,9 @@ synth-unit-%:
 # alone because OpenROAD cannot link a cell without LEF. Each unit is modelled
 # by the port budgets of its own run.
 SHELL_NICKNAME = hbf_top_shell$(if $(filter reduced,$(SIZE)),_reduced)
-SHELL_ORFS = $(ORFS) DESIGN_NICKNAME=$(SHELL_NICKNAME) HBF_REDUCED_DEFINES="$(PNR_DEFINES_$(SIZE))" \
-	SYNTH_HIERARCHICAL=0 SYNTH_CANONICALIZE_TCL=$(abspath syn/blackbox_units.tcl)
+SHELL_ORFS = $(ORFS) DESIGN_NICKNAME=$(SHELL_NICKNAME) \
+	HBF_REDUCED_DEFINES="$(if $(filter reduced,$(SIZE)),$(REDUCED_SLANG_DEFS))" \
+	HBF_UNITS="$(SYNTH_UNITS)" SYNTH_HIERARCHICAL=0 SYNTH_CANONICALIZE_TCL=$(abspath syn/blackbox_units.tcl)
 SHELL_DIR = asap7/$(SHELL_NICKNAME)/base
 
 synth-top:
@@ -198,7 +209,7 @@ synth-top:
 	RESULTS_DIR=$(SYN_WORK)/results/$(SHELL_DIR) REPORTS_DIR=$(SYN_WORK)/reports/$(SHELL_DIR) \
 		HBF_SYN_DIR=$(abspath syn) DESIGN_NAME=hbf_top SDC_FILE=$(abspath syn/constraint.sdc) \
 		LIB_FILES="$$($(SHELL_ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-		/usr/bin/time -f 'Elapsed time: %E[h:]min:sec. CPU time: user %U sys %S (%P). Peak memory: %MKB.' \
+		/usr/bin/time -f '$(TIME_FORMAT)' \
 		sta -no_splash -exit $(abspath syn/shell_timing.tcl) > $(SYN_WORK)/logs/$(SHELL_DIR)/1_3_shell_timing.log 2>&1
 	python3 scripts/synth_report.py $(SYN_WORK)/reports/$(SHELL_DIR)
 
@@ -256,17 +267,35 @@ gate-%:
 	vvp -n $(BUILD)/gate/$*/gate.vvp > $(BUILD)/gate/$*/run.log 2>&1; status=$$?; \
 		tail -3 $(BUILD)/gate/$*/run.log; grep -q "^TEST PASSED" $(BUILD)/gate/$*/run.log && [ $$status -eq 0 ]
 
-# reduced hbf_top synthesized whole, outside CI
+# The reduced hbf_top for gate-top, bottom-up and outside CI: the shell of
+# synth-top SIZE=reduced, and every unit in a run of its own inside the whole
+# elaborated top, so that its modules have the names and ports of the shell's
+# black boxes. The runs go SYNTH_PARALLEL at a time, the longest first, and
+# their netlists are linked into one.
 .PHONY: synth-top-reduced gate-top
 
-synth-top-reduced:
+TOP_PARTS := hbf_interp hbf_dly hbf_geom hbf_ctl hbf_iq hbf_ingress hbf_out hbf_xbar hbf_apod \
+  hbf_store hbf_sum hbf_engine_seq hbf_timebase
+TOP_PART_DIR = asap7/hbf_top_reduced_$(1)/base
+TOP_PART_ORFS = $(ORFS) DESIGN_NICKNAME=hbf_top_reduced_$* HBF_REDUCED_DEFINES="$(REDUCED_SLANG_DEFS)" \
+	HBF_UNITS="$(SYNTH_UNITS)" HBF_KEEP_UNIT=$* SYNTH_CANONICALIZE_TCL=$(abspath syn/unit_in_top.tcl)
+GATE_TOP_NETLIST = $(SYN_WORK)/results/asap7/hbf_top_reduced/hbf_top.v
+
+synth-top-part-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	$(ORFS) HBF_REDUCED_DEFINES="$(REDUCED_SLANG_DEFS)" synth
+	$(TOP_PART_ORFS) $(SYN_WORK)/results/$(call TOP_PART_DIR,$*)/1_2_yosys.v
+
+synth-top-reduced:
+	$(MAKE) --no-print-directory -k -j$(SYNTH_PARALLEL) $(addprefix synth-top-part-,$(TOP_PARTS)) \
+		synth-top SIZE=reduced
+	@mkdir -p $(dir $(GATE_TOP_NETLIST))
+	python3 scripts/link_netlist.py hbf_top $(GATE_TOP_NETLIST) \
+		$(addprefix $(SYN_WORK)/results/asap7/hbf_top_shell_reduced/base/,1_2_yosys.v 1_1_blackboxes.v) \
+		$(foreach unit,$(TOP_PARTS),$(SYN_WORK)/results/$(call TOP_PART_DIR,$(unit))/1_2_yosys.v)
 
 # its netlist in the top-level testbench under Verilator, GATE_TEST=smoke by
 # default; the testbench leaves out the probes and monitors of internal signals
 GATE_TOP_DIR = $(BUILD)/gate/top
-GATE_TOP_NETLIST = $(SYN_WORK)/results/asap7/hbf_top_reduced/base/1_2_yosys.v
 GATE_TOP_LIBS = $(wildcard $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
   AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
   SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz))

@@ -32,8 +32,12 @@ elaborate the whole design, where every interface becomes flat ports, and
 ``syn/blackbox_units.tcl`` turns the unit modules into black boxes
 afterwards. It runs in the canonicalization step of the flow through
 ``SYNTH_CANONICALIZE_TCL``, and also writes the port declarations of the
-black boxes. The top is synthesized flat (``SYNTH_HIERARCHICAL=0``), because
-the flow's hierarchy pass refuses a black box without a cost. OpenROAD cannot
+black boxes. The flow's hierarchy pass refuses a black box without a cost,
+so the top is synthesized with ``SYNTH_HIERARCHICAL=0``, and the script
+marks the module of every engine ``keep_hierarchy`` instead. The top's own
+wiring is flattened, while the logic of each engine between its parts (the
+weight products of its 16 lanes among it) stays a module of its own, so ABC
+maps the engines one at a time and never the whole shell at once. OpenROAD cannot
 link a cell that has no LEF, so ``syn/shell_timing.tcl`` times the netlist in
 OpenSTA alone. It first writes a liberty cell for every black box, whose
 arcs carry the same port budgets as ``syn/unit.sdc``, from
@@ -50,6 +54,28 @@ reduced size.
 Unit ports take the interfaces' default parameters, so some port widths
 differ from the unit's use in ``hbf_top``. The reduced size is selected by
 passing ``HBF_REDUCED_DEFINES`` to the same config.
+
+Netlist of the reduced top
+--------------------------
+
+``make synth-top-reduced`` writes one netlist of the whole reduced top for
+the gate-level test (see the verification page, "Gate-level simulation").
+Synthesized in one run, the reduced top had not reached ABC after 105
+minutes at 8.6 GB, so it is built bottom-up from the shell of ``make
+synth-top SIZE=reduced`` and one run per unit (``make
+synth-top-part-NAME``). In a unit's run, ``syn/unit_in_top.tcl`` lets slang
+elaborate the whole reduced top, black-boxes the other units, deletes the
+shell's own logic and keeps every instance of the unit. The unit's modules
+therefore have the names and ports of the shell's black boxes, with the
+interface widths of the top and not the defaults of a unit alone. The shell
+nets that lose their driver are tied to zero, and the unit is synthesized
+with its hierarchy kept, so no constant reaches its logic. The runs go
+``SYNTH_PARALLEL`` at a time, the longest first. ``scripts/link_netlist.py``
+then joins the shell and the units' modules into
+``results/asap7/hbf_top_reduced/hbf_top.v`` under ``WORK_HOME``. It fails
+if a black box has no module of exactly its ports, if a module comes from
+two runs, or if a run's top has other ports than the shell. The unit runs
+are not timed.
 
 RAM mapping
 -----------
@@ -205,153 +231,218 @@ port.
 Results
 -------
 
-``make synth`` has not been run as a whole on this RTL. The figures below
-come from ``make synth-unit-NAME`` runs on this RTL, on the shared
-development machine at a load average of about 30. The netlists of
-``hbf_timebase``, ``hbf_engine_seq``, ``hbf_apod`` and ``hbf_sum`` were made
-before the port budgets changed and were timed again with the timing step of
-the same target and the present ``syn/unit.sdc``.
-The flow's synthesis takes only the clock period from the SDC, so a new run
-gives the same netlist. Every unit below meets 3,000 ps at the slow corner
-(WC) before placement, data pins only.
+``make synth SYNTH_PARALLEL=2`` was started from an empty build folder on
+commit 27ccf46, whose ``rtl/`` is that of ``main`` at b363ec3, on the shared
+development machine at a load average of 25 to 30. Each run of the flow had
+between a quarter and a half of one core. ``make synth-top`` and
+``hbf_geom`` finished, and ``hbf_interp`` and ``hbf_dly`` were still in the
+flow's synthesis step when these figures were taken (see the known issues,
+"Synthesis timing"). The six shortest units
+were run beside it with ``make synth-unit-NAME``, in a build folder of their
+own, on the same RTL. Every unit below meets 3,000 ps at the slow corner
+(WC) before placement, data pins only. Run time is the wall time of the
+flow's synthesis steps, as ``scripts/synth_report.py`` sums it from the
+logs, and memory is the largest peak of any step. For the top it includes
+the timing step. For a unit it leaves the timing step out, because that log
+recorded no time in this run (the step took 23 minutes for ``hbf_xbar``).
+``make synth-unit-NAME`` now appends the time of its timing step to that
+log.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 10 18 46
+   :widths: 14 9 9 16 32 10 10
 
    * - Unit
      - Cells
      - Area (um2)
      - Macros
      - Worst setup slack, path
+     - Run time, peak memory
+     - Measured by
    * - ``hbf_timebase``
      - 73
      - 11.0
      - none
-     - +463.3 ps, ``issue_cycle`` to the ``sched.issue_k`` output
-       (2 cells)
+     - +463.3 ps, ``issue_cycle`` to the ``sched.issue_k`` output (2 cells)
+     - 0.8 min, 0.3 GB
+     - ``make synth-unit-hbf_timebase``
    * - ``hbf_engine_seq``
      - 4,522
      - 571.2
      - none
      - +492.8 ps, the ``eng_ctx`` register to its output (1 cell)
+     - 2.2 min, 0.3 GB
+     - ``make synth-unit-hbf_engine_seq``
    * - ``hbf_apod``
-     - 32,353
-     - 9,621.0
+     - 32,518
+     - 9,648.8
      - 16 ``fakeram7_256x32``
-     - +502.0 ps, the last ``valid_q`` register to ``out_valid`` (1 cell)
-   * - ``hbf_out``
-     - 43,895
-     - 12,297.7
-     - 24 ``fakeregfile_64x64``, 4 ``fakeregfile_128x64``
-     - +491.7 ps, the descriptor write index register of ``u_intake`` to
-       ``ctl.out_desc_write_index`` (1 cell)
+     - +502.0 ps, the ``out_inside`` register to its output (1 cell)
+     - 18.5 min, 0.4 GB
+     - ``make synth-unit-hbf_apod``
    * - ``hbf_sum``
      - 60,000
      - 9,101.3
      - none
      - +464.3 ps, the stream data register of ``u_merge`` to ``strm.data``
        (2 cells)
+     - 16.1 min, 0.4 GB
+     - ``make synth-unit-hbf_sum``
+   * - ``hbf_out`` (RTL of 94d58c9)
+     - 43,895
+     - 12,297.7
+     - 24 ``fakeregfile_64x64``, 4 ``fakeregfile_128x64``
+     - +491.7 ps, the descriptor write index register of ``u_intake`` to
+       ``ctl.out_desc_write_index`` (1 cell)
+     - not recorded
+     - ``make synth-unit-hbf_out``
+   * - ``hbf_xbar``
+     - 158,864
+     - 20,770.4
+     - none
+     - +502.0 ps, a response data register of an engine port to its output
+       (1 cell)
+     - 15.2 min, 0.7 GB
+     - ``make synth-unit-hbf_xbar``
+   * - ``hbf_geom``
+     - 359,454
+     - 57,209.2
+     - 32 ``fakeregfile_128x64``, 12 ``fakeregfile_32x46``, 4
+       ``fakeregfile_64x64``
+     - +499.7 ps, the ``seed.wr_engine`` register of ``u_collect`` to its
+       output (1 cell)
+     - 121.4 min, 1.3 GB
+     - ``make synth``
+   * - ``hbf_top``, units as black boxes
+     - 345,536 (41 black boxes)
+     - 57,748.1 (black boxes left out)
+     - none
+     - 0.0 ps, the wire from ``u_ctl/irq`` to the ``irq`` port (1 cell)
+     - 75.2 min, 1.5 GB
+     - ``make synth`` (``make synth-top``)
 
-In every unit above the worst path is an output register driving its port
-against the 600 ps left by the neighbour. The worst paths into logic are
-+1,161.5 ps in ``hbf_apod`` (``ctl.tbl_valid`` to the enable of a window
-macro, 6 cells) and +1,558.9 ps in ``hbf_sum`` (the event shift in
-``ctl.ctx_cfg`` to the rounding register of an engine, 19 cells), as before
-the change of budgets, and +1,283.8 ps in ``hbf_out``, from the read-pass
-pointer through the address match of ``u_xfer/u_guard`` back to the pointer
-(36 cells). ``hbf_out`` receives ``strm.data`` from logic of ``hbf_iq`` and
-leaves it 600 ps, and meets that by +526.6 ps.
-
-``make synth-top SIZE=reduced`` (two engines) gives 85,275 cells, the 17
-black boxes included, and 14,046.7 um2 without them, and meets 3,000 ps. Its
-worst slack is 0.0 ps, on the direct wires between units, whose budgets add
-up to the period exactly (the first was ``irq`` from ``hbf_ctl`` to the
-port). The engines' own logic has its worst paths in the product of an
-interpolator sample and its weight, +1,034.2 ps from ``u_interp/out_sample``
-to the ``product`` register (30 cells), and in the slot selection of the
-line setup, +719.9 ps from ``u_dly/dly.setup`` to ``u_apod/in_center0`` and
-``in_half_step`` (6 cells). The first run of this target found four inputs
-that their units do not use, fed by logic of ``hbf_timebase`` and
-``hbf_ingress``, whose budgets disagreed by 1,800 ps. They are listed in
-``syn/boundary.tcl`` since. At full size, ABC was given 350,149 generic
-gates in one module, because the top is flat and holds the product
-multipliers of all eight engines, and that run was stopped after about 20
-minutes at a load average of about 40.
-
-``hbf_interp`` gives 492,079 cells and 57,017.4 um2 with no macro, and meets
-3,000 ps by +502.0 ps on an output register against its port budget. Its
-lanes are modules of their own (``hbf_interp_lane``), so that ABC maps
-sixteen netlists of 26,521 generic gates each instead of one of the whole
-unit. The worst path inside a lane is +853.9 ps, 32 cells from the set
-select ``in_set`` to the difference register (``make synth-unit-hbf_interp``,
-56 minutes at 2.0 GB beside other runs).
-
-``hbf_xbar`` gives 158,864 cells and 20,770.4 um2 with no macro, and meets
-3,000 ps by +502.0 ps, on a response data register of an engine port
-against its 600 ps (``make synth-unit-hbf_xbar``).
-
-``hbf_dly`` gives 264,084 cells and 53,221.5 um2 with 112 macros (64
-``fakeregfile_32x46``, 48 ``fakeregfile_64x64``) and meets 3,000 ps by
-+478.0 ps. ``hbf_iq`` gives 344,692 cells and 48,991.1 um2 with 64
-``fakeregfile_32x46`` and meets it by +500.7 ps. ``hbf_ingress`` gives
-295,796 cells and 44,876.3 um2 and meets it by +493.1 ps on the core clock
-and +2,844.0 ps on the frame clocks. In each the worst path is a register
-driving its port (``make synth-unit-NAME``).
-
-``hbf_store`` misses 3,000 ps by 8,323.5 ps (265,679 cells, 378,668.7 um2,
-1,024 ``fakeram7_256x32``). The worst paths start at the ``row.take``
-register and reach the address pins of every bank macro of every group and
-``ring.committed_row`` through 8 to 15 cells, one unbuffered net that fans
-out to all 1,024 macros. The fix is a registered copy of the write address
-per group or per lane, as the engine's tracker address got, and it has not
-been made. This is the first attempt at the unit.
-
-``hbf_ctl`` kept the special checkpoint depths of ``hbf_ctl_span_limits`` in
-one table of 4,800 bits (32 lines of 150 bits), which the flow infers as a
-memory past its limit of 4,096 bits and stops on. The table is now one array
-per kind of checkpoint, and ``hbf_ctl`` gives 299,133 cells and 45,377.4 um2
-with 29 macros (24 ``fakeregfile_128x64``, 5 ``fakeregfile_32x46``). It
-meets 3,000 ps by +425.3 ps, on a table data register to its port
-``ctl.tbl_data``. The checker's worst path into logic is +558.3 ps, 54
-cells from an element position register to a ray product of its line unit
-(``make synth-unit-hbf_ctl``, 44 minutes at 1.4 GB beside other runs).
-Earlier runs of single units at full size, on the RTL of
-their time and with the earlier uniform budget of 600 ps per port:
+In every unit above the worst path is a register driving its port against
+the 600 ps left by the neighbour. The worst paths into logic are:
 
 .. list-table::
    :header-rows: 1
+   :widths: 16 12 72
+
+   * - Unit
+     - Slack
+     - Path
+   * - ``hbf_apod``
+     - +1,161.5 ps
+     - ``ctl.tbl_valid`` to the enable of a window macro (6 cells)
+   * - ``hbf_sum``
+     - +1,558.9 ps
+     - the event shift in ``ctl.ctx_cfg`` to the rounding register of an
+       engine (19 cells)
+   * - ``hbf_out``
+     - +526.6 ps
+     - ``strm.data``, which leaves ``hbf_iq`` from logic, into the input
+       FIFO of ``u_intake`` (2 cells)
+   * - ``hbf_out``
+     - +1,283.8 ps
+     - the read-pass pointer through the address match of ``u_xfer/u_guard``
+       back to the pointer (36 cells, RTL of 94d58c9)
+   * - ``hbf_geom``
+     - +597.1 ps
+     - an element position register of ``u_line`` to the first ray product
+       (52 cells)
+   * - ``hbf_geom``
+     - +834.5 ps
+     - one stage of ``u_line/u_cordic`` to the next, two micro-rotations of
+       52 bits (44 cells)
+   * - ``hbf_top``
+     - +721.0 ps
+     - the slot selection of each engine, from ``u_dly/dly.setup`` to
+       ``u_apod/in_half_step`` (6 cells)
+
+In ``make synth-top`` every direct wire between two units has a slack of
+exactly zero, because the two budgets fill the period. The per-block list of
+the timing step takes the worst 20,000 endpoints, which at full size are all
+such wires, so it names only two of the eight engines. The engines' own
+worst path in the table above comes from an OpenSTA query of every endpoint
+of the same netlist, read with the libraries and constraints of
+``syn/shell_timing.tcl``, and is the same in all eight engines. ABC maps the
+eight engines one after another (42,966 to 43,525 cells each), about 8
+minutes each at this load.
+
+``make synth-top SIZE=reduced`` (two engines) gave 85,275 cells, the 17
+black boxes included, and 14,046.7 um2 without them, and met 3,000 ps with
+0.0 ps on the wire from ``u_ctl/irq`` to ``irq``, on the RTL of commit
+360a5af. The RTL has changed since.
+
+``hbf_geom`` spent 120 minutes in the flow's synthesis step, at 42% of one
+core (50 minutes of CPU time). Its hierarchy is kept, so ABC maps 59 modules
+one at a time. The largest is ``hbf_geom_cordic``, 79,244 generic gates
+(14 stages of two 52-bit rotations with their 32-bit angle update), which
+took about 20 minutes of this. The other modules are mostly its 34
+two-stage multipliers (``hbf_geom_mul``, two or three minutes each) and four
+dividers. No module is flattened into its parent, and the time is that of
+the load on the machine, not of one step that stalls.
+
+Figures of earlier single-unit runs, for the units whose run had not
+finished. The RTL of ``hbf_dly``, ``hbf_iq``, ``hbf_ingress`` and
+``hbf_store``, and the shared packages, interfaces and
+libraries, are unchanged from the commit named to this tree, and so are
+``syn/unit.sdc`` and ``syn/boundary.tcl``. The RTL of ``hbf_ctl`` and
+``hbf_interp`` has changed since.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 10 20 30 16
 
    * - Unit
      - Cells
      - Area (um2)
      - Macros
-     - Worst setup slack
-     - Measured by
+     - Worst setup slack, path
+     - RTL of commit
    * - ``hbf_dly``
      - 264,084
-     - 53,222
-     - 112
-     - +907 ps, ``command`` to the transmit tracker's first stage
-     - ``make synth-unit-hbf_dly``
-   * - ``hbf_geom``, before its pipelined preparation
-     - 273,802
-     - 47,039
-     - 48
-     - +305 ps, ``u_line/element_z`` to a multiplier of the line unit
-     - ``make synth-unit-hbf_geom``
-   * - ``hbf_xbar``
-     - 158,864
-     - 20,770
-     - none
-     - +1,779 ps, ``group.committed_row`` to ``engine.committed_row``
-     - ``make synth-unit-hbf_xbar``
+     - 53,221.5
+     - 64 ``fakeregfile_32x46``, 48 ``fakeregfile_64x64``
+     - +478.0 ps, a register driving its port
+     - 9013a8f, unchanged
    * - ``hbf_iq``
-     - 345,115
-     - 49,056
+     - 344,692
+     - 48,991.1
      - 64 ``fakeregfile_32x46``
-     - +764 ps, into the read enable of a history macro (2 cells)
-     - ``make synth-unit-hbf_iq``
+     - +500.7 ps, a register driving its port
+     - 9013a8f, unchanged
+   * - ``hbf_ingress``
+     - 295,796
+     - 44,876.3
+     - none
+     - +493.1 ps on the core clock, +2,844.0 ps on the frame clocks, a
+       register driving its port
+     - 9013a8f, unchanged
+   * - ``hbf_store``
+     - 265,679
+     - 378,668.7
+     - 1,024 ``fakeram7_256x32``
+     - -8,323.5 ps, the ``row.take`` register to the address pins of every
+       bank macro and ``ring.committed_row`` (8 to 15 cells)
+     - 9013a8f, unchanged
+   * - ``hbf_ctl``
+     - 299,133
+     - 45,377.4
+     - 24 ``fakeregfile_128x64``, 5 ``fakeregfile_32x46``
+     - +425.3 ps, a table data register to ``ctl.tbl_data``
+     - d50b2f2, changed since
+   * - ``hbf_interp``
+     - 492,079
+     - 57,017.4
+     - none
+     - +502.0 ps, an output register to its port. Inside a lane +853.9 ps,
+       the set select ``in_set`` to the difference register (32 cells)
+     - 6762b89, changed since
+
+``hbf_store`` misses because the ``row.take`` register drives the write
+address of all 1,024 bank macros through one unbuffered net. A registered
+copy of the address per group or per lane is needed in the RTL.
 
 ``hbf_out`` has 43,895 cells at full size and 42,972 cells (9,797.7 um2,
 28 macros, +494.7 ps) at the reduced size (``make synth-unit-hbf_out
@@ -500,9 +591,9 @@ full size.
    * - ``hbf_out``
      - full
      - none
-     - 43,895
-     - 28 macros. Two engines give 42,972 cells, because the slot table
-       does not depend on the engine count
+     - 48,474
+     - 28 macros. Fewer engines make it larger (92,984 cells at two),
+       because its gather banks then fall under the macro threshold
    * - ``hbf_interp``
      - full
      - none
