@@ -591,14 +591,13 @@ full size.
    * - ``hbf_out``
      - full
      - none
-     - 48,474
-     - 28 macros. Fewer engines make it larger (92,984 cells at two),
-       because its gather banks then fall under the macro threshold
+     - 43,895
+     - 28 macros, 42,972 cells at two engines
    * - ``hbf_interp``
-     - full
-     - none
+     - reduced
+     - ``LANE_COUNT=1`` (one lane, both coefficient sets)
      - not known
-     - the 16 lanes of one engine
+     - 492,079 cells at 16 lanes, on earlier RTL
    * - ``hbf_iq``
      - reduced
      - ``HBF_ENGINES=1`` (4 lines)
