@@ -170,21 +170,19 @@ This is not release 1.0. What stands between it and 1.0:
   channels that the directivity cutoff removes, and has no engine-lag rule,
   so it can accept an event whose windows the ring overwrites before the
   engine reads them (`top-span_moving` fails so, with the lines flagged
-  overrun). The register manual specifies both rules anew and the C
-  prototype shows them against the exact windows, but two review findings
-  on them are open (zero window entries inside the aperture, the place of an
-  empty directivity range on a small convex probe) and their RTL is not
-  written.
+  overrun). The register manual specifies both rules anew, the C prototype
+  shows them against the exact windows, and the review findings on them are
+  closed, but their RTL has not landed.
 - `make synth` has not completed from an empty build folder. The full-size
   top with its units as black boxes and `hbf_geom` meet 3.0 ns, but the run
   had not reached most units when its figures were taken, and `hbf_store`
   missed 3.0 ns by 8.3 ns on the same RTL through one unbuffered
   write-address net to its 1,024 macros.
 - `make pnr` has clean layouts of `hbf_timebase` and `hbf_engine_seq` only.
-  `hbf_ctl`, `hbf_geom` and `hbf_interp` have no size parameter that brings
-  them near 40,000 cells, and the reduced top has not run a test as a
-  netlist.
-- CI on two cores takes about 85 minutes, against the aim of 30 (see above).
+  `hbf_ctl` and `hbf_geom` have no size parameter that brings them near
+  40,000 cells, and the reduced top has not run a test as a netlist.
+- CI on two cores took about 85 minutes, against the aim of 30 (verification
+  page, "Continuous integration").
 
 ## Known issues
 
