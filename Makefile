@@ -62,12 +62,18 @@ UNIT_C = $(filter %.c,$(call UNIT_LIST,$1))
 UNIT_DEPS = $(patsubst $(CURDIR)/%,%,$(abspath $(wildcard dv/unit/$1/* \
 	$(filter-out +% -f,$(call UNIT_LIST,$1)) \
 	$(patsubst +incdir+%,%/*,$(filter +incdir+%,$(call UNIT_LIST,$1))) \
-	$(if $(call UNIT_C,$1),$(shell $(CC) -MM $(call UNIT_C,$1))))))
+	$(if $(call UNIT_C,$1),$(shell $(CC) -MM -Idv/model -Isw $(call UNIT_C,$1))))))
+
+# a unit whose list links model/libhbf_model.a gets the C model built into its
+# own folder, as C, and is rebuilt when the model changes
+UNIT_MODEL = $(filter model/libhbf_model.a,$(call UNIT_LIST,$1))
 
 # unit and reduced-size builds carry line, branch and cover-point coverage
 # with the cover modules bound into the units they contain
-$(BUILD)/unit/%/hbf_tb_unit: $(UNIT_SOURCES) $$(call UNIT_DEPS,$$*)
+$(BUILD)/unit/%/hbf_tb_unit: $(UNIT_SOURCES) $$(call UNIT_DEPS,$$*) $$(if $$(call UNIT_MODEL,$$*),$$(MODEL_SOURCES))
 	@mkdir -p $(@D)
+	$(if $(call UNIT_MODEL,$*),$(MAKE) -C dv/model BUILD=$(abspath $(@D))/model > $(@D)/model.log 2>&1 || \
+		{ tail -40 $(@D)/model.log; exit 1; })
 	$(VERILATOR) --binary $(VFLAGS) $(COVER_FLAGS) -Irtl/pkg -f dv/unit/$*/tb.f \
 		$$(bash scripts/cover_files.sh dv/unit/$*/tb.f) --top-module hbf_tb_$* \
 		-Mdir $(@D) -o hbf_tb_unit > $(@D)/build.log 2>&1 || \

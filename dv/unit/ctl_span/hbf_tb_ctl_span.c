@@ -1,0 +1,297 @@
+#include <math.h>
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#include "hbf_model_core.h"
+
+#define POSITION_STEP 0.125e-6
+#define REGULAR_STEP 256
+#define SHALLOW_POINTS 32
+
+static uint32_t state_random = 1;
+static hbf_event_t event;
+static struct hbf_fixed_event fixed;
+static int64_t points[HBF_MAX_LINES * 2 + 16384 / REGULAR_STEP + 64];
+static int point_count;
+static int prototype_count;
+static uint32_t probe_words[HBF_PROBES][4];
+static uint32_t element_words[HBF_PROBES][HBF_MAX_ELEMENTS][4];
+
+static uint32_t next_random(void)
+{
+  state_random ^= state_random << 13;
+  state_random ^= state_random >> 17;
+  state_random ^= state_random << 5;
+  return state_random;
+}
+
+static int random_between(int low, int high)
+{
+  return low + (int)(next_random() % (uint32_t)(high - low + 1));
+}
+
+static int position_code(double metres)
+{
+  return (int)lround(metres / POSITION_STEP);
+}
+
+static void table_write(unsigned addr, uint32_t data)
+{
+  hbf_model_reg_write(addr, data);
+}
+
+static void load_probe(int probe, int kind, int elements, double pitch, double radius)
+{
+  int e;
+
+  probe_words[probe][HBF_PROBE_KIND] = (uint32_t)kind;
+  probe_words[probe][HBF_PROBE_ELEMENTS] = (uint32_t)elements;
+  probe_words[probe][HBF_PROBE_PITCH] = (uint32_t)position_code(pitch);
+  probe_words[probe][HBF_PROBE_RADIUS] = (uint32_t)position_code(radius);
+  for (e = 0; e < HBF_MAX_ELEMENTS; e++) {
+    double offset = (e - (elements - 1) / 2.0) * pitch;
+    double x = offset;
+    double z = 0.0;
+    double nx = 0.0;
+    double nz = 1.0;
+
+    if (kind == HBF_KIND_CONVEX) {
+      double angle = offset / radius;
+
+      x = radius * sin(angle);
+      z = radius * cos(angle) - radius;
+      nx = sin(angle);
+      nz = cos(angle);
+    }
+    element_words[probe][e][HBF_ELEMENT_X] = (uint32_t)position_code(x) & 0xffffffu;
+    element_words[probe][e][HBF_ELEMENT_Z] = (uint32_t)position_code(z) & 0xffffffu;
+    element_words[probe][e][HBF_ELEMENT_NORMAL_X] = (uint32_t)lround(fmin(nx * 32768.0, 32767.0)) & 0xffffu;
+    element_words[probe][e][HBF_ELEMENT_NORMAL_Z] = (uint32_t)lround(fmin(nz * 32768.0, 32767.0)) & 0xffffu;
+  }
+}
+
+static void publish_probes(void)
+{
+  int probe;
+  int word;
+  int e;
+
+  for (probe = 0; probe < HBF_PROBES; probe++) {
+    for (word = 0; word < 4; word++)
+      table_write(HBF_TBL_PROBE(probe, word), probe_words[probe][word]);
+    for (e = 0; e < HBF_MAX_ELEMENTS; e++)
+      for (word = 0; word < 4; word++)
+        table_write(HBF_TBL_ELEMENT(probe, e, word), element_words[probe][e][word]);
+  }
+}
+
+void span_tb_init(int groups, int engines, int bank_words, int seed)
+{
+  int elements = groups * 16;
+
+  state_random = 0x9e3779b9u ^ (uint32_t)seed * 2654435761u;
+  if (state_random == 0)
+    state_random = 1;
+  hbf_model_init(groups, engines, bank_words);
+  memset(probe_words, 0, sizeof(probe_words));
+  memset(element_words, 0, sizeof(element_words));
+  load_probe(0, HBF_KIND_LINEAR, elements, 300e-6, 0.0);
+  load_probe(1, HBF_KIND_CONVEX, elements, 400e-6, 50e-3);
+  load_probe(2, HBF_KIND_PHASED, elements / 2, 200e-6, 0.0);
+  load_probe(3, HBF_KIND_PHASED, 128, 500e-6, 0.0);
+  publish_probes();
+}
+
+/* table words for the testbench's own broadcast */
+int span_tb_probe_word(int probe, int word)
+{
+  return (int)probe_words[probe][word];
+}
+
+int span_tb_element_word(int probe, int element, int word)
+{
+  return (int)element_words[probe][element][word];
+}
+
+static void event_defaults(void)
+{
+  memset(&event, 0, sizeof(event));
+  event.lines = 1;
+  event.samples = 2048;
+  event.fs_khz = 40000;
+  event.sound_mps = 1540;
+  event.fnum = 48;
+  event.decim = 1;
+  event.iq_taps = 1;
+  event.dir_cos = 16384;
+  event.tx_mode = HBF_TX_FOCUSED;
+  event.tx_source_z = position_code(30e-3);
+  event.rf_shift = 8;
+  event.frame_first = 1;
+  event.frame_last = 1;
+  event.angles = 1;
+}
+
+static void event_random(int index)
+{
+  static const int cutoff[4] = {0, 16384, 23170, 28378};
+  const int steer_per_degree = 286;
+  int engines = hbf.engines;
+  int elements = hbf.channels;
+  int probe = random_between(0, 2);
+  int lines = index % 2 ? random_between(2, 8) : 1;
+  int steer_limit = probe == 2 ? 45 : 20;
+  int last = probe == 2 ? elements / 2 - 1 : elements - 1;
+  int rate_top = 40984 / ((lines + engines - 1) / engines);
+
+  event_defaults();
+  if (index % 16 == 15)
+    lines = random_between(1, engines * HBF_SLOTS);
+  rate_top = 40984 / ((lines + engines - 1) / engines);
+  event.probe = (uint32_t)probe;
+  event.tx_mode = (uint32_t)random_between(0, 2);
+  event.lines = (uint32_t)lines;
+  event.fs_khz = (uint32_t)random_between(10000, rate_top < 40000 ? rate_top : 40000);
+  event.samples = (uint32_t)random_between(1, index % 8 == 0 ? 16384 : 4096);
+  event.fnum = (uint32_t)random_between(16, 128);
+  event.dir_cos = (uint32_t)cutoff[random_between(0, 3)];
+  event.line_pos0 = random_between(0, last * 256);
+  event.line_pos_step = lines > 1 ? random_between(-last * 256, last * 256) / (lines - 1) : 0;
+  event.steer0 = random_between(-steer_limit, steer_limit) * steer_per_degree + random_between(-200, 200);
+  event.steer_step =
+      lines > 1 ? (random_between(-steer_limit, steer_limit) * steer_per_degree - event.steer0) / (lines - 1) : 0;
+  event.tx_source_x = random_between(-80000, 80000);
+  event.tx_source_z =
+      event.tx_mode == HBF_TX_DIVERGING ? -random_between(20000, 320000) : random_between(40000, 640000);
+  event.tx_angle = random_between(-20, 20) * steer_per_degree;
+  event.delay_offset = random_between(0, 3) == 0 ? random_between(-64, 256) : 0;
+}
+
+static int compare_depth(const void *a, const void *b)
+{
+  int64_t x = *(const int64_t *)a;
+  int64_t y = *(const int64_t *)b;
+
+  return (x > y) - (x < y);
+}
+
+static void add_point(int64_t n)
+{
+  if (n >= 0 && n < fixed.samples)
+    points[point_count++] = n;
+}
+
+static int64_t ceil_quotient(int64_t numerator, int64_t denominator)
+{
+  return (numerator + denominator - 1) / denominator;
+}
+
+/* checkpoints of the register manual (Delay-span rule, Checkpoints) */
+static void list_points(void)
+{
+  int64_t half_step = fixed.line[0].ap_half_step;
+  int unique = 0;
+  int64_t n;
+  int k;
+  int l;
+
+  point_count = 0;
+  for (n = 0; n < fixed.samples; n += REGULAR_STEP)
+    add_point(n);
+  add_point(fixed.samples - 1);
+  for (k = 1; k <= SHALLOW_POINTS; k++)
+    add_point(4 * (int64_t)k * k);
+  if (half_step > 0) {
+    n = ceil_quotient((int64_t)1 << 23, half_step);
+    add_point(n - 1);
+    add_point(n);
+    n = ceil_quotient((int64_t)fixed.elements_capped << 23, half_step);
+    add_point(n - 1);
+    add_point(n);
+  }
+  for (l = 0; l < fixed.lines && fixed.tx_mode == HBF_TX_FOCUSED; l++) {
+    n = fixed.line[l].focal_sample;
+    if (n > 0 && n < fixed.samples) {
+      add_point(n - 1);
+      add_point(n);
+    }
+  }
+  qsort(points, (size_t)point_count, sizeof(points[0]), compare_depth);
+  for (k = 0; k < point_count; k++)
+    if (unique == 0 || points[k] != points[unique - 1])
+      points[unique++] = points[k];
+  point_count = unique;
+}
+
+/* draws event index and returns the number of its checkpoints */
+int span_tb_event(int index)
+{
+  struct hbf_check_result result;
+
+  event_random(index);
+  memset(&fixed, 0, sizeof(fixed));
+  hbf_fixed_setup(&fixed, &event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
+  list_points();
+  hbf_check_event(&event, &result);
+  prototype_count = result.checkpoints;
+  return point_count;
+}
+
+/* the number of checkpoints that the prototype walked */
+int span_tb_prototype_points(void)
+{
+  return prototype_count;
+}
+
+/* the event as the table holds it */
+int span_tb_event_word(int word)
+{
+  uint32_t words[HBF_EVT_WORDS];
+
+  hbf_event_pack(&event, words);
+  return (int)words[word];
+}
+
+int span_tb_point(int k)
+{
+  return (int)points[k];
+}
+
+int span_tb_lines(void)
+{
+  return fixed.lines;
+}
+
+int span_tb_samples(void)
+{
+  return fixed.samples;
+}
+
+int span_tb_elements(void)
+{
+  return fixed.elements_capped;
+}
+
+int span_tb_tx_mode(void)
+{
+  return fixed.tx_mode;
+}
+
+int span_tb_half_step(void)
+{
+  return (int)fixed.line[0].ap_half_step;
+}
+
+int span_tb_focal(int line)
+{
+  return (int)fixed.line[line].focal_sample;
+}
+
+#ifdef __cplusplus
+}
+#endif

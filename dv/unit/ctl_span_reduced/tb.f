@@ -1,0 +1,15 @@
++define+HBF_GROUPS=2
++define+HBF_ENGINES=2
++define+HBF_BANK_WORDS=64
+// the model's headers, relative to the folder of the harness
+-CFLAGS $(VM_USER_DIR:%=-I%/../../model)
+-CFLAGS $(VM_USER_DIR:%=-I%/../../../sw)
+-LDFLAGS model/libhbf_model.a
+-LDFLAGS -lm
+rtl/pkg/hbf_pkg.sv
+rtl/pkg/hbf_geom_pkg.sv
+rtl/geom/hbf_geom_div.sv
+rtl/ctl/hbf_ctl_span_depths.sv
+dv/unit/ctl_span/hbf_tb_ctl_span.c
+dv/unit/ctl_span/hbf_tb_ctl_span.sv
+dv/unit/ctl_span_reduced/hbf_tb_ctl_span_reduced.sv
