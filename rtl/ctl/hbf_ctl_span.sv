@@ -85,6 +85,20 @@ module hbf_ctl_span
 
   assign elements = (probe_count > 8'd128) ? 8'd128 : probe_count;
 
+  // directivity reads, not yet used by the walk
+  logic cone_re[hbf_ctl_span_cone_pkg::CONE_READS];
+  logic [ELEMENT_ADDR_W-1:0] cone_raddr[hbf_ctl_span_cone_pkg::CONE_READS];
+  pos_t cone_x[hbf_ctl_span_cone_pkg::CONE_READS];
+  pos_t cone_z[hbf_ctl_span_cone_pkg::CONE_READS];
+  logic signed [NORMAL_W-1:0] cone_nx[hbf_ctl_span_cone_pkg::CONE_READS];
+  logic signed [NORMAL_W-1:0] cone_nz[hbf_ctl_span_cone_pkg::CONE_READS];
+  logic unused_cone;
+
+  assign cone_re = '{default: 1'b0};
+  assign cone_raddr = '{default: '0};
+  assign unused_cone = ^{cone_x[0], cone_z[0], cone_nx[0], cone_nz[0], cone_x[1], cone_z[1],
+                         cone_nx[1], cone_nz[1]};
+
   hbf_ctl_span_tables u_tables (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -100,7 +114,13 @@ module hbf_ctl_span
       .element_re   (element_re),
       .element_raddr(element_raddr),
       .element_x    (element_x),
-      .element_z    (element_z)
+      .element_z    (element_z),
+      .cone_re      (cone_re),
+      .cone_raddr   (cone_raddr),
+      .cone_x       (cone_x),
+      .cone_z       (cone_z),
+      .cone_nx      (cone_nx),
+      .cone_nz      (cone_nz)
   );
 
   // event and line constants

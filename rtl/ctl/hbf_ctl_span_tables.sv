@@ -1,5 +1,7 @@
 module hbf_ctl_span_tables
   import hbf_pkg::*;
+  import hbf_geom_pkg::*;
+  import hbf_ctl_span_cone_pkg::*;
 #(
     localparam int unsigned ELEMENT_ADDR_W = $clog2(PROBES * MAX_ELEMENTS)
 ) (
@@ -20,12 +22,21 @@ module hbf_ctl_span_tables
     input logic element_re,
     input logic [ELEMENT_ADDR_W-1:0] element_raddr,
     output pos_t element_x,
-    output pos_t element_z
+    output pos_t element_z,
+
+    input logic cone_re[CONE_READS],
+    input logic [ELEMENT_ADDR_W-1:0] cone_raddr[CONE_READS],
+    output pos_t cone_x[CONE_READS],
+    output pos_t cone_z[CONE_READS],
+    output logic signed [NORMAL_W-1:0] cone_nx[CONE_READS],
+    output logic signed [NORMAL_W-1:0] cone_nz[CONE_READS]
 );
 
   localparam int unsigned ELEMENT_WORDS = PROBES * MAX_ELEMENTS;
   localparam int unsigned FIELD_X = 0;
   localparam int unsigned FIELD_Z = 1;
+  localparam int unsigned FIELD_NX = 2;
+  localparam int unsigned FIELD_NZ = 3;
 
   logic element_write;
   logic [ELEMENT_ADDR_W-1:0] element_waddr;
@@ -48,7 +59,7 @@ module hbf_ctl_span_tables
   // element positions; bit 11 of the index and the sign extension are unused
   logic unused_table;
 
-  assign unused_table = ^{tbl_index[TBL_INDEX_W-1], tbl_data[31:POS_W]};
+  assign unused_table  = ^{tbl_index[TBL_INDEX_W-1], tbl_data[31:POS_W]};
   assign element_write = tbl_valid && tbl_id == TBL_ELEMENT;
   assign element_waddr = tbl_index[ELEMENT_ADDR_W+1:2];
 
@@ -77,5 +88,60 @@ module hbf_ctl_span_tables
       .waddr(element_waddr),
       .wdata(tbl_data[POS_W-1:0])
   );
+
+  // one copy of every field per directivity read
+  for (genvar r = 0; r < CONE_READS; r++) begin : g_cone
+    hbf_ram_1r1w #(
+        .WORDS(ELEMENT_WORDS),
+        .WIDTH(POS_W)
+    ) u_cone_x (
+        .clk  (clk),
+        .re   (cone_re[r]),
+        .raddr(cone_raddr[r]),
+        .rdata(cone_x[r]),
+        .we   (element_write && tbl_index[1:0] == 2'(FIELD_X)),
+        .waddr(element_waddr),
+        .wdata(tbl_data[POS_W-1:0])
+    );
+
+    hbf_ram_1r1w #(
+        .WORDS(ELEMENT_WORDS),
+        .WIDTH(POS_W)
+    ) u_cone_z (
+        .clk  (clk),
+        .re   (cone_re[r]),
+        .raddr(cone_raddr[r]),
+        .rdata(cone_z[r]),
+        .we   (element_write && tbl_index[1:0] == 2'(FIELD_Z)),
+        .waddr(element_waddr),
+        .wdata(tbl_data[POS_W-1:0])
+    );
+
+    hbf_ram_1r1w #(
+        .WORDS(ELEMENT_WORDS),
+        .WIDTH(NORMAL_W)
+    ) u_cone_nx (
+        .clk  (clk),
+        .re   (cone_re[r]),
+        .raddr(cone_raddr[r]),
+        .rdata(cone_nx[r]),
+        .we   (element_write && tbl_index[1:0] == 2'(FIELD_NX)),
+        .waddr(element_waddr),
+        .wdata(tbl_data[NORMAL_W-1:0])
+    );
+
+    hbf_ram_1r1w #(
+        .WORDS(ELEMENT_WORDS),
+        .WIDTH(NORMAL_W)
+    ) u_cone_nz (
+        .clk  (clk),
+        .re   (cone_re[r]),
+        .raddr(cone_raddr[r]),
+        .rdata(cone_nz[r]),
+        .we   (element_write && tbl_index[1:0] == 2'(FIELD_NZ)),
+        .waddr(element_waddr),
+        .wdata(tbl_data[NORMAL_W-1:0])
+    );
+  end
 
 endmodule

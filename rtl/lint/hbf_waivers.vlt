@@ -3,6 +3,7 @@
 // the package holds every size and width of the block; each build uses a subset
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hbf_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hbf_geom_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/ctl/hbf_ctl_span_cone_pkg.sv"
 
 // bus fields that the specification ignores: protection types, the single AXI
 // ID per direction, the low byte-address bits and the OKAY/EXOKAY response bit
