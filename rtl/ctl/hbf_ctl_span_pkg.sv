@@ -20,4 +20,53 @@ package hbf_ctl_span_pkg;
     logic signed [SPAN_AXIS_W-1:0] value;
   } span_tag_t;
 
+  // sample point in 2^-10 u, unclamped aperture ends in elements
+  localparam int unsigned POINT_W = hbf_geom_pkg::COORD_W + 2;
+  localparam int unsigned END_W = 20;
+  localparam int unsigned ROOT_W = hbf_geom_pkg::ROOT_IN_W / 2;
+  localparam int unsigned DEPTH_SPAN_W = hbf_pkg::DEPTH_W + 1;
+
+  // users of the shared square root
+  typedef enum logic [2:0] {
+    ROOT_BASE,
+    ROOT_SOURCE,
+    ROOT_RADIAL
+  } root_kind_e;
+
+  typedef struct packed {
+    root_kind_e kind;
+    logic [hbf_pkg::LINE_W-1:0] line;
+  } root_tag_t;
+
+  // one line at one checkpoint, without its directivity range
+  typedef struct packed {
+    logic [hbf_pkg::LINE_W-1:0] line;
+    logic signed [POINT_W-1:0] point_x;
+    logic signed [POINT_W-1:0] point_z;
+    logic signed [SPAN_AXIS_W-1:0] transmit;
+    logic [ROOT_W-1:0] source;
+    logic signed [SPAN_AXIS_W-1:0] radial;
+    logic signed [END_W-1:0] aperture_low;
+    logic signed [END_W-1:0] aperture_high;
+  } station_t;
+
+  // speed of the sample point, v2 = (n2 >> 22) + 1 and isqrt(v2), and the
+  // sags of an interval in 2^-10 u
+  localparam int unsigned SPEED_W = 30;
+  localparam int unsigned SPEED_ROOT_W = SPEED_W / 2;
+  localparam int unsigned SAG_W = DEPTH_SPAN_W + SPEED_ROOT_W + 2;
+
+  // the sets of one line over one interval and its sags
+  typedef struct packed {
+    logic signed [END_W-1:0] counted_low;
+    logic signed [END_W-1:0] counted_high;
+    logic signed [END_W-1:0] weighted_low;
+    logic signed [END_W-1:0] weighted_high;
+    logic counted;
+    logic weighted;
+    logic [1:0] on_array;
+    logic [SAG_W-1:0] sag_high;
+    logic [SAG_W-1:0] sag_low;
+  } interval_set_t;
+
 endpackage

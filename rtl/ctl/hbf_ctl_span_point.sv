@@ -44,8 +44,6 @@ module hbf_ctl_span_point
 
   localparam int unsigned DEPTH_MUL_W = DEPTH_W + 1;
   localparam int unsigned CENTER_W = 42;
-  localparam int unsigned END_W = 20;
-  localparam int unsigned POINT_W = COORD_W + 2;
   localparam int unsigned AXIS_W = SPAN_AXIS_W;
   localparam int unsigned PRODUCT_W = 2 * AXIS_W;
   localparam int unsigned ROOT_IN = ROOT_IN_W;

@@ -24,7 +24,6 @@ module hbf_ctl_span_rows
 
   localparam int unsigned AXIS_W = SPAN_AXIS_W;
   localparam int unsigned ROOT_IN = ROOT_IN_W;
-  localparam int unsigned ROOT_W = ROOT_IN / 2;
   localparam int unsigned TAG_W = $bits(span_tag_t);
   localparam int unsigned DELAY_SUM_W = 36;
   localparam int unsigned ROW_SHIFT = 14;

@@ -292,6 +292,78 @@ int span_tb_focal(int line)
   return (int)fixed.line[line].focal_sample;
 }
 
+/* line constants as hbf_geom_line writes them (line_const_t) */
+long long span_tb_line_field(int line, int field)
+{
+  const struct hbf_fixed_line *l = &fixed.line[line];
+
+  switch (field) {
+  case 0:
+    return l->ox;
+  case 1:
+    return l->oz;
+  case 2:
+    return l->dx;
+  case 3:
+    return l->dz;
+  case 4:
+    return l->s2;
+  case 5:
+    return l->focal_sample;
+  case 6:
+    return l->ap_center0;
+  default:
+    return l->ap_center_step;
+  }
+}
+
+/* scaled event constants */
+long long span_tb_event_field(int field)
+{
+  switch (field) {
+  case 0:
+    return fixed.tx;
+  case 1:
+    return fixed.sx;
+  case 2:
+    return fixed.sz;
+  case 3:
+    return fixed.cz;
+  case 4:
+    return fixed.ts;
+  default:
+    return fixed.tc;
+  }
+}
+
+/* the prototype's station, and the distance to the convex centre plus Cz */
+static struct hbf_check_station expected;
+
+void span_tb_station(int line, int n)
+{
+  hbf_check_station(&event, line, n, &expected);
+}
+
+long long span_tb_station_field(int field)
+{
+  switch (field) {
+  case 0:
+    return expected.px;
+  case 1:
+    return expected.pz;
+  case 2:
+    return expected.transmit;
+  case 3:
+    return expected.source;
+  case 4:
+    return expected.aperture_low;
+  case 5:
+    return expected.aperture_high;
+  default:
+    return hbf_hypot_wide(expected.px, expected.pz - fixed.cz) + fixed.cz;
+  }
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -2,6 +2,7 @@ module hbf_tb_ctl_span;
 
   import hbf_pkg::*;
   import hbf_geom_pkg::*;
+  import hbf_ctl_span_pkg::*;
 
   import "DPI-C" function void span_tb_init(
     int groups,
@@ -18,10 +19,22 @@ module hbf_tb_ctl_span;
   import "DPI-C" function int span_tb_tx_mode();
   import "DPI-C" function int span_tb_half_step();
   import "DPI-C" function int span_tb_focal(int line);
+  import "DPI-C" function longint span_tb_line_field(
+    int line,
+    int field
+  );
+  import "DPI-C" function longint span_tb_event_field(int field);
+  import "DPI-C" function void span_tb_station(
+    int line,
+    int n
+  );
+  import "DPI-C" function longint span_tb_station_field(int field);
 
   localparam int unsigned WATCHDOG = 20_000_000;
   localparam int RANDOM_EVENTS = 2000;
   localparam int LINE_SPACING = 24;
+  localparam int STATION_POINTS = 8;
+  localparam int STATION_FIELDS = 7;
 
   logic clk;
   logic rst_n;
@@ -70,12 +83,76 @@ module hbf_tb_ctl_span;
       .point_last (point_last)
   );
 
+  // stations
+  logic base_start;
+  logic station_req;
+  logic station_ready;
+  line_const_t station_line;
+  depth_t station_depth;
+  line_t station_tag;
+  logic root_valid;
+  logic [ROOT_IN_W-1:0] root_operand;
+  root_tag_t root_tag;
+  logic result_valid;
+  logic [ROOT_W-1:0] result_root;
+  logic [$bits(root_tag_t)-1:0] result_bits;
+  logic station_valid;
+  station_t station;
+  logic signed [DIR_W-1:0] tx_sine;
+  logic signed [DIR_W-1:0] tx_cosine;
+  logic signed [COORD_W-1:0] source_x;
+  logic signed [COORD_W-1:0] source_z;
+  logic signed [COORD_W-1:0] origin_x;
+  logic signed [COORD_W-1:0] center_z;
+
+  hbf_ctl_span_station u_station (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tx_mode      (tx_mode),
+      .elements     (elements),
+      .half_step    (line_half),
+      .tx_sine      (tx_sine),
+      .tx_cosine    (tx_cosine),
+      .source_x     (source_x),
+      .source_z     (source_z),
+      .origin_x     (origin_x),
+      .center_z     (center_z),
+      .base_start   (base_start),
+      .req_valid    (station_req),
+      .req_ready    (station_ready),
+      .req_line     (station_line),
+      .req_depth    (station_depth),
+      .req_tag      (station_tag),
+      .root_valid   (root_valid),
+      .root_operand (root_operand),
+      .root_tag     (root_tag),
+      .result_valid (result_valid),
+      .result_root  (result_root),
+      .result_tag   (root_tag_t'(result_bits)),
+      .station_valid(station_valid),
+      .station      (station)
+  );
+
+  hbf_geom_sqrt #(
+      .IN_W (ROOT_IN_W),
+      .TAG_W($bits(root_tag_t))
+  ) u_sqrt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (root_valid),
+      .operand  (root_operand),
+      .in_tag   (root_tag),
+      .out_valid(result_valid),
+      .root     (result_root),
+      .out_tag  (result_bits)
+  );
+
   int failures;
+  int stations_checked;
   int points_checked;
   int events_checked;
 
-  task automatic check_depths(input int index);
-    int count;
+  task automatic check_depths(input int index, output int count);
     int k;
     int lines;
 
@@ -139,6 +216,91 @@ module hbf_tb_ctl_span;
     events_checked++;
   endtask
 
+  // stations of every line at a few of the checkpoints, in request order
+  task automatic check_stations(input int index, input int count);
+    int lines;
+    int stride;
+    int requests[$];
+    int outputs;
+
+    lines  = span_tb_lines();
+    stride = (count + STATION_POINTS - 1) / STATION_POINTS;
+    for (int k = 0; k < count; k += stride) begin
+      for (int l = 0; l < lines; l++) requests.push_back(k * MAX_LINES + l);
+    end
+    origin_x  = COORD_W'(span_tb_event_field(0));
+    source_x  = COORD_W'(span_tb_event_field(1));
+    source_z  = COORD_W'(span_tb_event_field(2));
+    center_z  = COORD_W'(span_tb_event_field(3));
+    tx_sine   = DIR_W'(span_tb_event_field(4));
+    tx_cosine = DIR_W'(span_tb_event_field(5));
+    @(negedge clk);
+    base_start = 1'b1;
+    @(negedge clk);
+    base_start = 1'b0;
+    repeat (4) @(negedge clk);
+    outputs = 0;
+    fork
+      begin
+        foreach (requests[r]) begin
+          int l;
+          l = requests[r] % MAX_LINES;
+          station_req = 1'b1;
+          station_depth = depth_t'(span_tb_point(requests[r] / MAX_LINES));
+          station_tag = line_t'(l);
+          station_line.origin_x = COORD_W'(span_tb_line_field(l, 0));
+          station_line.origin_z = COORD_W'(span_tb_line_field(l, 1));
+          station_line.dir_x = DIR_W'(span_tb_line_field(l, 2));
+          station_line.dir_z = DIR_W'(span_tb_line_field(l, 3));
+          station_line.s2 = S2_W'(span_tb_line_field(l, 4));
+          station_line.focal_sample = depth_t'(span_tb_line_field(l, 5));
+          station_line.ap_center0 = 24'(span_tb_line_field(l, 6));
+          station_line.ap_center_step = 24'(span_tb_line_field(l, 7));
+          @(posedge clk);
+          while (!station_ready) @(posedge clk);
+          @(negedge clk);
+          station_req = 1'b0;
+        end
+      end
+      begin
+        while (outputs < requests.size()) begin
+          @(posedge clk);
+          if (station_valid) begin
+            longint got[STATION_FIELDS];
+            int l;
+            int n;
+            l = requests[outputs] % MAX_LINES;
+            n = span_tb_point(requests[outputs] / MAX_LINES);
+            span_tb_station(l, n);
+            got[0] = longint'(station.point_x);
+            got[1] = longint'(station.point_z);
+            got[2] = longint'(station.transmit);
+            got[3] = longint'({1'b0, station.source});
+            got[4] = longint'(station.aperture_low);
+            got[5] = longint'(station.aperture_high);
+            got[6] = longint'(station.radial);
+            if (int'(station.line) != l) begin
+              failures++;
+              if (failures <= 10)
+                $display("event %0d: station of line %0d, expected %0d", index, station.line, l);
+            end
+            for (int f = 0; f < STATION_FIELDS; f++) begin
+              if (got[f] != span_tb_station_field(f)) begin
+                failures++;
+                if (failures <= 10) begin
+                  $display("event %0d, line %0d, depth %0d: station field %0d is %0d, expected %0d",
+                           index, l, n, f, got[f], span_tb_station_field(f));
+                end
+              end
+            end
+            stations_checked++;
+            outputs++;
+          end
+        end
+      end
+    join
+  endtask
+
   initial begin
     int seed;
 
@@ -155,14 +317,24 @@ module hbf_tb_ctl_span;
     tx_mode = TX_FOCUSED;
     line_half = '0;
     line_focal = '0;
+    base_start = 1'b0;
+    station_req = 1'b0;
+    station_line = '0;
+    station_depth = '0;
+    station_tag = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    for (int i = 0; i < RANDOM_EVENTS; i++) check_depths(i);
+    for (int i = 0; i < RANDOM_EVENTS; i++) begin
+      int count;
+      check_depths(i, count);
+      check_stations(i, count);
+    end
 
-    $display("checkpoints: %0d events, %0d checkpoints compared, %0d mismatches", events_checked,
-             points_checked, failures);
+    $display("checkpoints: %0d events, %0d checkpoints compared", events_checked, points_checked);
+    $display("stations: %0d compared", stations_checked);
+    $display("%0d mismatches", failures);
     if (failures != 0) begin
       $display("TEST FAILED");
       $fatal(1, "checkpoint mismatches");
