@@ -364,6 +364,150 @@ long long span_tb_station_field(int field)
   }
 }
 
+/* one line over interval [points[k], points[k + 1]]: the prototype's
+ * stations at both ends and the sets and sags of the register manual (Span
+ * over an interval) */
+static struct hbf_check_station ends[2];
+static int64_t interval_field[12];
+
+static int64_t lowest(int64_t a, int64_t b)
+{
+  return a < b ? a : b;
+}
+
+static int64_t highest(int64_t a, int64_t b)
+{
+  return a > b ? a : b;
+}
+
+static int64_t interval_sag(int64_t h, int64_t speed2, int64_t cap, int64_t x)
+{
+  __int128 need = (__int128)speed2 * h * h;
+  int j = 0;
+
+  if (h <= 1)
+    return 0;
+  if (x <= 0)
+    return cap;
+  while (need > ((__int128)x << (j + 3)))
+    j++;
+  return j >= 62 || cap < ((int64_t)1 << j) ? cap : (int64_t)1 << j;
+}
+
+static int64_t least_over(int64_t x, int64_t z, const int64_t *reach, const struct hbf_fixed_line *line)
+{
+  __int128 along_first = (__int128)(ends[0].px - x) * line->dx + (__int128)(ends[0].pz - z) * line->dz;
+  __int128 along_last = (__int128)(ends[1].px - x) * line->dx + (__int128)(ends[1].pz - z) * line->dz;
+
+  if (along_first >= 0)
+    return reach[0];
+  if (along_last <= 0)
+    return reach[1];
+  return 0;
+}
+
+int span_tb_interval(int line, int k)
+{
+  const struct hbf_fixed_line *l = &fixed.line[line];
+  int last = k + 1 < point_count ? k + 1 : k;
+  int64_t h = points[last] - points[k];
+  int64_t lanes = lowest(fixed.elements_capped, fixed.channels);
+  int64_t speed2 = (l->n2 >> 22) + 1;
+  int64_t cap = (h * (hbf_isqrt_wide(speed2) + 1) + 1) >> 1;
+  int64_t low;
+  int64_t cone_low;
+  int64_t cone_high;
+  int64_t reach[2];
+  int64_t receive_sag;
+  int64_t source_sag;
+  int side;
+
+  hbf_check_station(&event, line, points[k], &ends[0]);
+  hbf_check_station(&event, line, points[last], &ends[1]);
+
+  low = highest(0, lowest(ends[0].aperture_low, ends[1].aperture_low));
+  interval_field[0] = low;
+  interval_field[1] = lowest(lanes - 1, highest(ends[0].aperture_high, ends[1].aperture_high));
+  cone_low = lowest(ends[0].direction_low, ends[1].direction_low);
+  cone_high = highest(ends[0].direction_high, ends[1].direction_high);
+  interval_field[2] = highest(interval_field[0], cone_low <= cone_high ? cone_low - 1 : cone_low);
+  interval_field[3] = lowest(interval_field[1], cone_low <= cone_high ? cone_high + 1 : cone_high);
+  interval_field[4] = interval_field[0] <= interval_field[1];
+  interval_field[5] = interval_field[4] && cone_low <= cone_high && interval_field[2] <= interval_field[3];
+  for (side = 0; side < 2; side++)
+    interval_field[6 + side] = ends[side].aperture_high >= 0 && ends[side].aperture_low <= lanes - 1;
+
+  if (fixed.kind == HBF_KIND_CONVEX) {
+    for (side = 0; side < 2; side++)
+      reach[side] = hbf_hypot_wide(ends[side].px, ends[side].pz - fixed.cz) + fixed.cz;
+    receive_sag = interval_sag(h, speed2, cap, least_over(0, fixed.cz, reach, l));
+  } else {
+    receive_sag = interval_sag(h, speed2, cap, lowest(ends[0].pz, ends[1].pz) - fixed.ez[0]);
+  }
+  for (side = 0; side < 2; side++)
+    reach[side] = ends[side].source;
+  source_sag = interval_sag(h, speed2, cap, least_over(fixed.sx, fixed.sz, reach, l));
+  interval_field[8] = 0;
+  interval_field[9] = receive_sag;
+  if (fixed.tx_mode == HBF_TX_FOCUSED && points[last] < l->focal_sample)
+    interval_field[8] = source_sag;
+  else if (fixed.tx_mode != HBF_TX_PLANE)
+    interval_field[9] += source_sag;
+
+  /* inputs of the unit */
+  interval_field[10] = speed2;
+  interval_field[11] = hbf_isqrt_wide(speed2);
+  return (int)h;
+}
+
+long long span_tb_interval_field(int field)
+{
+  return interval_field[field];
+}
+
+/* the stations at the interval ends, with the convex distance as the unit
+ * takes it */
+long long span_tb_end_field(int side, int field)
+{
+  const struct hbf_check_station *s = &ends[side];
+
+  switch (field) {
+  case 0:
+    return s->px;
+  case 1:
+    return s->pz;
+  case 2:
+    return s->transmit;
+  case 3:
+    return s->source;
+  case 4:
+    return s->aperture_low;
+  case 5:
+    return s->aperture_high;
+  case 6:
+    return hbf_hypot_wide(s->px, s->pz - fixed.cz) + fixed.cz;
+  case 7:
+    return s->direction_low;
+  default:
+    return s->direction_high;
+  }
+}
+
+int span_tb_lane_elements(void)
+{
+  return (int)lowest(fixed.elements_capped, fixed.channels);
+}
+
+long long span_tb_surface(void)
+{
+  return fixed.ez[0];
+}
+
+int span_tb_kind(void)
+{
+  return fixed.kind;
+}
+
 #ifdef __cplusplus
 }
 #endif

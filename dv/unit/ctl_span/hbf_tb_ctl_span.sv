@@ -3,6 +3,7 @@ module hbf_tb_ctl_span;
   import hbf_pkg::*;
   import hbf_geom_pkg::*;
   import hbf_ctl_span_pkg::*;
+  import hbf_ctl_span_cone_pkg::*;
 
   import "DPI-C" function void span_tb_init(
     int groups,
@@ -29,12 +30,26 @@ module hbf_tb_ctl_span;
     int n
   );
   import "DPI-C" function longint span_tb_station_field(int field);
+  import "DPI-C" function int span_tb_interval(
+    int line,
+    int k
+  );
+  import "DPI-C" function longint span_tb_interval_field(int field);
+  import "DPI-C" function longint span_tb_end_field(
+    int side,
+    int field
+  );
+  import "DPI-C" function int span_tb_lane_elements();
+  import "DPI-C" function longint span_tb_surface();
+  import "DPI-C" function int span_tb_kind();
 
   localparam int unsigned WATCHDOG = 20_000_000;
   localparam int RANDOM_EVENTS = 2000;
   localparam int LINE_SPACING = 24;
   localparam int STATION_POINTS = 8;
   localparam int STATION_FIELDS = 7;
+  localparam int SET_INTERVALS = 16;
+  localparam int SET_FIELDS = 10;
 
   logic clk;
   logic rst_n;
@@ -147,8 +162,51 @@ module hbf_tb_ctl_span;
       .out_tag  (result_bits)
   );
 
+  // interval sets and sags
+  logic set_req;
+  station_t set_ends[2];
+  logic signed [CONE_INDEX_W-1:0] set_cone_low[2];
+  logic signed [CONE_INDEX_W-1:0] set_cone_high[2];
+  depth_t set_span;
+  logic set_before_focal;
+  logic signed [DIR_W-1:0] set_dir_x;
+  logic signed [DIR_W-1:0] set_dir_z;
+  logic [SPEED_W-1:0] set_speed2;
+  logic [SPEED_ROOT_W-1:0] set_speed_root;
+  logic [7:0] lane_elements;
+  logic signed [COORD_W-1:0] surface_z;
+  probe_kind_e kind;
+  logic set_valid;
+  interval_set_t set;
+
+  hbf_ctl_span_sets u_sets (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .kind            (kind),
+      .tx_mode         (tx_mode),
+      .lane_elements   (lane_elements),
+      .source_x        (source_x),
+      .source_z        (source_z),
+      .center_z        (center_z),
+      .surface_z       (surface_z),
+      .req_valid       (set_req),
+      .req_first       (set_ends[0]),
+      .req_last        (set_ends[1]),
+      .req_cone_low    (set_cone_low),
+      .req_cone_high   (set_cone_high),
+      .req_span        (set_span),
+      .req_before_focal(set_before_focal),
+      .req_dir_x       (set_dir_x),
+      .req_dir_z       (set_dir_z),
+      .req_speed2      (set_speed2),
+      .req_speed_root  (set_speed_root),
+      .set_valid       (set_valid),
+      .set             (set)
+  );
+
   int failures;
   int stations_checked;
+  int sets_checked;
   int points_checked;
   int events_checked;
 
@@ -301,6 +359,97 @@ module hbf_tb_ctl_span;
     join
   endtask
 
+  // sets and sags of every line over a few intervals, one request a cycle
+  task automatic check_sets(input int index, input int count);
+    int lines;
+    int stride;
+    longint expected[$];
+    int labels[$];
+    int outputs;
+    int requests;
+
+    lines = span_tb_lines();
+    stride = (count + SET_INTERVALS - 1) / SET_INTERVALS;
+    lane_elements = 8'(span_tb_lane_elements());
+    surface_z = COORD_W'(span_tb_surface());
+    kind = probe_kind_e'(span_tb_kind());
+    requests = 0;
+    outputs = 0;
+    fork
+      begin
+        for (int k = 0; k < count; k += stride) begin
+          for (int l = 0; l < lines; l++) begin
+            int last;
+            last = (k + 1 < count) ? k + 1 : k;
+            set_span = depth_t'(span_tb_interval(l, k));
+            for (int f = 0; f < SET_FIELDS; f++) expected.push_back(span_tb_interval_field(f));
+            labels.push_back(k * MAX_LINES + l);
+            for (int side = 0; side < 2; side++) begin
+              set_ends[side].line = line_t'(l);
+              set_ends[side].point_x = POINT_W'(span_tb_end_field(side, 0));
+              set_ends[side].point_z = POINT_W'(span_tb_end_field(side, 1));
+              set_ends[side].transmit = SPAN_AXIS_W'(span_tb_end_field(side, 2));
+              set_ends[side].source = ROOT_W'(span_tb_end_field(side, 3));
+              set_ends[side].aperture_low = END_W'(span_tb_end_field(side, 4));
+              set_ends[side].aperture_high = END_W'(span_tb_end_field(side, 5));
+              set_ends[side].radial = SPAN_AXIS_W'(span_tb_end_field(side, 6));
+              set_cone_low[side] = CONE_INDEX_W'(span_tb_end_field(side, 7));
+              set_cone_high[side] = CONE_INDEX_W'(span_tb_end_field(side, 8));
+            end
+            set_before_focal = span_tb_point(last) < int'(span_tb_line_field(l, 5));
+            set_dir_x = DIR_W'(span_tb_line_field(l, 2));
+            set_dir_z = DIR_W'(span_tb_line_field(l, 3));
+            set_speed2 = SPEED_W'(span_tb_interval_field(10));
+            set_speed_root = SPEED_ROOT_W'(span_tb_interval_field(11));
+            set_req = 1'b1;
+            requests++;
+            @(negedge clk);
+            set_req = 1'b0;
+          end
+        end
+      end
+      begin
+        forever begin
+          @(posedge clk);
+          if (set_valid) begin
+            longint got[SET_FIELDS];
+            longint row[SET_FIELDS];
+            for (int f = 0; f < SET_FIELDS; f++) row[f] = expected.pop_front();
+            got[0] = longint'(set.counted_low);
+            got[1] = longint'(set.counted_high);
+            got[2] = longint'(set.weighted_low);
+            got[3] = longint'(set.weighted_high);
+            got[4] = longint'(set.counted);
+            got[5] = longint'(set.weighted);
+            got[6] = longint'(set.on_array[0]);
+            got[7] = longint'(set.on_array[1]);
+            got[8] = longint'(set.sag_high);
+            got[9] = longint'(set.sag_low);
+            for (int f = 0; f < SET_FIELDS; f++) begin
+              // the sets past an empty one are free
+              if ((f >= 2 && f <= 3 && row[5] == 0) || (f <= 1 && row[4] == 0)) continue;
+              if (got[f] != row[f]) begin
+                failures++;
+                if (failures <= 10) begin
+                  $display("event %0d, interval %0d, line %0d: set field %0d is %0d, expected %0d",
+                           index, labels[outputs] / MAX_LINES, labels[outputs] % MAX_LINES, f,
+                           got[f], row[f]);
+                end
+              end
+            end
+            sets_checked++;
+            outputs++;
+          end
+          if (outputs == requests && expected.size() == 0 && !set_req) begin
+            repeat (8) @(posedge clk);
+            if (set_valid) $fatal(1, "event %0d: a set without a request", index);
+            break;
+          end
+        end
+      end
+    join
+  endtask
+
   initial begin
     int seed;
 
@@ -322,6 +471,7 @@ module hbf_tb_ctl_span;
     station_line = '0;
     station_depth = '0;
     station_tag = '0;
+    set_req = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -330,10 +480,12 @@ module hbf_tb_ctl_span;
       int count;
       check_depths(i, count);
       check_stations(i, count);
+      check_sets(i, count);
     end
 
     $display("checkpoints: %0d events, %0d checkpoints compared", events_checked, points_checked);
     $display("stations: %0d compared", stations_checked);
+    $display("interval sets: %0d compared", sets_checked);
     $display("%0d mismatches", failures);
     if (failures != 0) begin
       $display("TEST FAILED");

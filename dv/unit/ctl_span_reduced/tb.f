@@ -12,9 +12,11 @@ rtl/geom/hbf_geom_div.sv
 rtl/geom/hbf_geom_mul.sv
 rtl/geom/hbf_geom_sqrt.sv
 rtl/lib/hbf_fifo.sv
+rtl/ctl/hbf_ctl_span_cone_pkg.sv
 rtl/ctl/hbf_ctl_span_pkg.sv
 rtl/ctl/hbf_ctl_span_depths.sv
 rtl/ctl/hbf_ctl_span_station.sv
+rtl/ctl/hbf_ctl_span_sets.sv
 dv/unit/ctl_span/hbf_tb_ctl_span.c
 dv/unit/ctl_span/hbf_tb_ctl_span.sv
 dv/unit/ctl_span_reduced/hbf_tb_ctl_span_reduced.sv
