@@ -30,8 +30,10 @@ package hbf_ctl_span_pkg;
   typedef enum logic [2:0] {
     ROOT_BASE,
     ROOT_SOURCE,
-    ROOT_RADIAL
+    ROOT_RADIAL,
+    ROOT_ELEMENT
   } root_kind_e;
+
 
   typedef struct packed {
     root_kind_e kind;
@@ -68,5 +70,21 @@ package hbf_ctl_span_pkg;
     logic [SAG_W-1:0] sag_high;
     logic [SAG_W-1:0] sag_low;
   } interval_set_t;
+
+  // delay bounds of one line at both ends of an interval, in 2^-10 u
+  // before the delay offset
+  localparam int unsigned VALUE_W = SPAN_AXIS_W + 4;
+
+  typedef logic signed [VALUE_W-1:0] value_t;
+
+  typedef struct packed {
+    logic [hbf_pkg::LINE_W-1:0] line;
+    logic counted;
+    logic weighted;
+    logic [1:0] on_array;
+    value_t [1:0] counted_high;
+    value_t [1:0] weighted_high;
+    value_t [1:0] weighted_low;
+  } line_end_t;
 
 endpackage

@@ -493,6 +493,68 @@ long long span_tb_end_field(int side, int field)
   }
 }
 
+/* H_a, H_w and L_w of one end of the last interval (Span over an
+ * interval) */
+static int64_t end_distance(int side, int64_t element)
+{
+  return hbf_hypot_wide(ends[side].px - fixed.ex[element], ends[side].pz - fixed.ez[element]);
+}
+
+static int convex_beside(int side, int64_t first, int64_t last)
+{
+  __int128 first_x = fixed.ex[first];
+  __int128 first_z = fixed.ez[first] - fixed.cz;
+  __int128 last_x = fixed.ex[last];
+  __int128 last_z = fixed.ez[last] - fixed.cz;
+  __int128 point_x = ends[side].px;
+  __int128 point_z = ends[side].pz - fixed.cz;
+  __int128 arc = first_x * last_z - first_z * last_x;
+  __int128 to_first = first_x * point_z - first_z * point_x;
+  __int128 to_last = point_x * last_z - point_z * last_x;
+
+  if (arc >= 0)
+    return to_first >= 0 && to_last >= 0;
+  return to_first <= 0 && to_last <= 0;
+}
+
+long long span_tb_end_value(int side, int field)
+{
+  int64_t transmit = ends[side].transmit;
+  int64_t guard = 256;
+  int64_t first = interval_field[2];
+  int64_t last = interval_field[3];
+  int64_t near;
+  int64_t r_first;
+  int64_t r_last;
+
+  if (field == 0)
+    return transmit + highest(end_distance(side, interval_field[0]), end_distance(side, interval_field[1])) + guard +
+           interval_field[8];
+  r_first = end_distance(side, first);
+  r_last = end_distance(side, last);
+  if (field == 1)
+    return transmit + highest(r_first, r_last) + guard + interval_field[8];
+  if (fixed.kind == HBF_KIND_CONVEX && convex_beside(side, first, last))
+    near = hbf_hypot_wide(ends[side].px, ends[side].pz - fixed.cz) + fixed.cz;
+  else if (fixed.kind != HBF_KIND_CONVEX && ((fixed.ex[first] <= ends[side].px && ends[side].px <= fixed.ex[last]) ||
+                                             (fixed.ex[last] <= ends[side].px && ends[side].px <= fixed.ex[first])))
+    near = ends[side].pz - fixed.ez[0];
+  else
+    near = lowest(r_first, r_last);
+  near = highest(near, 0);
+  return transmit + lowest(lowest(r_first, r_last), near) - guard - interval_field[9];
+}
+
+int span_tb_probe(void)
+{
+  return (int)event.probe;
+}
+
+long long span_tb_scale(void)
+{
+  return fixed.scale;
+}
+
 int span_tb_lane_elements(void)
 {
   return (int)lowest(fixed.elements_capped, fixed.channels);

@@ -42,6 +42,17 @@ module hbf_tb_ctl_span;
   import "DPI-C" function int span_tb_lane_elements();
   import "DPI-C" function longint span_tb_surface();
   import "DPI-C" function int span_tb_kind();
+  import "DPI-C" function longint span_tb_end_value(
+    int side,
+    int field
+  );
+  import "DPI-C" function int span_tb_probe();
+  import "DPI-C" function longint span_tb_scale();
+  import "DPI-C" function int span_tb_element_word(
+    int probe,
+    int element,
+    int word
+  );
 
   localparam int unsigned WATCHDOG = 20_000_000;
   localparam int RANDOM_EVENTS = 2000;
@@ -204,7 +215,79 @@ module hbf_tb_ctl_span;
       .set             (set)
   );
 
+  // delay bounds at the interval ends
+  logic [1:0] probe;
+  logic [SCALE_W-1:0] scale;
+  logic ends_req;
+  logic ends_ready;
+  logic element_re;
+  logic [$clog2(PROBES*MAX_ELEMENTS)-1:0] element_raddr;
+  pos_t element_x;
+  pos_t element_z;
+  logic ends_root_valid;
+  logic [ROOT_IN_W-1:0] ends_root_operand;
+  root_tag_t ends_root_tag;
+  logic ends_result_valid;
+  logic [ROOT_W-1:0] ends_result_root;
+  logic [$bits(root_tag_t)-1:0] ends_result_bits;
+  logic end_valid;
+  line_end_t line_end;
+
+  hbf_ctl_span_ends u_ends (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .kind         (kind),
+      .probe        (probe),
+      .scale        (scale),
+      .center_z     (center_z),
+      .surface_z    (surface_z),
+      .req_valid    (ends_req),
+      .req_ready    (ends_ready),
+      .req_first    (set_ends[0]),
+      .req_last     (set_ends[1]),
+      .req_set      (set),
+      .element_re   (element_re),
+      .element_raddr(element_raddr),
+      .element_x    (element_x),
+      .element_z    (element_z),
+      .root_valid   (ends_root_valid),
+      .root_operand (ends_root_operand),
+      .root_tag     (ends_root_tag),
+      .result_valid (ends_result_valid),
+      .result_root  (ends_result_root),
+      .result_tag   (root_tag_t'(ends_result_bits)),
+      .end_valid    (end_valid),
+      .line_end     (line_end)
+  );
+
+  hbf_geom_sqrt #(
+      .IN_W (ROOT_IN_W),
+      .TAG_W($bits(root_tag_t))
+  ) u_ends_sqrt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ends_root_valid),
+      .operand  (ends_root_operand),
+      .in_tag   (ends_root_tag),
+      .out_valid(ends_result_valid),
+      .root     (ends_result_root),
+      .out_tag  (ends_result_bits)
+  );
+
+  // element table of the model, read one cycle after the address
+  always @(posedge clk) begin
+    if (element_re) begin
+      element_x <= pos_t'(span_tb_element_word(
+          int'(element_raddr) / MAX_ELEMENTS, int'(element_raddr) % MAX_ELEMENTS, 0
+      ));
+      element_z <= pos_t'(span_tb_element_word(
+          int'(element_raddr) / MAX_ELEMENTS, int'(element_raddr) % MAX_ELEMENTS, 1
+      ));
+    end
+  end
+
   int failures;
+  int ends_checked;
   int stations_checked;
   int sets_checked;
   int points_checked;
@@ -450,6 +533,107 @@ module hbf_tb_ctl_span;
     join
   endtask
 
+  // delay bounds of both interval ends, from the sets unit's output
+  task automatic check_ends(input int index, input int count);
+    int lines;
+    int stride;
+    longint expected[$];
+    int labels[$];
+    int requests;
+    int outputs;
+    logic done;
+
+    lines = span_tb_lines();
+    stride = (count + SET_INTERVALS - 1) / SET_INTERVALS;
+    probe = 2'(span_tb_probe());
+    scale = SCALE_W'(span_tb_scale());
+    requests = 0;
+    outputs = 0;
+    done = 1'b0;
+    fork
+      begin
+        for (int k = 0; k < count; k += stride) begin
+          for (int l = 0; l < lines; l++) begin
+            int last;
+            last = (k + 1 < count) ? k + 1 : k;
+            set_span = depth_t'(span_tb_interval(l, k));
+            for (int side = 0; side < 2; side++) begin
+              set_ends[side].line = line_t'(l);
+              set_ends[side].point_x = POINT_W'(span_tb_end_field(side, 0));
+              set_ends[side].point_z = POINT_W'(span_tb_end_field(side, 1));
+              set_ends[side].transmit = SPAN_AXIS_W'(span_tb_end_field(side, 2));
+              set_ends[side].source = ROOT_W'(span_tb_end_field(side, 3));
+              set_ends[side].aperture_low = END_W'(span_tb_end_field(side, 4));
+              set_ends[side].aperture_high = END_W'(span_tb_end_field(side, 5));
+              set_ends[side].radial = SPAN_AXIS_W'(span_tb_end_field(side, 6));
+              set_cone_low[side] = CONE_INDEX_W'(span_tb_end_field(side, 7));
+              set_cone_high[side] = CONE_INDEX_W'(span_tb_end_field(side, 8));
+            end
+            set_before_focal = span_tb_point(last) < int'(span_tb_line_field(l, 5));
+            set_dir_x = DIR_W'(span_tb_line_field(l, 2));
+            set_dir_z = DIR_W'(span_tb_line_field(l, 3));
+            set_speed2 = SPEED_W'(span_tb_interval_field(10));
+            set_speed_root = SPEED_ROOT_W'(span_tb_interval_field(11));
+            for (int side = 0; side < 2; side++) begin
+              for (int f = 0; f < 3; f++) expected.push_back(span_tb_end_value(side, f));
+            end
+            expected.push_back(span_tb_interval_field(4));
+            expected.push_back(span_tb_interval_field(5));
+            labels.push_back(k * MAX_LINES + l);
+            set_req = 1'b1;
+            @(negedge clk);
+            set_req = 1'b0;
+            while (!set_valid) @(negedge clk);
+            ends_req = 1'b1;
+            @(posedge clk);
+            while (!ends_ready) @(posedge clk);
+            @(negedge clk);
+            ends_req = 1'b0;
+            requests++;
+          end
+        end
+        done = 1'b1;
+      end
+      begin
+        forever begin
+          @(posedge clk);
+          if (end_valid) begin
+            longint got[6];
+            longint want[6];
+            longint counted;
+            longint weighted;
+            for (int f = 0; f < 6; f++) want[f] = expected.pop_front();
+            counted  = expected.pop_front();
+            weighted = expected.pop_front();
+            for (int side = 0; side < 2; side++) begin
+              got[3*side]   = longint'(line_end.counted_high[side]);
+              got[3*side+1] = longint'(line_end.weighted_high[side]);
+              got[3*side+2] = longint'(line_end.weighted_low[side]);
+            end
+            if (longint'(line_end.counted) != counted || longint'(line_end.weighted) != weighted) begin
+              failures++;
+              if (failures <= 10) $display("event %0d: end flags differ", index);
+            end
+            for (int f = 0; f < 6; f++) begin
+              if ((f % 3 == 0 && counted == 0) || (f % 3 != 0 && weighted == 0)) continue;
+              if (got[f] != want[f]) begin
+                failures++;
+                if (failures <= 10) begin
+                  $display("event %0d, interval %0d, line %0d: end value %0d is %0d, expected %0d",
+                           index, labels[outputs] / MAX_LINES, labels[outputs] % MAX_LINES, f,
+                           got[f], want[f]);
+                end
+              end
+            end
+            ends_checked++;
+            outputs++;
+          end
+          if (done && outputs == requests) break;
+        end
+      end
+    join
+  endtask
+
   initial begin
     int seed;
 
@@ -472,6 +656,7 @@ module hbf_tb_ctl_span;
     station_depth = '0;
     station_tag = '0;
     set_req = 1'b0;
+    ends_req = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -481,11 +666,13 @@ module hbf_tb_ctl_span;
       check_depths(i, count);
       check_stations(i, count);
       check_sets(i, count);
+      check_ends(i, count);
     end
 
     $display("checkpoints: %0d events, %0d checkpoints compared", events_checked, points_checked);
     $display("stations: %0d compared", stations_checked);
     $display("interval sets: %0d compared", sets_checked);
+    $display("interval ends: %0d compared", ends_checked);
     $display("%0d mismatches", failures);
     if (failures != 0) begin
       $display("TEST FAILED");
