@@ -19,6 +19,9 @@ static struct hbf_fixed_event fixed;
 static int64_t points[HBF_MAX_LINES * 2 + 16384 / REGULAR_STEP + 64];
 static int point_count;
 static int prototype_count;
+static struct hbf_check_result prototype;
+static struct hbf_check_station station_cache[HBF_MAX_LINES][256];
+static unsigned char station_known[HBF_MAX_LINES][256];
 static uint32_t probe_words[HBF_PROBES][4];
 static uint32_t element_words[HBF_PROBES][HBF_MAX_ELEMENTS][4];
 
@@ -231,14 +234,13 @@ static void list_points(void)
 /* draws event index and returns the number of its checkpoints */
 int span_tb_event(int index)
 {
-  struct hbf_check_result result;
-
   event_random(index);
   memset(&fixed, 0, sizeof(fixed));
   hbf_fixed_setup(&fixed, &event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
   list_points();
-  hbf_check_event(&event, &result);
-  prototype_count = result.checkpoints;
+  hbf_check_event(&event, &prototype);
+  prototype_count = prototype.checkpoints;
+  memset(station_known, 0, sizeof(station_known));
   return point_count;
 }
 
@@ -370,6 +372,15 @@ long long span_tb_station_field(int field)
 static struct hbf_check_station ends[2];
 static int64_t interval_field[12];
 
+static void station_of(int line, int k, struct hbf_check_station *out)
+{
+  if (!station_known[line][k]) {
+    hbf_check_station(&event, line, points[k], &station_cache[line][k]);
+    station_known[line][k] = 1;
+  }
+  *out = station_cache[line][k];
+}
+
 static int64_t lowest(int64_t a, int64_t b)
 {
   return a < b ? a : b;
@@ -422,8 +433,8 @@ int span_tb_interval(int line, int k)
   int64_t source_sag;
   int side;
 
-  hbf_check_station(&event, line, points[k], &ends[0]);
-  hbf_check_station(&event, line, points[last], &ends[1]);
+  station_of(line, k, &ends[0]);
+  station_of(line, last, &ends[1]);
 
   low = highest(0, lowest(ends[0].aperture_low, ends[1].aperture_low));
   interval_field[0] = low;
@@ -543,6 +554,40 @@ long long span_tb_end_value(int side, int field)
     near = lowest(r_first, r_last);
   near = highest(near, 0);
   return transmit + lowest(lowest(r_first, r_last), near) - guard - interval_field[9];
+}
+
+/* the prototype's verdict: span, lag and reason */
+long long span_tb_rule(int field)
+{
+  switch (field) {
+  case 0:
+    return prototype.span;
+  case 1:
+    return prototype.lag;
+  default:
+    return prototype.reason;
+  }
+}
+
+/* first_bound, focal_jump and entry_step of a line's setup */
+long long span_tb_setup(int line, int field)
+{
+  int64_t first_bound;
+  int64_t focal_jump;
+  int64_t entry_step;
+
+  hbf_setup_bounds(&fixed, line, &first_bound, &focal_jump, &entry_step);
+  return field == 0 ? first_bound : field == 1 ? focal_jump : entry_step;
+}
+
+int span_tb_fs_khz(void)
+{
+  return (int)event.fs_khz;
+}
+
+int span_tb_delay_offset(void)
+{
+  return (int)event.delay_offset;
 }
 
 int span_tb_probe(void)

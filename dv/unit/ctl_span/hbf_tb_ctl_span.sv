@@ -47,6 +47,13 @@ module hbf_tb_ctl_span;
     int field
   );
   import "DPI-C" function int span_tb_probe();
+  import "DPI-C" function longint span_tb_rule(int field);
+  import "DPI-C" function longint span_tb_setup(
+    int line,
+    int field
+  );
+  import "DPI-C" function int span_tb_fs_khz();
+  import "DPI-C" function int span_tb_delay_offset();
   import "DPI-C" function longint span_tb_scale();
   import "DPI-C" function int span_tb_element_word(
     int probe,
@@ -61,6 +68,14 @@ module hbf_tb_ctl_span;
   localparam int STATION_FIELDS = 7;
   localparam int SET_INTERVALS = 16;
   localparam int SET_FIELDS = 10;
+  localparam int BOUND_EVENTS = 600;
+  localparam int unsigned SPAN_VALUE_W = VALUE_W - 13;
+  localparam int unsigned SCHEDULE_W = 64;
+  localparam int BOUND_WORK = 4000;
+  localparam longint RATE_LIMIT_KHZ = 40984;
+  localparam longint LAG_ROW = RATE_LIMIT_KHZ * 16384;
+  localparam int REASON_SPAN = 10;
+  localparam int REASON_LAG = 11;
 
   logic clk;
   logic rst_n;
@@ -286,7 +301,58 @@ module hbf_tb_ctl_span;
     end
   end
 
+  // span and lag over the intervals
+  logic bound_start;
+  logic [SLOT_W:0] per_engine;
+  logic [15:0] fs_khz;
+  logic [7:0] entry_step;
+  logic signed [15:0] delay_offset;
+  logic bound_line_valid;
+  line_t bound_line;
+  logic signed [DELAY_W-1:0] bound_first_bound;
+  depth_t bound_focal_sample;
+  logic [DELAY_W-1:0] bound_focal_jump;
+  depth_t first_depth;
+  depth_t last_depth;
+  logic bound_close;
+  logic bound_valid;
+  logic [1:0] span_any;
+  logic [SPAN_VALUE_W-1:0] span_value[2];
+  logic span_fail;
+  logic lag_fail;
+  logic signed [SCHEDULE_W-1:0] lag_behind[2];
+
+  hbf_ctl_span_bound u_bound (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (bound_start),
+      .tx_mode          (tx_mode),
+      .per_engine       (per_engine),
+      .fs_khz           (fs_khz),
+      .entry_step       (entry_step),
+      .delay_offset     (delay_offset),
+      .line_valid       (bound_line_valid),
+      .line_index       (bound_line),
+      .line_first_bound (bound_first_bound),
+      .line_focal_sample(bound_focal_sample),
+      .line_focal_jump  (bound_focal_jump),
+      .first_depth      (first_depth),
+      .last_depth       (last_depth),
+      .end_valid        (end_valid),
+      .line_end         (line_end),
+      .close            (bound_close),
+      .result_valid     (bound_valid),
+      .span_any         (span_any),
+      .span_value       (span_value),
+      .span_fail        (span_fail),
+      .lag_fail         (lag_fail),
+      .lag_behind       (lag_behind)
+  );
+
   int failures;
+  int bounds_checked;
+  int refused_span;
+  int refused_lag;
   int ends_checked;
   int stations_checked;
   int sets_checked;
@@ -634,6 +700,124 @@ module hbf_tb_ctl_span;
     join
   endtask
 
+  // the whole chain from the stations on, against the prototype's span, lag
+  // and verdict
+  task automatic check_bound(input int index, input int count);
+    int lines;
+    int intervals;
+    longint span;
+    longint lag;
+    int reason;
+
+    lines = span_tb_lines();
+    intervals = (count > 1) ? count - 1 : 1;
+    probe = 2'(span_tb_probe());
+    scale = SCALE_W'(span_tb_scale());
+    per_engine = (SLOT_W + 1)'((lines + int'(ENGINES) - 1) / int'(ENGINES));
+    fs_khz = 16'(span_tb_fs_khz());
+    entry_step = 8'(span_tb_setup(0, 2));
+    delay_offset = 16'(span_tb_delay_offset());
+    @(negedge clk);
+    bound_start = 1'b1;
+    @(negedge clk);
+    bound_start = 1'b0;
+    for (int l = 0; l < lines; l++) begin
+      bound_line_valid = 1'b1;
+      bound_line = line_t'(l);
+      bound_first_bound = DELAY_W'(span_tb_setup(l, 0));
+      bound_focal_jump = DELAY_W'(span_tb_setup(l, 1));
+      bound_focal_sample = depth_t'(span_tb_line_field(l, 5));
+      @(negedge clk);
+    end
+    bound_line_valid = 1'b0;
+    span = -1;
+    lag = -1;
+    reason = 0;
+    for (int k = 0; k < intervals; k++) begin
+      int last;
+      int received;
+      last = (k + 1 < count) ? k + 1 : k;
+      first_depth = depth_t'(span_tb_point(k));
+      last_depth = depth_t'(span_tb_point(last));
+      received = 0;
+      for (int l = 0; l < lines; l++) begin
+        set_span = depth_t'(span_tb_interval(l, k));
+        for (int side = 0; side < 2; side++) begin
+          set_ends[side].line = line_t'(l);
+          set_ends[side].point_x = POINT_W'(span_tb_end_field(side, 0));
+          set_ends[side].point_z = POINT_W'(span_tb_end_field(side, 1));
+          set_ends[side].transmit = SPAN_AXIS_W'(span_tb_end_field(side, 2));
+          set_ends[side].source = ROOT_W'(span_tb_end_field(side, 3));
+          set_ends[side].aperture_low = END_W'(span_tb_end_field(side, 4));
+          set_ends[side].aperture_high = END_W'(span_tb_end_field(side, 5));
+          set_ends[side].radial = SPAN_AXIS_W'(span_tb_end_field(side, 6));
+          set_cone_low[side] = CONE_INDEX_W'(span_tb_end_field(side, 7));
+          set_cone_high[side] = CONE_INDEX_W'(span_tb_end_field(side, 8));
+        end
+        set_before_focal = span_tb_point(last) < int'(span_tb_line_field(l, 5));
+        set_dir_x = DIR_W'(span_tb_line_field(l, 2));
+        set_dir_z = DIR_W'(span_tb_line_field(l, 3));
+        set_speed2 = SPEED_W'(span_tb_interval_field(10));
+        set_speed_root = SPEED_ROOT_W'(span_tb_interval_field(11));
+        set_req = 1'b1;
+        @(negedge clk);
+        set_req = 1'b0;
+        while (!set_valid) @(negedge clk);
+        ends_req = 1'b1;
+        @(posedge clk);
+        while (!ends_ready) begin
+          if (end_valid) received++;
+          @(posedge clk);
+        end
+        if (end_valid) received++;
+        @(negedge clk);
+        ends_req = 1'b0;
+      end
+      while (received < lines) begin
+        @(posedge clk);
+        if (end_valid) received++;
+      end
+      @(negedge clk);
+      bound_close = 1'b1;
+      @(negedge clk);
+      bound_close = 1'b0;
+      if (!bound_valid) $fatal(1, "event %0d: no result of interval %0d", index, k);
+      for (int side = 0; side < 2; side++) begin
+        if (span_any[side]) begin
+          longint behind;
+          longint rows;
+          behind = longint'(lag_behind[side]);
+          rows   = (behind >= 0) ? (behind + LAG_ROW - 1) / LAG_ROW : -((-behind) / LAG_ROW);
+          if (longint'(span_value[side]) > span) span = longint'(span_value[side]);
+          if (rows + 9 > lag) lag = rows + 9;
+        end
+      end
+      if (reason == 0 && span_fail) reason = REASON_SPAN;
+      if (reason == 0 && lag_fail) reason = REASON_LAG;
+    end
+    if (span != span_tb_rule(0) || lag != span_tb_rule(1)) begin
+      failures++;
+      if (failures <= 10) begin
+        $display("event %0d: span %0d lag %0d, the prototype gives %0d and %0d", index, span, lag,
+                 span_tb_rule(0), span_tb_rule(1));
+      end
+    end
+    // the prototype names the span before the lag over the whole entry
+    if ((span_tb_rule(
+            2
+        ) == REASON_SPAN) != (span > 2048) || (span_tb_rule(
+            2
+        ) != 0) != (reason != 0)) begin
+      failures++;
+      if (failures <= 10) begin
+        $display("event %0d: reason %0d, the prototype gives %0d", index, reason, span_tb_rule(2));
+      end
+    end
+    if (reason == REASON_SPAN) refused_span++;
+    if (reason == REASON_LAG) refused_lag++;
+    bounds_checked++;
+  endtask
+
   initial begin
     int seed;
 
@@ -657,6 +841,9 @@ module hbf_tb_ctl_span;
     station_tag = '0;
     set_req = 1'b0;
     ends_req = 1'b0;
+    bound_start = 1'b0;
+    bound_line_valid = 1'b0;
+    bound_close = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -667,12 +854,15 @@ module hbf_tb_ctl_span;
       check_stations(i, count);
       check_sets(i, count);
       check_ends(i, count);
+      if (i < BOUND_EVENTS && count * span_tb_lines() <= BOUND_WORK) check_bound(i, count);
     end
 
     $display("checkpoints: %0d events, %0d checkpoints compared", events_checked, points_checked);
     $display("stations: %0d compared", stations_checked);
     $display("interval sets: %0d compared", sets_checked);
     $display("interval ends: %0d compared", ends_checked);
+    $display("events through the bound: %0d compared, %0d refused for the span, %0d for the lag",
+             bounds_checked, refused_span, refused_lag);
     $display("%0d mismatches", failures);
     if (failures != 0) begin
       $display("TEST FAILED");

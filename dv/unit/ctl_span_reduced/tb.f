@@ -18,6 +18,7 @@ rtl/ctl/hbf_ctl_span_depths.sv
 rtl/ctl/hbf_ctl_span_station.sv
 rtl/ctl/hbf_ctl_span_sets.sv
 rtl/ctl/hbf_ctl_span_ends.sv
+rtl/ctl/hbf_ctl_span_bound.sv
 dv/unit/ctl_span/hbf_tb_ctl_span.c
 dv/unit/ctl_span/hbf_tb_ctl_span.sv
 dv/unit/ctl_span_reduced/hbf_tb_ctl_span_reduced.sv
