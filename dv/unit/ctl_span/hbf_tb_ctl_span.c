@@ -12,6 +12,7 @@ extern "C" {
 #define POSITION_STEP 0.125e-6
 #define REGULAR_STEP 256
 #define SHALLOW_POINTS 32
+#define SPAN_TB_NAMED 1000000
 
 static uint32_t state_random = 1;
 static hbf_event_t event;
@@ -231,10 +232,86 @@ static void list_points(void)
   point_count = unique;
 }
 
-/* draws event index and returns the number of its checkpoints */
+static void publish_probe(int probe)
+{
+  int word;
+  int e;
+
+  for (word = 0; word < 4; word++)
+    table_write(HBF_TBL_PROBE(probe, word), probe_words[probe][word]);
+  for (e = 0; e < HBF_MAX_ELEMENTS; e++)
+    for (word = 0; word < 4; word++)
+      table_write(HBF_TBL_ELEMENT(probe, e, word), element_words[probe][e][word]);
+}
+
+/* the quoted cases of the register manual (Margin), full size only */
+static void event_named(int which)
+{
+  event_defaults();
+  event.lines = 8;
+  event.line_pos0 = 60 * 256;
+  event.line_pos_step = 256;
+  switch (which) {
+  case 0:
+    event.probe = 1;
+    event.tx_mode = HBF_TX_PLANE;
+    event.lines = 1;
+    event.fs_khz = 38578;
+    event.samples = 4276;
+    event.steer0 = -2692;
+    event.line_pos0 = 16353;
+    event.fnum = 30;
+    break;
+  case 1:
+    event.probe = 0;
+    event.lines = 7;
+    event.tx_source_x = 128000;
+    event.tx_source_z = 367750;
+    event.samples = 3636;
+    event.line_pos0 = 12544;
+    event.steer0 = -8280;
+    event.steer_step = 2760;
+    event.fnum = 26;
+    break;
+  case 2:
+    load_probe(3, HBF_KIND_PHASED, 128, 500e-6, 0.0);
+    publish_probe(3);
+    event.probe = 3;
+    event.tx_mode = HBF_TX_PLANE;
+    event.lines = 2;
+    event.samples = 4096;
+    event.sound_mps = 1100;
+    event.fnum = 16;
+    event.steer0 = -70 * 286;
+    event.steer_step = 140 * 286;
+    event.dir_cos = 28378;
+    break;
+  default:
+    load_probe(3, HBF_KIND_LINEAR, 128, 600e-6, 0.0);
+    publish_probe(3);
+    event.probe = 3;
+    event.lines = 3;
+    event.samples = 16384;
+    event.fs_khz = which == 3 ? 39727 : which == 4 ? 38414 : 35000;
+    event.fnum = 29;
+    event.tx_mode = HBF_TX_PLANE;
+    event.tx_angle = -14901;
+    event.line_pos0 = 10954;
+    event.line_pos_step = -3718;
+    event.steer0 = 3185;
+    event.steer_step = -3665;
+    break;
+  }
+}
+
+/* draws event index, or named case index - SPAN_TB_NAMED, and returns the
+ * number of its checkpoints */
 int span_tb_event(int index)
 {
-  event_random(index);
+  if (index >= SPAN_TB_NAMED)
+    event_named(index - SPAN_TB_NAMED);
+  else
+    event_random(index);
   memset(&fixed, 0, sizeof(fixed));
   hbf_fixed_setup(&fixed, &event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
   list_points();

@@ -69,6 +69,8 @@ module hbf_tb_ctl_span;
   localparam int SET_INTERVALS = 16;
   localparam int SET_FIELDS = 10;
   localparam int BOUND_EVENTS = 600;
+  localparam int NAMED = 1_000_000;
+  localparam int NAMED_CASES = 6;
   localparam int unsigned SPAN_VALUE_W = VALUE_W - 13;
   localparam int unsigned SCHEDULE_W = 64;
   localparam int BOUND_WORK = 4000;
@@ -855,6 +857,20 @@ module hbf_tb_ctl_span;
       check_sets(i, count);
       check_ends(i, count);
       if (i < BOUND_EVENTS && count * span_tb_lines() <= BOUND_WORK) check_bound(i, count);
+    end
+
+    // the quoted cases need the 128 elements of the full size
+    if (GROUPS == 8) begin
+      for (int i = NAMED; i < NAMED + NAMED_CASES; i++) begin
+        int count;
+        check_depths(i, count);
+        check_stations(i, count);
+        check_sets(i, count);
+        check_ends(i, count);
+        check_bound(i, count);
+        $display("case %0d: span %0d, lag %0d, reason %0d", i - NAMED, span_tb_rule(0),
+                 span_tb_rule(1), span_tb_rule(2));
+      end
     end
 
     $display("checkpoints: %0d events, %0d checkpoints compared", events_checked, points_checked);
