@@ -31,7 +31,8 @@ package hbf_ctl_span_pkg;
     ROOT_BASE,
     ROOT_SOURCE,
     ROOT_RADIAL,
-    ROOT_ELEMENT
+    ROOT_ELEMENT,
+    ROOT_SETUP
   } root_kind_e;
 
 
@@ -70,6 +71,15 @@ package hbf_ctl_span_pkg;
     logic [SAG_W-1:0] sag_high;
     logic [SAG_W-1:0] sag_low;
   } interval_set_t;
+
+  // what the bounds need of a line's setup
+  typedef struct packed {
+    logic [hbf_pkg::LINE_W-1:0] line;
+    logic signed [hbf_pkg::DELAY_W-1:0] first_bound;
+    logic [hbf_pkg::DELAY_W-1:0] focal_jump;
+    logic [SPEED_W-1:0] speed2;
+    logic [SPEED_ROOT_W-1:0] speed_root;
+  } line_bounds_t;
 
   // delay bounds of one line at both ends of an interval, in 2^-10 u
   // before the delay offset

@@ -657,6 +657,15 @@ long long span_tb_setup(int line, int field)
   return field == 0 ? first_bound : field == 1 ? focal_jump : entry_step;
 }
 
+/* v2 = (n2 >> 22) + 1 of a line and its square root (Span over an
+ * interval) */
+long long span_tb_speed(int line, int field)
+{
+  int64_t speed2 = (fixed.line[line].n2 >> 22) + 1;
+
+  return field == 0 ? speed2 : hbf_isqrt_wide(speed2);
+}
+
 int span_tb_fs_khz(void)
 {
   return (int)event.fs_khz;

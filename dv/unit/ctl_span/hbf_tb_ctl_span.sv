@@ -53,6 +53,10 @@ module hbf_tb_ctl_span;
     int field
   );
   import "DPI-C" function int span_tb_fs_khz();
+  import "DPI-C" function longint span_tb_speed(
+    int line,
+    int field
+  );
   import "DPI-C" function int span_tb_delay_offset();
   import "DPI-C" function longint span_tb_scale();
   import "DPI-C" function int span_tb_element_word(
@@ -351,7 +355,83 @@ module hbf_tb_ctl_span;
       .lag_behind       (lag_behind)
   );
 
+  // line setup: first window end, focal jump and speed
+  logic setup_req;
+  logic setup_ready;
+  line_const_t setup_line;
+  line_t setup_tag;
+  logic setup_element_re;
+  logic [$clog2(PROBES*MAX_ELEMENTS)-1:0] setup_element_raddr;
+  pos_t setup_element_x;
+  pos_t setup_element_z;
+  logic setup_root_valid;
+  logic [ROOT_IN_W-1:0] setup_root_operand;
+  root_tag_t setup_root_tag;
+  logic setup_result_valid;
+  logic [ROOT_W-1:0] setup_result_root;
+  logic [$bits(root_tag_t)-1:0] setup_result_bits;
+  logic setup_valid;
+  line_bounds_t setup;
+
+  hbf_ctl_span_setup u_setup (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tx_mode      (tx_mode),
+      .probe        (probe),
+      .samples      (samples),
+      .lane_elements(lane_elements),
+      .scale        (scale),
+      .tx_sine      (tx_sine),
+      .tx_cosine    (tx_cosine),
+      .source_x     (source_x),
+      .source_z     (source_z),
+      .origin_x     (origin_x),
+      .delay_offset (delay_offset),
+      .req_valid    (setup_req),
+      .req_ready    (setup_ready),
+      .req_line     (setup_line),
+      .req_tag      (setup_tag),
+      .element_re   (setup_element_re),
+      .element_raddr(setup_element_raddr),
+      .element_x    (setup_element_x),
+      .element_z    (setup_element_z),
+      .root_valid   (setup_root_valid),
+      .root_operand (setup_root_operand),
+      .root_tag     (setup_root_tag),
+      .result_valid (setup_result_valid),
+      .result_root  (setup_result_root),
+      .result_tag   (root_tag_t'(setup_result_bits)),
+      .setup_valid  (setup_valid),
+      .setup        (setup)
+  );
+
+  hbf_geom_sqrt #(
+      .IN_W (ROOT_IN_W),
+      .TAG_W($bits(root_tag_t))
+  ) u_setup_sqrt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (setup_root_valid),
+      .operand  (setup_root_operand),
+      .in_tag   (setup_root_tag),
+      .out_valid(setup_result_valid),
+      .root     (setup_result_root),
+      .out_tag  (setup_result_bits)
+  );
+
+  always @(posedge clk) begin
+    if (setup_element_re) begin
+      setup_element_x <= pos_t'(span_tb_element_word(
+          int'(setup_element_raddr) / MAX_ELEMENTS, int'(setup_element_raddr) % MAX_ELEMENTS, 0
+      ));
+      setup_element_z <= pos_t'(span_tb_element_word(
+          int'(setup_element_raddr) / MAX_ELEMENTS, int'(setup_element_raddr) % MAX_ELEMENTS, 1
+      ));
+    end
+  end
+
   int failures;
+  int setups_checked;
   int bounds_checked;
   int refused_span;
   int refused_lag;
@@ -820,6 +900,82 @@ module hbf_tb_ctl_span;
     bounds_checked++;
   endtask
 
+  // setup values of every line, one request after another
+  task automatic check_setup(input int index);
+    int   lines;
+    int   outputs;
+    logic done;
+
+    lines = span_tb_lines();
+    probe = 2'(span_tb_probe());
+    scale = SCALE_W'(span_tb_scale());
+    lane_elements = 8'(span_tb_lane_elements());
+    delay_offset = 16'(span_tb_delay_offset());
+    origin_x = COORD_W'(span_tb_event_field(0));
+    source_x = COORD_W'(span_tb_event_field(1));
+    source_z = COORD_W'(span_tb_event_field(2));
+    tx_sine = DIR_W'(span_tb_event_field(4));
+    tx_cosine = DIR_W'(span_tb_event_field(5));
+    outputs = 0;
+    done = 1'b0;
+    @(negedge clk);
+    fork
+      begin
+        for (int l = 0; l < lines; l++) begin
+          setup_req = 1'b1;
+          setup_tag = line_t'(l);
+          setup_line.origin_x = COORD_W'(span_tb_line_field(l, 0));
+          setup_line.origin_z = COORD_W'(span_tb_line_field(l, 1));
+          setup_line.dir_x = DIR_W'(span_tb_line_field(l, 2));
+          setup_line.dir_z = DIR_W'(span_tb_line_field(l, 3));
+          setup_line.s2 = S2_W'(span_tb_line_field(l, 4));
+          setup_line.focal_sample = depth_t'(span_tb_line_field(l, 5));
+          setup_line.ap_center0 = 24'(span_tb_line_field(l, 6));
+          setup_line.ap_center_step = 24'(span_tb_line_field(l, 7));
+          while (!setup_ready) @(negedge clk);
+          @(negedge clk);
+          setup_req = 1'b0;
+        end
+        done = 1'b1;
+      end
+      begin
+        while (outputs < lines) begin
+          @(negedge clk);
+          if (setup_valid) begin
+            longint got[4];
+            longint want[4];
+            int l;
+            l = int'(setup.line);
+            got[0] = longint'(setup.first_bound);
+            got[1] = longint'(setup.focal_jump);
+            got[2] = longint'(setup.speed2);
+            got[3] = longint'(setup.speed_root);
+            want[0] = span_tb_setup(l, 0);
+            want[1] = span_tb_setup(l, 1);
+            want[2] = span_tb_speed(l, 0);
+            want[3] = span_tb_speed(l, 1);
+            if (l != outputs) begin
+              failures++;
+              if (failures <= 10)
+                $display("event %0d: setup of line %0d, expected %0d", index, l, outputs);
+            end
+            for (int f = 0; f < 4; f++) begin
+              if (got[f] != want[f]) begin
+                failures++;
+                if (failures <= 10) begin
+                  $display("event %0d, line %0d: setup field %0d is %0d, expected %0d", index, l,
+                           f, got[f], want[f]);
+                end
+              end
+            end
+            setups_checked++;
+            outputs++;
+          end
+        end
+      end
+    join
+  endtask
+
   initial begin
     int seed;
 
@@ -846,6 +1002,9 @@ module hbf_tb_ctl_span;
     bound_start = 1'b0;
     bound_line_valid = 1'b0;
     bound_close = 1'b0;
+    setup_req = 1'b0;
+    setup_line = '0;
+    setup_tag = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -856,6 +1015,7 @@ module hbf_tb_ctl_span;
       check_stations(i, count);
       check_sets(i, count);
       check_ends(i, count);
+      check_setup(i);
       if (i < BOUND_EVENTS && count * span_tb_lines() <= BOUND_WORK) check_bound(i, count);
     end
 
@@ -867,6 +1027,7 @@ module hbf_tb_ctl_span;
         check_stations(i, count);
         check_sets(i, count);
         check_ends(i, count);
+        check_setup(i);
         check_bound(i, count);
         $display("case %0d: span %0d, lag %0d, reason %0d", i - NAMED, span_tb_rule(0),
                  span_tb_rule(1), span_tb_rule(2));
@@ -877,6 +1038,7 @@ module hbf_tb_ctl_span;
     $display("stations: %0d compared", stations_checked);
     $display("interval sets: %0d compared", sets_checked);
     $display("interval ends: %0d compared", ends_checked);
+    $display("line setups: %0d compared", setups_checked);
     $display("events through the bound: %0d compared, %0d refused for the span, %0d for the lag",
              bounds_checked, refused_span, refused_lag);
     $display("%0d mismatches", failures);

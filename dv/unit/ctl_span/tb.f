@@ -16,5 +16,6 @@ rtl/ctl/hbf_ctl_span_station.sv
 rtl/ctl/hbf_ctl_span_sets.sv
 rtl/ctl/hbf_ctl_span_ends.sv
 rtl/ctl/hbf_ctl_span_bound.sv
+rtl/ctl/hbf_ctl_span_setup.sv
 dv/unit/ctl_span/hbf_tb_ctl_span.c
 dv/unit/ctl_span/hbf_tb_ctl_span.sv

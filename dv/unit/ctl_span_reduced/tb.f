@@ -19,6 +19,7 @@ rtl/ctl/hbf_ctl_span_station.sv
 rtl/ctl/hbf_ctl_span_sets.sv
 rtl/ctl/hbf_ctl_span_ends.sv
 rtl/ctl/hbf_ctl_span_bound.sv
+rtl/ctl/hbf_ctl_span_setup.sv
 dv/unit/ctl_span/hbf_tb_ctl_span.c
 dv/unit/ctl_span/hbf_tb_ctl_span.sv
 dv/unit/ctl_span_reduced/hbf_tb_ctl_span_reduced.sv
