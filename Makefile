@@ -62,14 +62,23 @@ UNIT_C = $(filter %.c,$(call UNIT_LIST,$1))
 UNIT_DEPS = $(patsubst $(CURDIR)/%,%,$(abspath $(wildcard dv/unit/$1/* \
 	$(filter-out +% -f,$(call UNIT_LIST,$1)) \
 	$(patsubst +incdir+%,%/*,$(filter +incdir+%,$(call UNIT_LIST,$1))) \
-	$(if $(call UNIT_C,$1),$(shell $(CC) -MM $(call UNIT_C,$1))))))
+	$(if $(call UNIT_C,$1),$(shell $(CC) -MM -Idv/model -Isw $(call UNIT_C,$1))))))
+
+# a unit in MODEL_UNITS links the C model, built into the unit's own folder
+MODEL_UNITS := ctl_cone
+UNIT_MODEL = $(if $(filter $1,$(MODEL_UNITS)),$(MODEL_SOURCES))
+UNIT_MODEL_FLAGS = $(if $(filter $1,$(MODEL_UNITS)),-CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/sw \
+	$(abspath $(BUILD))/unit/$1/model/libhbf_model.a -LDFLAGS -lm)
 
 # unit and reduced-size builds carry line, branch and cover-point coverage
 # with the cover modules bound into the units they contain
-$(BUILD)/unit/%/hbf_tb_unit: $(UNIT_SOURCES) $$(call UNIT_DEPS,$$*)
+$(BUILD)/unit/%/hbf_tb_unit: $(UNIT_SOURCES) $$(call UNIT_DEPS,$$*) $$(call UNIT_MODEL,$$*)
 	@mkdir -p $(@D)
+	$(if $(call UNIT_MODEL,$*),$(MAKE) -C dv/model BUILD=$(abspath $(@D))/model > $(@D)/model.log 2>&1 || \
+		{ rm -f $@; tail -40 $(@D)/model.log; exit 1; })
 	$(VERILATOR) --binary $(VFLAGS) $(COVER_FLAGS) -Irtl/pkg -f dv/unit/$*/tb.f \
 		$$(bash scripts/cover_files.sh dv/unit/$*/tb.f) --top-module hbf_tb_$* \
+		$(call UNIT_MODEL_FLAGS,$*) \
 		-Mdir $(@D) -o hbf_tb_unit > $(@D)/build.log 2>&1 || \
 		{ rm -f $@; tail -40 $(@D)/build.log; exit 1; }
 

@@ -197,6 +197,45 @@ arithmetic unit with ``hbf_geom``, so seeds are never delayed by a walk. The
 rules, the arithmetic and the walk time are specified in the register manual
 (Configuration checker).
 
+The directivity range of one line at one checkpoint (Delay-span rule,
+Stations) is formed by ``hbf_ctl_span_cone``. A request carries the line
+constants, the depth and the line index. It makes 17 passes around a loop of
+50 cycles, and each pass reads two elements from the checker's element table
+copy and tests both as the lanes do, from the closed form of the tracker, in
+two copies of the seed arithmetic with a square root of 60-bit operands each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Pass
+     - Elements read
+     - Use
+   * - 0
+     - ``0`` and ``M - 1``
+     - whether the array ends pass
+   * - 1 to 7
+     - ``i`` and ``i + 1``
+     - one step of the search for ``m``, the element of least ``D2``
+   * - 8
+     - ``m``, and ``m + 1`` or at the last element ``m - 1``
+     - the first pivot candidates and the place ``y`` of an empty range
+   * - 9
+     - ``m - 1``
+     - the last pivot candidate
+   * - 10 to 16
+     - one element of each search
+     - one step of the searches for ``s`` and ``p``, side by side
+
+A pass whose search has already ended reads and discards. The loop has one
+slot per cycle of its length, and a request enters a slot as the request in
+it leaves after its last pass. Every request therefore takes the same 850
+cycles, and the ranges leave in request order. With back-to-back requests the
+unit forms one range every 17 cycles. The terms of a request that depend only
+on the line and the depth (the sample points of depth ``n`` and of its block
+start, the direction, ``k`` and ``k^2 S2``) are formed once on entry and kept
+per slot in a register file.
+
 Lines and engines
 -----------------
 

@@ -160,7 +160,10 @@ Known defects
        119 rows with an exact span of 77, and that ``cone_across_linear`` is
        refused at 2,186 rows (exact 2,175), where the prototype before gave
        11. The RTL and the register-level checker of the model do not yet
-       apply the new rule, so they still refuse the first kind of event
+       apply the new rule, so they still refuse the first kind of event.
+       ``hbf_ctl_span_cone`` forms the directivity range of the rule
+       bit-exact with the prototype (``make unit-ctl_cone``), and the span
+       walk does not use it yet
    * - engine rate within an event
      - the register manual now specifies the engine-lag rule (code 11),
        which refuses an event whose windows an engine at its full rate,

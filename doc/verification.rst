@@ -487,6 +487,14 @@ Unit testbenches
        triggers
      - a register model of the testbench and a C reference of the span rule
        (``dv/unit/ctl/hbf_span_ref.c``)
+   * - ``ctl_cone``
+     - the directivity range of every line at every checkpoint of 3 events
+       of the design review (S7 on a linear and a convex probe, S10) and of
+       240 random events of every probe kind, transmit mode and cutoff (90,
+       60, 45 and 30 degrees) at 128 and 32 channels, with rising and
+       falling element tables, requests back to back and with random gaps,
+       and a reset in mid-traffic followed by a request in the first cycle
+     - the checker prototype of the C model (``hbf_check_station``)
 
 Regression
 ----------

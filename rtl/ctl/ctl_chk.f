@@ -1,3 +1,5 @@
 rtl/ctl/hbf_ctl_chk.sv
 rtl/ctl/hbf_ctl_span_chk.sv
+rtl/ctl/hbf_ctl_span_cone_chk.sv
 rtl/ctl/hbf_ctl_bind.sv
+rtl/ctl/hbf_ctl_span_cone_bind.sv
