@@ -412,16 +412,19 @@ module hbf_ctl_span_cone
       .out_less  (eval_less)
   );
 
-  // place of an empty range: the sample point lies beside element m towards
-  // higher indices when it projects forward on the chord from m to m + 1, or
-  // from m - 1 to m at the last element, which the pivot pass reads
+  // place of an empty range, from the pivot pass that read m and m + 1, or m
+  // and m - 1 at the last element. The sample point lies beside m towards
+  // higher indices when it projects forward on the chord of the two, or on a
+  // convex probe when X(m) x P has the sign of X(j) x X(j + 1) about the
+  // centre of curvature.
   logic signed [COORD_W-1:0] place_point_x[2];
   logic signed [COORD_W-1:0] place_point_z[2];
   logic place_forward;
-  logic signed [VEC_W-1:0] place_a[2];
-  logic signed [VEC_W-1:0] place_b[2];
-  logic signed [PLACE_W-1:0] place_product[2];
+  logic signed [VEC_W-1:0] place_a[4];
+  logic signed [VEC_W-1:0] place_b[4];
+  logic signed [PLACE_W-1:0] place_product[4];
   logic signed [PLACE_W:0] place_along;
+  logic signed [PLACE_W:0] place_order;
 
   assign place_forward = token[PLACE_STAGE].element[1] > token[PLACE_STAGE].element[0];
 
@@ -430,13 +433,24 @@ module hbf_ctl_span_cone
     place_point_z[0] <= request.point_z;
     place_point_x[1] <= place_point_x[0];
     place_point_z[1] <= place_point_z[0];
-    place_a[0] <= VEC_W'(place_point_x[1]) - VEC_W'(scaled_x[0]);
-    place_b[0] <= VEC_W'(scaled_x[1]) - VEC_W'(scaled_x[0]);
-    place_a[1] <= VEC_W'(place_point_z[1]) - VEC_W'(scaled_z[0]);
-    place_b[1] <= VEC_W'(scaled_z[1]) - VEC_W'(scaled_z[0]);
+    if (kind == PROBE_CONVEX) begin
+      place_a[0] <= VEC_W'(scaled_x[0]);
+      place_b[0] <= VEC_W'(place_point_z[1]) - VEC_W'(center_z);
+      place_a[1] <= VEC_W'(scaled_z[0]) - VEC_W'(center_z);
+      place_b[1] <= -VEC_W'(place_point_x[1]);
+    end else begin
+      place_a[0] <= VEC_W'(place_point_x[1]) - VEC_W'(scaled_x[0]);
+      place_b[0] <= VEC_W'(scaled_x[1]) - VEC_W'(scaled_x[0]);
+      place_a[1] <= VEC_W'(place_point_z[1]) - VEC_W'(scaled_z[0]);
+      place_b[1] <= VEC_W'(scaled_z[1]) - VEC_W'(scaled_z[0]);
+    end
+    place_a[2] <= VEC_W'(scaled_x[0]);
+    place_b[2] <= VEC_W'(scaled_z[1]) - VEC_W'(center_z);
+    place_a[3] <= VEC_W'(scaled_z[0]) - VEC_W'(center_z);
+    place_b[3] <= -VEC_W'(scaled_x[1]);
   end
 
-  for (genvar k = 0; k < 2; k++) begin : g_place_mul
+  for (genvar k = 0; k < 4; k++) begin : g_place_mul
     hbf_geom_mul #(
         .A_W(VEC_W),
         .B_W(VEC_W)
@@ -448,8 +462,12 @@ module hbf_ctl_span_cone
     );
   end
 
-  // the chord runs backwards when the second read held m - 1
+  // the chord and X(m) x X(m - 1) run backwards when the second read held
+  // m - 1
   logic place_forward_held[4];
+  logic place_ahead;
+  logic place_rising;
+  logic place_falling;
 
   always_ff @(posedge clk) begin
     place_forward_held[0] <= place_forward;
@@ -457,9 +475,20 @@ module hbf_ctl_span_cone
       place_forward_held[i] <= place_forward_held[i-1];
     end
     place_along <= (PLACE_W + 1)'(place_product[0]) + (PLACE_W + 1)'(place_product[1]);
+    place_order <= (PLACE_W + 1)'(place_product[2]) + (PLACE_W + 1)'(place_product[3]);
   end
 
-  assign place_after = place_forward_held[3] ? place_along > 0 : place_along < 0;
+  assign place_ahead   = place_forward_held[3] ? place_along > 0 : place_along < 0;
+  assign place_rising  = place_forward_held[3] ? place_order > 0 : place_order < 0;
+  assign place_falling = place_forward_held[3] ? place_order < 0 : place_order > 0;
+
+  always_comb begin
+    if (kind == PROBE_CONVEX) begin
+      place_after = (place_along > 0 && place_rising) || (place_along < 0 && place_falling);
+    end else begin
+      place_after = place_ahead;
+    end
+  end
 
   // range of a request after its last pass
   logic [CONE_BOUND_W-1:0] place;
@@ -467,7 +496,7 @@ module hbf_ctl_span_cone
 
   assign place = CONE_BOUND_W'(next.least) + CONE_BOUND_W'(next.after);
   assign unused_bits = ^{
-    eval_valid, back.fresh, kind, center_z, lower_middle[CONE_BOUND_W-1], curve_product[CURVE_PRODUCT_W-1:CONE_CURVE_W]
+    eval_valid, back.fresh, lower_middle[CONE_BOUND_W-1], curve_product[CURVE_PRODUCT_W-1:CONE_CURVE_W]
   };
 
   always_ff @(posedge clk) begin
