@@ -1,6 +1,6 @@
-// Events, tables and expected directivity ranges for the directivity-range
-// testbench. The expected ranges come from the checker prototype of the C
-// model (hbf_check_station), which the testbench links.
+// Events, tables, checkpoints and expected directivity ranges for the
+// directivity-range testbench. The checkpoints and the ranges come from the
+// checker prototype of the C model, which the testbench links.
 
 #include <math.h>
 #include <stdint.h>
@@ -16,7 +16,6 @@ extern "C" {
 #define TABLE_ELEMENT 3
 #define TABLE_PROBE 4
 #define MAX_WORDS (4 + 4 * HBF_MAX_ELEMENTS)
-#define MAX_POINTS 512
 
 static const int cutoff[4] = {0, 16384, 23170, 28378};
 static const int steer_per_degree = 286;
@@ -29,7 +28,7 @@ static int word_id[MAX_WORDS];
 static int word_index[MAX_WORDS];
 static uint32_t word_data[MAX_WORDS];
 static int points;
-static int64_t point[MAX_POINTS];
+static int64_t point[HBF_CHECK_MAX_POINTS];
 
 static uint32_t next_random(void)
 {
@@ -107,57 +106,6 @@ static void base_event(void)
   event.decim = 1;
   event.iq_taps = 1;
   event.tx_mode = HBF_TX_PLANE;
-}
-
-static int compare_depth(const void *a, const void *b)
-{
-  int64_t x = *(const int64_t *)a;
-  int64_t y = *(const int64_t *)b;
-
-  return (x > y) - (x < y);
-}
-
-static void add_point(int64_t n)
-{
-  if (n >= 0 && n < (int64_t)event.samples && points < MAX_POINTS)
-    point[points++] = n;
-}
-
-// the checkpoints of the delay-span rule (Delay-span rule, Checkpoints)
-static void form_points(void)
-{
-  int64_t half_step = fixed.line[0].ap_half_step;
-  int64_t n;
-  int k;
-  int l;
-  int kept;
-
-  points = 0;
-  for (n = 0; n < (int64_t)event.samples; n += 256)
-    add_point(n);
-  add_point((int64_t)event.samples - 1);
-  for (k = 1; k <= 32; k++)
-    add_point(4 * (int64_t)k * k);
-  if (half_step > 0) {
-    int64_t first = (((int64_t)1 << 23) + half_step - 1) / half_step;
-    int64_t whole = ((int64_t)fixed.elements_capped * ((int64_t)1 << 23) + half_step - 1) / half_step;
-
-    add_point(first - 1);
-    add_point(first);
-    add_point(whole - 1);
-    add_point(whole);
-  }
-  for (l = 0; l < (int)event.lines; l++)
-    if (event.tx_mode == HBF_TX_FOCUSED && fixed.line[l].focal_sample > 0) {
-      add_point(fixed.line[l].focal_sample - 1);
-      add_point(fixed.line[l].focal_sample);
-    }
-  qsort(point, (size_t)points, sizeof(point[0]), compare_depth);
-  kept = 0;
-  for (k = 0; k < points; k++)
-    if (kept == 0 || point[k] != point[kept - 1])
-      point[kept++] = point[k];
-  points = kept;
 }
 
 // directed cases of the design review: the cone crossing the array between
@@ -249,7 +197,7 @@ int hbf_cone_event(int seed, int index, int channels)
   if (!directed_event(index))
     random_event(index, channels);
   hbf_fixed_setup(&fixed, &event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
-  form_points();
+  points = hbf_check_points(&event, point);
   return (int)event.lines;
 }
 
