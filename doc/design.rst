@@ -228,13 +228,14 @@ two copies of the seed arithmetic with a square root of 60-bit operands each.
      - one step of the searches for ``s`` and ``p``, side by side
 
 A pass whose search has already ended reads and discards. The loop has one
-slot per cycle of its length, and a request enters a slot as the request in
-it leaves after its last pass. Every request therefore takes the same 850
-cycles, and the ranges leave in request order. With back-to-back requests the
-unit forms one range every 17 cycles. The terms of a request that depend only
-on the line and the depth (the sample points of depth ``n`` and of its block
-start, the direction, ``k`` and ``k^2 S2``) are formed once on entry and kept
-per slot in a register file.
+slot per cycle of its length, and a request enters a slot as the request in it
+leaves after its last pass. Every request therefore takes the same 850 cycles,
+and the ranges leave in request order. Once the loop is full the unit forms
+one range every 17 cycles. Over the events of more than 50 requests sent back
+to back, ``make unit-ctl_cone`` (seed 1) measured 14.55 cycles per range after
+the first. The terms of a request that depend only on the line and the depth
+(the sample points of depth ``n`` and of its block start, the direction, ``k``
+and ``k^2 S2``) are formed once on entry and kept per slot in a register file.
 
 Lines and engines
 -----------------
