@@ -768,7 +768,18 @@ through the model's rule and exact span and through the stated timing.
        layout 352 against 1,080. All three are accepted, with the rule at or
        above the exact span and lag. With the former count the model gives
        the exact lags 1,354, 996 and 1,700 of the finding, above the rule,
-       and all three cases fail. The engine RTL does not yet count these lanes.
+       and all three cases fail. ``hbf_apod`` gives the engine the inside
+       bit of every lane beside its weight, and the engine counts a lane
+       when that bit is set (``make unit-apod``, ``make unit-engine``, fifth
+       pass, ``make top-zero_entry SIZE=reduced``). A reviewer who had no
+       part in the change worked it with the requirements: the bound stayed
+       at or above every weighted window end over 3,000 random events at
+       both sizes and six window tables (the former count fell below in 27
+       events on a table of three runs), the three cases gave the figures
+       above, ``make -C dv/model span`` counting every lane inside the
+       aperture in the exact schedule failed none of its 1,709 events, with
+       exact lags up by at most 8 rows, and the lead on Hann tables grew by
+       at most 20 rows. No fault was found.
      - ``make -C dv/model span``: ``lag_zero_entries``,
        ``lag_zero_entries_40``, ``lag_zero_entries_full``
    * - S10
