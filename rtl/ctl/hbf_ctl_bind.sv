@@ -34,17 +34,16 @@ bind hbf_ctl hbf_ctl_chk u_ctl_chk (
 );
 
 bind hbf_ctl_span hbf_ctl_span_chk u_span_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .start         (start),
-    .busy          (busy),
-    .done          (done),
-    .line_write    (line_write),
-    .div_active    (div_active),
-    .job_valid     (job_valid),
-    .job_base      (job_base),
-    .span_valid    (span_valid),
-    .outstanding   (outstanding),
-    .checkpoint_run(checkpoint_run),
-    .state_idle    (state == S_IDLE)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .start           (start),
+    .busy            (busy),
+    .done            (done),
+    .state_idle      (state == S_IDLE),
+    .walk_start      (walk_start),
+    .walk_busy       (walk_busy),
+    .setup_root_valid(setup_root_valid),
+    .walk_root_valid (walk_root_valid),
+    .end_valid       (end_valid),
+    .close           (close)
 );

@@ -263,6 +263,7 @@ module hbf_ctl_check
   logic span_done;
   logic span_fail;
   logic [ENTRY_W-1:0] span_index;
+  check_reason_e span_reason;
   logic [SEQ_LEN_W-1:0] walk_length;
 
   assign span_start = walk_done;
@@ -284,6 +285,7 @@ module hbf_ctl_check
       .done      (span_done),
       .fail      (span_fail),
       .fail_index(span_index),
+      .fail_reason(span_reason),
       .span_max  (span_max),
       .span_entry(span_entry)
   );
@@ -308,7 +310,7 @@ module hbf_ctl_check
         if (span_fail) begin
           accepted <= 1'b0;
           fail_index <= span_index;
-          fail_reason <= REASON_SPAN;
+          fail_reason <= span_reason;
         end else begin
           accepted <= walk_accepted;
           fail_index <= walk_index;

@@ -97,7 +97,8 @@ package hbf_ctl_pkg;
     REASON_DECIM = 4'd7,
     REASON_TAPS = 4'd8,
     REASON_TX_MODE = 4'd9,
-    REASON_SPAN = 4'd10
+    REASON_SPAN = 4'd10,
+    REASON_LAG = 4'd11
   } check_reason_e;
 
   // checker limits

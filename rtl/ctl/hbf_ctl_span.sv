@@ -2,7 +2,10 @@ module hbf_ctl_span
   import hbf_pkg::*;
   import hbf_geom_pkg::*;
   import hbf_ctl_pkg::*;
+  import hbf_ctl_span_pkg::*;
+  import hbf_ctl_span_cone_pkg::*;
 #(
+    parameter int unsigned RATE_LIMIT_KHZ = 40984,
     parameter int unsigned SPAN_LIMIT = 2048
 ) (
     input logic clk,
@@ -26,22 +29,22 @@ module hbf_ctl_span
     output logic done,
     output logic fail,
     output logic [ENTRY_W-1:0] fail_index,
+    output check_reason_e fail_reason,
     output logic [15:0] span_max,
     output logic [ENTRY_W-1:0] span_entry
 );
 
-  localparam int unsigned SPAN_W = 24;
   localparam int unsigned SPAN_WORDS = 10;
-  localparam int unsigned CHECKPOINT_STEP = 256;
-  localparam int unsigned SPECIALS = 10;
-  localparam int unsigned SPECIAL_W = $clog2(SPECIALS);
   localparam int unsigned CONST_MUL_W = 34;
   localparam int unsigned CONST_WAIT = 5;
-  localparam int unsigned SCALE_FRAC_W = 24;
-  localparam int unsigned OUTSTANDING_W = 8;
   localparam int unsigned ELEMENT_ADDR_W = $clog2(PROBES * MAX_ELEMENTS);
   localparam int unsigned LINE_CONST_W = $bits(line_const_t);
   localparam int unsigned LINE_ADDR_W = (MAX_LINES > 1) ? $clog2(MAX_LINES) : 1;
+  localparam int unsigned ENGINE_SHIFT = $clog2(ENGINES);
+  localparam int unsigned SPAN_VALUE_W = VALUE_W - 13;
+  localparam int unsigned SCHEDULE_W = 64;
+  localparam int unsigned CHECK_SPAN_MAX = 65535;
+  localparam logic signed [2*CONST_MUL_W-1:0] SCALE_HALF = (2 * CONST_MUL_W)'(1) <<< (SCALE_SHIFT - 1);
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -49,20 +52,18 @@ module hbf_ctl_span
     S_LINES_START,
     S_LINES,
     S_CONST,
-    S_BASE,
+    S_SETUP,
     S_WALK,
     S_NEXT
   } state_e;
 
   typedef enum logic [1:0] {
-    E_REGULAR,
-    E_HALF,
-    E_SPECIAL,
-    E_END
-  } enum_e;
+    U_READ,
+    U_REQUEST,
+    U_WAIT
+  } setup_e;
 
   state_e state;
-  enum_e walk;
   logic [SEQ_LEN_W-1:0] entry_count;
   logic [ENTRY_W-1:0] entry;
   event_cfg_t cfg;
@@ -71,6 +72,11 @@ module hbf_ctl_span
   logic ret_valid;
   logic [EVENT_WORD_W-1:0] ret_word;
   logic ret_last;
+  logic span_found;
+  logic lag_found;
+  line_t last_line;
+
+  assign last_line = line_t'(cfg.lines - 1'b1);
 
   // probe and element tables
   probe_kind_e kind;
@@ -78,26 +84,20 @@ module hbf_ctl_span
   logic [23:0] pitch;
   logic [23:0] radius;
   logic [7:0] elements;
+  logic [7:0] lane_elements;
   logic element_re;
   logic [ELEMENT_ADDR_W-1:0] element_raddr;
   pos_t element_x;
   pos_t element_z;
+  logic cone_re[CONE_READS];
+  logic [ELEMENT_ADDR_W-1:0] cone_raddr[CONE_READS];
+  pos_t cone_x[CONE_READS];
+  pos_t cone_z[CONE_READS];
+  logic signed [NORMAL_W-1:0] cone_nx[CONE_READS];
+  logic signed [NORMAL_W-1:0] cone_nz[CONE_READS];
 
   assign elements = (probe_count > 8'd128) ? 8'd128 : probe_count;
-
-  // directivity reads, not yet used by the walk
-  logic cone_re[hbf_ctl_span_cone_pkg::CONE_READS];
-  logic [ELEMENT_ADDR_W-1:0] cone_raddr[hbf_ctl_span_cone_pkg::CONE_READS];
-  pos_t cone_x[hbf_ctl_span_cone_pkg::CONE_READS];
-  pos_t cone_z[hbf_ctl_span_cone_pkg::CONE_READS];
-  logic signed [NORMAL_W-1:0] cone_nx[hbf_ctl_span_cone_pkg::CONE_READS];
-  logic signed [NORMAL_W-1:0] cone_nz[hbf_ctl_span_cone_pkg::CONE_READS];
-  logic unused_cone;
-
-  assign cone_re = '{default: 1'b0};
-  assign cone_raddr = '{default: '0};
-  assign unused_cone = ^{cone_x[0], cone_z[0], cone_nx[0], cone_nz[0], cone_x[1], cone_z[1],
-                         cone_nx[1], cone_nz[1]};
+  assign lane_elements = (32'(elements) > CHANNELS) ? 8'(CHANNELS) : elements;
 
   hbf_ctl_span_tables u_tables (
       .clk          (clk),
@@ -190,21 +190,30 @@ module hbf_ctl_span
 
   logic [SCALE_W-1:0] scale;
   logic [23:0] half_step;
+  logic [7:0] entry_step;
   logic signed [DIR_W-1:0] tx_sine;
   logic signed [DIR_W-1:0] tx_cosine;
   logic signed [COORD_W-1:0] source_x;
   logic signed [COORD_W-1:0] source_z;
+  depth_t line_focal[MAX_LINES];
+  logic unused_line;
+
+  assign unused_line = ^{base_item};
 
   always_ff @(posedge clk) begin
     if (const_valid) begin
       scale <= line_scale;
       half_step <= line_half;
+      entry_step <= line_entry_step;
       tx_sine <= line_sine;
       tx_cosine <= line_cosine;
     end
     if (base_inject) begin
       source_x <= base_item.origin_x;
       source_z <= base_item.origin_z;
+    end
+    if (line_write) begin
+      line_focal[line_index] <= line_const.focal_sample;
     end
   end
 
@@ -226,42 +235,32 @@ module hbf_ctl_span
       .wdata(line_const)
   );
 
-  // special checkpoint depths
-  logic div_active;
-  logic half_pending;
-  logic half_valid;
-  depth_t half_depth;
-  logic [SPECIAL_W-1:0] special_kind;
-  logic [LINE_W-1:0] special_line;
-  logic special_valid;
-  depth_t special_depth;
+  // checkpoints
+  logic depths_busy;
+  logic walk_start;
+  logic advance;
+  logic point_valid;
+  depth_t point;
+  logic point_last;
 
-  hbf_ctl_span_limits u_limits (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (state == S_READ),
-      .elements     (elements),
-      .samples      (cfg.samples),
-      .tx_mode      (cfg.tx_mode),
-      .const_valid  (const_valid),
-      .line_half    (line_half),
-      .half_step    (half_step),
-      .line_write   (line_write),
-      .line_index   (line_index),
-      .line_const   (line_const),
-      .crossing_busy(div_active),
-      .half_pending (half_pending),
-      .half_valid   (half_valid),
-      .half_depth   (half_depth),
-      .special_line (special_line),
-      .special_kind (special_kind),
-      .special_valid(special_valid),
-      .special_depth(special_depth)
+  hbf_ctl_span_depths u_depths (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (state == S_READ),
+      .samples    (cfg.samples),
+      .elements   (elements),
+      .tx_mode    (cfg.tx_mode),
+      .const_valid(const_valid),
+      .line_half  (line_half),
+      .line_write (line_write),
+      .line_focal (line_const.focal_sample),
+      .busy       (depths_busy),
+      .start      (walk_start),
+      .advance    (advance),
+      .point_valid(point_valid),
+      .point      (point),
+      .point_last (point_last)
   );
-
-  logic unused_line;
-
-  assign unused_line = ^{base_item, line_entry_step};
 
   // transmit origin, convex centre and array surface, scaled
   logic [2:0] const_step;
@@ -302,68 +301,137 @@ module hbf_ctl_span
       surface_raw <= element_z;
     end
     if (state == S_CONST && const_step == 3'(CONST_WAIT)) begin
-      origin_x  <= COORD_W'((const_product[0] + (1 <<< (SCALE_FRAC_W - 1))) >>> SCALE_FRAC_W);
-      center_z  <= COORD_W'((const_product[1] + (1 <<< (SCALE_FRAC_W - 1))) >>> SCALE_FRAC_W);
-      surface_z <= COORD_W'((const_product[2] + (1 <<< (SCALE_FRAC_W - 1))) >>> SCALE_FRAC_W);
+      origin_x  <= COORD_W'((const_product[0] + SCALE_HALF) >>> SCALE_SHIFT);
+      center_z  <= COORD_W'((const_product[1] + SCALE_HALF) >>> SCALE_SHIFT);
+      surface_z <= COORD_W'((const_product[2] + SCALE_HALF) >>> SCALE_SHIFT);
     end
   end
 
-  // element port: line constants, then the scaled constants, then the walk
-  logic point_re;
-  logic [ELEMENT_ADDR_W-1:0] point_raddr;
+  // line setup, one line after another
+  setup_e setup_state;
+  line_t setup_line;
+  logic setup_all;
+  logic setup_req;
+  logic setup_ready;
+  logic setup_element_re;
+  logic [ELEMENT_ADDR_W-1:0] setup_element_raddr;
+  logic setup_root_valid;
+  logic [ROOT_IN_W-1:0] setup_root_operand;
+  root_tag_t setup_root_tag;
+  logic setup_valid;
+  line_bounds_t setup;
+  logic bound_start;
 
-  always_comb begin
-    element_re = port_take || const_re || point_re;
-    if (port_take) begin
-      element_raddr = ELEMENT_ADDR_W'(port_addr);
-    end else if (const_re) begin
-      element_raddr = {cfg.probe, 7'd0};
+  assign setup_req = (state == S_SETUP) && (setup_state == U_REQUEST);
+  assign setup_all = (setup_state == U_WAIT) && setup_valid && (setup.line == last_line);
+  assign bound_start = (state == S_CONST) && const_step == 3'(CONST_WAIT);
+  assign walk_start = (state == S_SETUP) && setup_all;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup_state <= U_READ;
+      setup_line  <= '0;
+    end else if (state != S_SETUP) begin
+      setup_state <= U_READ;
+      setup_line  <= '0;
     end else begin
-      element_raddr = point_raddr;
+      case (setup_state)
+        U_READ: setup_state <= U_REQUEST;
+        U_REQUEST: begin
+          if (setup_ready) begin
+            setup_line  <= setup_line + 1'b1;
+            setup_state <= (setup_line == last_line) ? U_WAIT : U_READ;
+          end
+        end
+        default: ;
+      endcase
     end
   end
 
-  // checkpoint walk
-  logic job_valid;
-  logic job_base;
-  logic job_last;
-  depth_t job_depth;
-  logic checkpoint_run;
-  logic [1:0] tick;
-  logic [LINE_W-1:0] walk_line;
-  depth_t walk_depth;
-  logic [DEPTH_W:0] regular_depth;
-  logic special_last;
-  logic [LINE_W-1:0] last_line;
-  logic [OUTSTANDING_W-1:0] outstanding;
-  logic span_valid;
-  logic span_any;
-  logic signed [SPAN_W-1:0] span_value;
-  logic span_fail;
-  logic fail_found;
-  logic [15:0] span_clamped;
+  // square root of the setup and the stations, which never overlap
+  logic walk_root_valid;
+  logic [ROOT_IN_W-1:0] walk_root_operand;
+  root_tag_t walk_root_tag;
+  logic result_valid;
+  logic [ROOT_W-1:0] result_root;
+  logic [$bits(root_tag_t)-1:0] result_bits;
+  logic shared_root_valid;
+  logic [ROOT_IN_W-1:0] shared_root_operand;
+  root_tag_t shared_root_tag;
 
-  assign last_line = LINE_W'(cfg.lines - 1'b1);
-  assign special_last = (special_line == last_line) && (special_kind == SPECIAL_W'(SPECIALS - 1));
-  assign line_re = checkpoint_run && (tick == 2'd0);
-  assign line_raddr = LINE_ADDR_W'(walk_line);
-  assign job_valid = (state == S_BASE) || (checkpoint_run && tick == 2'd1);
-  assign job_base = (state == S_BASE);
-  assign job_last = (walk_line == last_line);
-  assign job_depth = walk_depth;
-  assign span_fail = span_valid && span_any && (span_value > SPAN_W'(SPAN_LIMIT));
-  assign span_clamped = (span_value > SPAN_W'(16'hffff)) ? 16'hffff : span_value[15:0];
+  assign shared_root_valid = setup_root_valid || walk_root_valid;
+  assign shared_root_operand = setup_root_valid ? setup_root_operand : walk_root_operand;
+  assign shared_root_tag = setup_root_valid ? setup_root_tag : walk_root_tag;
 
-  hbf_ctl_span_point #(
-      .SPAN_W(SPAN_W)
-  ) u_point (
+  hbf_geom_sqrt #(
+      .IN_W (ROOT_IN_W),
+      .TAG_W($bits(root_tag_t))
+  ) u_sqrt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (shared_root_valid),
+      .operand  (shared_root_operand),
+      .in_tag   (shared_root_tag),
+      .out_valid(result_valid),
+      .root     (result_root),
+      .out_tag  (result_bits)
+  );
+
+  hbf_ctl_span_setup u_setup (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tx_mode      (cfg.tx_mode),
+      .probe        (cfg.probe),
+      .samples      (cfg.samples),
+      .lane_elements(lane_elements),
+      .scale        (scale),
+      .tx_sine      (tx_sine),
+      .tx_cosine    (tx_cosine),
+      .source_x     (source_x),
+      .source_z     (source_z),
+      .origin_x     (origin_x),
+      .delay_offset (cfg.delay_offset),
+      .req_valid    (setup_req),
+      .req_ready    (setup_ready),
+      .req_line     (line_const_t'(line_rdata)),
+      .req_tag      (setup_line),
+      .element_re   (setup_element_re),
+      .element_raddr(setup_element_raddr),
+      .element_x    (element_x),
+      .element_z    (element_z),
+      .root_valid   (setup_root_valid),
+      .root_operand (setup_root_operand),
+      .root_tag     (setup_root_tag),
+      .result_valid (result_valid),
+      .result_root  (result_root),
+      .result_tag   (root_tag_t'(result_bits)),
+      .setup_valid  (setup_valid),
+      .setup        (setup)
+  );
+
+  // stations, directivity ranges and interval ends
+  logic walk_busy;
+  logic walk_line_re;
+  logic [LINE_ADDR_W-1:0] walk_line_raddr;
+  logic walk_element_re;
+  logic [ELEMENT_ADDR_W-1:0] walk_element_raddr;
+  logic end_valid;
+  line_end_t line_end;
+  depth_t first_depth;
+  depth_t last_depth;
+  logic close;
+
+  hbf_ctl_span_walk u_walk (
       .clk          (clk),
       .rst_n        (rst_n),
       .kind         (kind),
-      .tx_mode      (cfg.tx_mode),
       .probe        (cfg.probe),
+      .tx_mode      (cfg.tx_mode),
+      .last_line    (last_line),
       .elements     (elements),
+      .lane_elements(lane_elements),
       .scale        (scale),
+      .dir_cos      (cfg.dir_cos),
       .half_step    (half_step),
       .tx_sine      (tx_sine),
       .tx_cosine    (tx_cosine),
@@ -372,20 +440,118 @@ module hbf_ctl_span
       .origin_x     (origin_x),
       .center_z     (center_z),
       .surface_z    (surface_z),
-      .delay_offset (cfg.delay_offset),
-      .job_valid    (job_valid),
-      .job_base     (job_base),
-      .job_last     (job_last),
-      .job_depth    (job_depth),
-      .job_line     (line_const_t'(line_rdata)),
-      .element_re   (point_re),
-      .element_raddr(point_raddr),
+      .setup_valid  (setup_valid),
+      .setup        (setup),
+      .start        (walk_start),
+      .stop         (span_found),
+      .busy         (walk_busy),
+      .point_valid  (point_valid),
+      .point        (point),
+      .point_last   (point_last),
+      .advance      (advance),
+      .line_re      (walk_line_re),
+      .line_raddr   (walk_line_raddr),
+      .line_rdata   (line_const_t'(line_rdata)),
+      .element_re   (walk_element_re),
+      .element_raddr(walk_element_raddr),
       .element_x    (element_x),
       .element_z    (element_z),
-      .span_valid   (span_valid),
-      .span_any     (span_any),
-      .span_value   (span_value)
+      .cone_re      (cone_re),
+      .cone_raddr   (cone_raddr),
+      .cone_x       (cone_x),
+      .cone_z       (cone_z),
+      .cone_nx      (cone_nx),
+      .cone_nz      (cone_nz),
+      .root_valid   (walk_root_valid),
+      .root_operand (walk_root_operand),
+      .root_tag     (walk_root_tag),
+      .result_valid (result_valid),
+      .result_root  (result_root),
+      .result_tag   (root_tag_t'(result_bits)),
+      .end_valid    (end_valid),
+      .line_end     (line_end),
+      .first_depth  (first_depth),
+      .last_depth   (last_depth),
+      .close        (close)
   );
+
+  // line constant and element ports, one user per phase
+  assign line_re = (state == S_SETUP && setup_state == U_READ) || walk_line_re;
+  assign line_raddr = (state == S_SETUP) ? LINE_ADDR_W'(setup_line) : walk_line_raddr;
+
+  always_comb begin
+    element_re = port_take || const_re || setup_element_re || walk_element_re;
+    if (port_take) begin
+      element_raddr = ELEMENT_ADDR_W'(port_addr);
+    end else if (const_re) begin
+      element_raddr = {cfg.probe, 7'd0};
+    end else if (setup_element_re) begin
+      element_raddr = setup_element_raddr;
+    end else begin
+      element_raddr = walk_element_raddr;
+    end
+  end
+
+  // span and lag of every interval
+  logic [SLOT_W:0] per_engine;
+  logic bound_valid;
+  logic [1:0] span_any;
+  logic [SPAN_VALUE_W-1:0] span_value[2];
+  logic span_fail;
+  logic lag_fail;
+  logic signed [SCHEDULE_W-1:0] lag_behind[2];
+  logic unused_behind;
+
+  assign per_engine = (SLOT_W + 1)'((7'(cfg.lines) + 7'(ENGINES - 1)) >> ENGINE_SHIFT);
+  assign unused_behind = ^{lag_behind[0], lag_behind[1]};
+
+  hbf_ctl_span_bound #(
+      .RATE_LIMIT_KHZ(RATE_LIMIT_KHZ),
+      .SPAN_LIMIT    (SPAN_LIMIT)
+  ) u_bound (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (bound_start),
+      .tx_mode          (cfg.tx_mode),
+      .per_engine       (per_engine),
+      .fs_khz           (cfg.fs_khz),
+      .entry_step       (entry_step),
+      .delay_offset     (cfg.delay_offset),
+      .line_valid       (setup_valid),
+      .line_index       (setup.line),
+      .line_first_bound (setup.first_bound),
+      .line_focal_sample(line_focal[setup.line]),
+      .line_focal_jump  (setup.focal_jump),
+      .first_depth      (first_depth),
+      .last_depth       (last_depth),
+      .end_valid        (end_valid),
+      .line_end         (line_end),
+      .close            (close),
+      .result_valid     (bound_valid),
+      .span_any         (span_any),
+      .span_value       (span_value),
+      .span_fail        (span_fail),
+      .lag_fail         (lag_fail),
+      .lag_behind       (lag_behind)
+  );
+
+  // largest span of the interval, saturated
+  logic interval_any;
+  logic [15:0] interval_span;
+
+  always_comb begin
+    interval_any  = 1'b0;
+    interval_span = '0;
+    for (int side = 0; side < 2; side++) begin
+      logic [15:0] clamped;
+      clamped = (span_value[side] > SPAN_VALUE_W'(CHECK_SPAN_MAX)) ? 16'(CHECK_SPAN_MAX) :
+          span_value[side][15:0];
+      if (span_any[side] && clamped > interval_span) begin
+        interval_any  = 1'b1;
+        interval_span = clamped;
+      end
+    end
+  end
 
   // shadow reads of words 0 to 9
   assign re = reading;
@@ -402,8 +568,9 @@ module hbf_ctl_span
       ret_valid <= reading;
       ret_word <= read_word;
       ret_last <= reading && (read_word == EVENT_WORD_W'(SPAN_WORDS - 1));
-      if ((state == S_IDLE && start && count != '0) || (state == S_NEXT && !fail_found &&
-                                                        SEQ_LEN_W'(entry) + 1'b1 != entry_count)) begin
+      if ((state == S_IDLE && start && count != '0) ||
+          (state == S_NEXT && !span_found && !lag_found &&
+           SEQ_LEN_W'(entry) + 1'b1 != entry_count)) begin
         reading   <= 1'b1;
         read_word <= '0;
       end else if (reading) begin
@@ -418,54 +585,37 @@ module hbf_ctl_span
     end
   end
 
-  // entry sequence
+  // entry sequence; a lag break freezes CHECK_SPAN, and the entry is walked
+  // on to its end for a span break, whose code is the lower
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= S_IDLE;
-      walk <= E_REGULAR;
       entry <= '0;
       entry_count <= '0;
       busy <= 1'b0;
       done <= 1'b0;
       fail <= 1'b0;
       fail_index <= '0;
-      fail_found <= 1'b0;
+      fail_reason <= REASON_NONE;
+      span_found <= 1'b0;
+      lag_found <= 1'b0;
       span_max <= '0;
       span_entry <= '0;
-      checkpoint_run <= 1'b0;
-      tick <= '0;
-      walk_line <= '0;
-      walk_depth <= '0;
-      regular_depth <= '0;
-      special_line <= '0;
-      special_kind <= '0;
-      outstanding <= '0;
     end else begin
       done <= 1'b0;
 
-      // results
-      if (span_valid && span_any && !fail_found && span_clamped > span_max) begin
-        span_max   <= span_clamped;
-        span_entry <= entry;
-      end
-      if (span_fail) begin
-        fail_found <= 1'b1;
-      end
-      if (job_valid && !job_base && job_last && !span_valid) begin
-        outstanding <= outstanding + 1'b1;
-      end else if (span_valid && !(job_valid && !job_base && job_last)) begin
-        outstanding <= outstanding - 1'b1;
-      end
-
-      // lines of one checkpoint, one every 4 cycles
-      if (checkpoint_run) begin
-        tick <= tick + 1'b1;
-        if (tick == 2'd3) begin
-          if (walk_line == last_line) begin
-            checkpoint_run <= 1'b0;
-          end
-          walk_line <= walk_line + 1'b1;
+      if (bound_valid && !span_found && !lag_found) begin
+        if (interval_any && interval_span > span_max) begin
+          span_max   <= interval_span;
+          span_entry <= entry;
         end
+        if (span_fail) begin
+          span_found <= 1'b1;
+        end else if (lag_fail) begin
+          lag_found <= 1'b1;
+        end
+      end else if (bound_valid && lag_found && span_fail) begin
+        span_found <= 1'b1;
       end
 
       case (state)
@@ -475,7 +625,8 @@ module hbf_ctl_span
             entry <= '0;
             entry_count <= count;
             fail <= 1'b0;
-            fail_found <= 1'b0;
+            span_found <= 1'b0;
+            lag_found <= 1'b0;
             span_max <= '0;
             span_entry <= '0;
             if (count == '0) begin
@@ -488,83 +639,18 @@ module hbf_ctl_span
         end
         S_READ: if (ret_last) state <= S_LINES_START;
         S_LINES_START: state <= S_LINES;
-        S_LINES: if (!line_busy && !div_active && !line_write && !half_pending) state <= S_CONST;
-        S_CONST: if (const_step == 3'(CONST_WAIT)) state <= S_BASE;
-        S_BASE: begin
-          state <= S_WALK;
-          walk <= E_REGULAR;
-          regular_depth <= '0;
-          special_line <= '0;
-          special_kind <= '0;
-        end
-        S_WALK: begin
-          if (!checkpoint_run) begin
-            case (walk)
-              E_REGULAR: begin
-                if (fail_found) begin
-                  walk <= E_END;
-                end else if (regular_depth < (DEPTH_W + 1)'(cfg.samples)) begin
-                  walk_depth <= depth_t'(regular_depth);
-                  regular_depth <= regular_depth + (DEPTH_W + 1)'(CHECKPOINT_STEP);
-                  checkpoint_run <= 1'b1;
-                  walk_line <= '0;
-                  tick <= '0;
-                end else begin
-                  walk_depth <= cfg.samples - 1'b1;
-                  checkpoint_run <= 1'b1;
-                  walk_line <= '0;
-                  tick <= '0;
-                  walk <= E_HALF;
-                end
-              end
-              E_HALF: begin
-                if (fail_found) begin
-                  walk <= E_END;
-                end else begin
-                  if (half_valid) begin
-                    walk_depth <= half_depth;
-                    checkpoint_run <= 1'b1;
-                    walk_line <= '0;
-                    tick <= '0;
-                  end
-                  walk <= E_SPECIAL;
-                end
-              end
-              E_SPECIAL: begin
-                if (fail_found) begin
-                  walk <= E_END;
-                end else begin
-                  if (special_valid) begin
-                    walk_depth <= special_depth;
-                    checkpoint_run <= 1'b1;
-                    walk_line <= '0;
-                    tick <= '0;
-                  end
-                  if (special_last) begin
-                    walk <= E_END;
-                  end
-                  special_kind <= special_kind + 1'b1;
-                  if (special_kind == SPECIAL_W'(SPECIALS - 1)) begin
-                    special_kind <= '0;
-                    special_line <= special_line + 1'b1;
-                  end
-                end
-              end
-              default: begin
-                if (outstanding == '0 && !span_valid) begin
-                  state <= S_NEXT;
-                end
-              end
-            endcase
-          end
-        end
+        S_LINES: if (!line_busy && !depths_busy && !line_write) state <= S_CONST;
+        S_CONST: if (const_step == 3'(CONST_WAIT)) state <= S_SETUP;
+        S_SETUP: if (walk_start) state <= S_WALK;
+        S_WALK: if (!walk_busy) state <= S_NEXT;
         S_NEXT: begin
-          if (fail_found || SEQ_LEN_W'(entry) + 1'b1 == entry_count) begin
+          if (span_found || lag_found || SEQ_LEN_W'(entry) + 1'b1 == entry_count) begin
             state <= S_IDLE;
             busy <= 1'b0;
             done <= 1'b1;
-            fail <= fail_found;
+            fail <= span_found || lag_found;
             fail_index <= entry;
+            fail_reason <= span_found ? REASON_SPAN : lag_found ? REASON_LAG : REASON_NONE;
           end else begin
             entry <= entry + 1'b1;
             state <= S_READ;

@@ -4,27 +4,14 @@ module hbf_ctl_span_chk (
     input logic start,
     input logic busy,
     input logic done,
-    input logic line_write,
-    input logic div_active,
-    input logic job_valid,
-    input logic job_base,
-    input logic span_valid,
-    input logic [7:0] outstanding,
-    input logic checkpoint_run,
-    input logic state_idle
+    input logic state_idle,
+    input logic walk_start,
+    input logic walk_busy,
+    input logic setup_root_valid,
+    input logic walk_root_valid,
+    input logic end_valid,
+    input logic close
 );
-
-  // the edge divisions of a line end before the next line is written
-  a_line_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) line_write |-> !div_active);
-
-  // the point pipeline expands every line into four items
-  a_job_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job_base |=> !job_valid ##1 !job_valid ##1 !job_valid);
-
-  a_result_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) span_valid |-> outstanding != '0 || job_valid);
 
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state_idle);
@@ -33,7 +20,18 @@ module hbf_ctl_span_chk (
   assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy && state_idle);
 
   a_quiet_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_idle && !start |-> !checkpoint_run && outstanding == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) state_idle |-> !walk_busy);
+
+  a_walk_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> !walk_busy);
+
+  // the setup and the stations share one square root
+  a_root_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) !(setup_root_valid && walk_root_valid));
+
+  // the bound clears its extremes with the result of a close, so no end may
+  // meet the close or the cycle after it
+  a_close_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) close |-> !end_valid ##1 !end_valid);
 
 endmodule

@@ -217,6 +217,9 @@ module hbf_ctl_span_depths
       half_left <= '0;
       focal_index <= '0;
       focal_after <= 1'b0;
+    end else if (clear) begin
+      state <= G_IDLE;
+      point_valid <= 1'b0;
     end else begin
       case (state)
         G_IDLE: begin
