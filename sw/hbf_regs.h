@@ -135,6 +135,7 @@
 #define HBF_REASON_TAPS            8u
 #define HBF_REASON_TX_MODE         9u
 #define HBF_REASON_SPAN            10u
+#define HBF_REASON_LAG             11u
 
 /* checker limits */
 #define HBF_RATE_LIMIT_KHZ         40984u
@@ -428,8 +429,8 @@ static inline void hbf_event_unpack(const uint32_t words[HBF_EVT_WORDS], hbf_eve
 
 /*
  * Checker rules for one event, as applied on a swap request. Returns the
- * reason code of the first failing rule, or HBF_REASON_NONE. The delay span
- * rule needs the probe tables and is not covered here.
+ * reason code of the first failing rule, or HBF_REASON_NONE. The delay-span
+ * and engine-lag rules need the probe tables and are not covered here.
  */
 static inline uint32_t hbf_event_check(const hbf_event_t *ev, uint32_t engines, uint32_t slots)
 {

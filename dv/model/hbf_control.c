@@ -242,9 +242,137 @@ int64_t hbf_span_exact(const hbf_event_t *event)
 int hbf_model_event_span(int entry)
 {
   hbf_event_t event;
+  struct hbf_check_result result;
 
   hbf_event_decode(hbf.event_bank[hbf.active_bank ^ 1][entry & (HBF_EVENTS - 1)], &event);
-  return (int)hbf_span_rule(&event);
+  hbf_check_event(&event, &result);
+  return (int)result.span;
+}
+
+int hbf_model_event_check(int entry, int *lag, int *room)
+{
+  hbf_event_t event;
+  struct hbf_check_result result;
+
+  hbf_event_decode(hbf.event_bank[hbf.active_bank ^ 1][entry & (HBF_EVENTS - 1)], &event);
+  hbf_check_event(&event, &result);
+  *lag = (int)result.lag;
+  *room = (int)(result.ring_depth - result.lead);
+  return (int)result.reason;
+}
+
+static int compare_depth(const void *a, const void *b)
+{
+  int64_t x = *(const int64_t *)a;
+  int64_t y = *(const int64_t *)b;
+
+  return (x > y) - (x < y);
+}
+
+static void add_point(int64_t *points, int *count, int64_t n, int64_t samples)
+{
+  if (n >= 0 && n < samples)
+    points[(*count)++] = n;
+}
+
+/* checkpoints of an entry, sorted, each once */
+static int checkpoint_list(const hbf_event_t *event, int64_t *points)
+{
+  struct hbf_fixed_event *fixed = calloc(1, sizeof(*fixed));
+  int64_t samples = event->samples > 0 ? event->samples : 1;
+  int lines = event->lines < HBF_MAX_LINES ? (int)event->lines : HBF_MAX_LINES;
+  int64_t half_step;
+  int64_t n;
+  int count = 0;
+  int unique = 0;
+  int k;
+  int l;
+  int i;
+
+  if (!fixed)
+    abort();
+  hbf_fixed_setup(fixed, event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
+  for (n = 0; n < samples; n += 256)
+    add_point(points, &count, n, samples);
+  add_point(points, &count, samples - 1, samples);
+  for (k = 1; k <= 32; k++)
+    add_point(points, &count, 4 * (int64_t)k * k, samples);
+  half_step = lines > 0 ? fixed->line[0].ap_half_step : 0;
+  if (half_step > 0) {
+    n = hbf_ceil_divide((int64_t)1 << 23, half_step);
+    add_point(points, &count, n - 1, samples);
+    add_point(points, &count, n, samples);
+    n = hbf_ceil_divide((int64_t)fixed->elements_capped << 23, half_step);
+    add_point(points, &count, n - 1, samples);
+    add_point(points, &count, n, samples);
+  }
+  for (l = 0; l < lines; l++) {
+    int64_t focal = fixed->line[l].focal_sample;
+
+    if (fixed->tx_mode == HBF_TX_FOCUSED && focal > 0 && focal < samples) {
+      add_point(points, &count, focal - 1, samples);
+      add_point(points, &count, focal, samples);
+    }
+  }
+  qsort(points, (size_t)count, sizeof(*points), compare_depth);
+  for (i = 0; i < count; i++)
+    if (unique == 0 || points[i] != points[unique - 1])
+      points[unique++] = points[i];
+  free(fixed);
+  return unique;
+}
+
+/* The span and lag rules of one entry as the second walk applies them. The
+ * intervals up to a checkpoint n are exactly those of the entry cut to n + 1
+ * samples, so the interval at which the walk stops is found by bisection over
+ * the checkpoints. stop gets the figures up to and including that interval,
+ * and its depth, or the whole entry's when no interval breaks a rule. */
+void hbf_check_walk(const hbf_event_t *event, struct hbf_check_result *full, struct hbf_check_result *stop,
+                    int64_t *stop_depth)
+{
+  int64_t *points;
+  int count;
+  int low = 1;
+  int high;
+
+  hbf_check_event(event, full);
+  *stop = *full;
+  *stop_depth = -1;
+  if (full->reason == HBF_REASON_NONE)
+    return;
+  points = malloc((size_t)(event->samples / 256 + 80 + 2 * HBF_MAX_LINES) * sizeof(*points));
+  if (!points)
+    abort();
+  count = checkpoint_list(event, points);
+  if (count != full->checkpoints)
+    abort();
+  high = count - 1;
+  if (count <= 1) {
+    *stop_depth = 0;
+    free(points);
+    return;
+  }
+  while (low < high) {
+    int middle = (low + high) / 2;
+    hbf_event_t cut = *event;
+
+    cut.samples = (uint32_t)(points[middle] + 1);
+    hbf_check_event(&cut, stop);
+    if (stop->reason != HBF_REASON_NONE)
+      high = middle;
+    else
+      low = middle + 1;
+  }
+  {
+    hbf_event_t cut = *event;
+
+    cut.samples = (uint32_t)(points[low] + 1);
+    hbf_check_event(&cut, stop);
+  }
+  if (stop->reason == HBF_REASON_NONE)
+    abort();
+  *stop_depth = points[low];
+  free(points);
 }
 
 /* sample periods that every engine spends on the event, one line-sample per
@@ -344,24 +472,24 @@ static void request_swap(void)
       }
     }
 
-    /* second walk over the entries the first one passed; it stops at the
-     * first span above the limit, after an unspecified set of checkpoints,
-     * so CHECK_SPAN is then not predicted */
+    /* second walk over the entries the first one passed, up to the first
+     * interval that breaks the span or lag rule */
     for (entry = 0; entry < walked; entry++) {
       hbf_event_t event;
-      int64_t span;
+      struct hbf_check_result full;
+      struct hbf_check_result stop;
+      int64_t stop_depth;
 
       hbf_event_decode(hbf.event_bank[hbf.active_bank ^ 1][entry], &event);
-      span = hbf_span_rule(&event);
-      if (span > (int64_t)HBF_SPAN_LIMIT) {
-        hbf.swap_reason = HBF_REASON_SPAN;
-        hbf.swap_index = entry;
-        hbf.check_span_known = 0;
-        break;
-      }
-      if (span > (int64_t)hbf.check_span) {
-        hbf.check_span = (uint32_t)span;
+      hbf_check_walk(&event, &full, &stop, &stop_depth);
+      if (stop.span > (int64_t)hbf.check_span) {
+        hbf.check_span = (uint32_t)stop.span;
         hbf.check_span_entry = entry;
+      }
+      if (full.reason != HBF_REASON_NONE) {
+        hbf.swap_reason = full.reason;
+        hbf.swap_index = entry;
+        break;
       }
     }
   }

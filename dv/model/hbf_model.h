@@ -73,10 +73,14 @@ int hbf_model_swap_result(unsigned *event_index, unsigned *reason);
  * SWAP_STATUS.checking to clear before its next event-table access */
 int hbf_model_swap_trigger(void);
 
-/* largest delay span of shadow entry over the checkpoints of the
- * delay-span rule, in rows, or -1 if no checkpoint has a weighted line.
- * tables as written so far */
+/* largest span(n) of the delay-span rule over shadow entry, in rows, or -1
+ * if no interval has a weighted line. tables as written so far */
 int hbf_model_event_span(int entry);
+
+/* reason code of the delay-span and engine-lag rules for shadow entry (0,
+ * HBF_REASON_SPAN or HBF_REASON_LAG), with the largest lag(n) and the
+ * largest lag that the ring test allows, in rows */
+int hbf_model_event_check(int entry, int *lag, int *room);
 
 /* 1 if trigger_number (SWAP_TRIGGER as read) is the trigger the model
  * expects for the last accepted swap, 0 otherwise */

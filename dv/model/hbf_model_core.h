@@ -413,6 +413,8 @@ struct hbf_check_result {
 void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result);
 void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result);
 void hbf_check_cone(const hbf_event_t *event, int line, int64_t n0, int64_t n1, int64_t *low, int64_t *high);
+void hbf_check_walk(const hbf_event_t *event, struct hbf_check_result *full, struct hbf_check_result *stop,
+                    int64_t *stop_depth);
 double hbf_event_accuracy(struct hbf_trigger *trigger, int first_depth, int depth_count);
 double hbf_event_delay_error(struct hbf_trigger *trigger);
 int hbf_event_accuracy_parts(struct hbf_trigger *trigger, int first_depth, int depth_count, double *parts);
