@@ -62,13 +62,23 @@ UNIT_C = $(filter %.c,$(call UNIT_LIST,$1))
 UNIT_DEPS = $(patsubst $(CURDIR)/%,%,$(abspath $(wildcard dv/unit/$1/* \
 	$(filter-out +% -f,$(call UNIT_LIST,$1)) \
 	$(patsubst +incdir+%,%/*,$(filter +incdir+%,$(call UNIT_LIST,$1))) \
-	$(if $(call UNIT_C,$1),$(shell $(CC) -MM $(call UNIT_C,$1))))))
+	$(if $(call UNIT_C,$1),$(shell $(CC) -MM $(UNIT_INCLUDES) $(call UNIT_C,$1))))))
+
+# C sources of a unit testbench can include the register header and the
+# model, and a unit whose C sources include the model links its library,
+# built beside the unit
+UNIT_INCLUDES := -Isw -Idv/model
+UNIT_MODEL = $(if $(call UNIT_C,$1),$(shell grep -l hbf_model_core.h $(call UNIT_C,$1)))
 
 # unit and reduced-size builds carry line, branch and cover-point coverage
 # with the cover modules bound into the units they contain
-$(BUILD)/unit/%/hbf_tb_unit: $(UNIT_SOURCES) $$(call UNIT_DEPS,$$*)
+$(BUILD)/unit/%/hbf_tb_unit: $(UNIT_SOURCES) $$(call UNIT_DEPS,$$*) $$(if $$(call UNIT_MODEL,$$*),$$(MODEL_SOURCES))
 	@mkdir -p $(@D)
+	$(if $(call UNIT_MODEL,$*),$(MAKE) -C dv/model BUILD=$(abspath $(@D))/model > $(@D)/model.log 2>&1 || \
+		{ tail -20 $(@D)/model.log; exit 1; })
 	$(VERILATOR) --binary $(VFLAGS) $(COVER_FLAGS) -Irtl/pkg -f dv/unit/$*/tb.f \
+		$(addprefix -CFLAGS ,$(patsubst -I%,-I$(CURDIR)/%,$(UNIT_INCLUDES))) \
+		$(if $(call UNIT_MODEL,$*),$(abspath $(@D))/model/libhbf_model.a) \
 		$$(bash scripts/cover_files.sh dv/unit/$*/tb.f) --top-module hbf_tb_$* \
 		-Mdir $(@D) -o hbf_tb_unit > $(@D)/build.log 2>&1 || \
 		{ rm -f $@; tail -40 $(@D)/build.log; exit 1; }

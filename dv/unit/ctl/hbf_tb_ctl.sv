@@ -146,6 +146,11 @@ module hbf_tb_ctl;
     end
     @(negedge clk);
     axil.bready = 1'b0;
+
+    // the checker's tables, as the reference sees them
+    if (resp == OKAY && addr[15:12] >= 4'h1 && addr[15:12] <= 4'h7) begin
+      hbf_ctl_ref_write(32'(addr), data);
+    end
   endtask
 
   task automatic axi_read(input logic [15:0] addr, output logic [31:0] data,

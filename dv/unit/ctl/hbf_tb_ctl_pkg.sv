@@ -4,24 +4,39 @@ package hbf_tb_ctl_pkg;
 
   typedef logic [31:0] words_t[16];
 
-  // reference of the delay-span rule
-  import "DPI-C" function void hbf_span_ref_probe(
-    input int probe,
-    input int kind,
-    input int count,
-    input int pitch,
-    input int radius
+  // reference of the delay-span and engine-lag rules
+  import "DPI-C" function void hbf_ctl_ref_init(
+    input int groups,
+    input int engines,
+    input int bank_words
   );
-  import "DPI-C" function void hbf_span_ref_element(
-    input int probe,
-    input int element,
-    input int x,
-    input int z
+  import "DPI-C" function void hbf_ctl_ref_write(
+    input int addr,
+    input int data
   );
-  import "DPI-C" function void hbf_span_ref_regular_only(input int on);
-  import "DPI-C" function void hbf_span_ref_trace(input int on);
-  import "DPI-C" function int hbf_span_ref_event(
-    input int exact,
+  import "DPI-C" function void hbf_ctl_ref_trace(input int on);
+  import "DPI-C" function int hbf_ctl_ref_entry(
+    input int w0,
+    input int w1,
+    input int w2,
+    input int w3,
+    input int w4,
+    input int w5,
+    input int w6,
+    input int w7,
+    input int w8,
+    input int w9,
+    output int check_span,
+    output int stop_reason,
+    output int stop_depth,
+    output int checkpoints,
+    output int span,
+    output int span_depth,
+    output int lag,
+    output int lag_depth,
+    output int room
+  );
+  import "DPI-C" function void hbf_ctl_ref_exact(
     input int w0,
     input int w1,
     input int w2,
@@ -33,23 +48,43 @@ package hbf_tb_ctl_pkg;
     input int w8,
     input int w9,
     output int span,
-    output int checkpoints,
-    output int where_kind,
-    output real margin
+    output int lag,
+    output int room,
+    output int overwritten
   );
 
   typedef struct {
-    int refused;
-    int span;
+    int reason;
+    int check_span;
+    int stop_reason;
+    int stop_depth;
     int checkpoints;
-    int where_kind;
+    int span;
+    int span_depth;
+    int lag;
+    int lag_depth;
+    int room;
   } span_result_t;
 
-  function automatic span_result_t span_ref(input logic [31:0] w[16], input int exact = 1);
+  typedef struct {
+    int span;
+    int lag;
+    int room;
+    int overwritten;
+  } exact_result_t;
+
+  function automatic span_result_t span_ref(input logic [31:0] w[16]);
     span_result_t r;
-    real margin;
-    r.refused = hbf_span_ref_event(exact, w[0], w[1], w[2], w[3], w[4], w[5], w[6], w[7], w[8], w[9],
-                                   r.span, r.checkpoints, r.where_kind, margin);
+    r.reason = hbf_ctl_ref_entry(w[0], w[1], w[2], w[3], w[4], w[5], w[6], w[7], w[8], w[9],
+                                 r.check_span, r.stop_reason, r.stop_depth, r.checkpoints, r.span,
+                                 r.span_depth, r.lag, r.lag_depth, r.room);
+    return r;
+  endfunction
+
+  function automatic exact_result_t exact_ref(input logic [31:0] w[16]);
+    exact_result_t r;
+    hbf_ctl_ref_exact(w[0], w[1], w[2], w[3], w[4], w[5], w[6], w[7], w[8], w[9], r.span, r.lag,
+                      r.room, r.overwritten);
     return r;
   endfunction
 
@@ -133,16 +168,16 @@ package hbf_tb_ctl_pkg;
     return ev;
   endfunction
 
-  // a random event that the span rule accepts as well
+  // a random event that the span and lag rules accept as well
   function automatic event_cfg_t good_event();
     event_cfg_t ev;
     span_result_t r;
     for (int tries = 0; tries < 100; tries++) begin
       ev = random_event();
       r  = span_ref(pack_event(ev, 0));
-      if (r.refused == 0) return ev;
+      if (r.reason == 0) return ev;
     end
-    $fatal(1, "no random event passes the span rule");
+    $fatal(1, "no random event passes the span and lag rules");
     return ev;
   endfunction
 

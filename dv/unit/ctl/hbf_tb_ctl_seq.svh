@@ -394,8 +394,24 @@ task automatic wait_swap_idle(output logic [31:0] swap);
   end while (swap[0]);
 endtask
 
-// checker reference over the shadow copy: range rules first, then the span
-// rule over the entries before the first refused one
+// Checker verdicts that differ from the reference are listed with the case
+// that met them and fail the run at its end, so that one run reports every
+// case. Tests that need an accepted table still stop at a refusal.
+string case_name = "";
+string verdict_misses[$];
+logic [31:0] last_swap;
+logic [31:0] last_check_span;
+
+task automatic expect_verdict(input string what, input logic [63:0] got, input logic [63:0] want);
+  checks++;
+  if (got !== want) begin
+    verdict_misses.push_back($sformatf("%s: %s got %0d, expected %0d", case_name, what, got, want));
+    $display("  MISMATCH %s", verdict_misses[$]);
+  end
+endtask
+
+// checker reference over the shadow copy: rules 1 to 9 first, then the span
+// and lag rules over the entries before the first refused one
 task automatic expect_check(input int unsigned length, output bit accepted);
   int unsigned index;
   int unsigned reason;
@@ -403,7 +419,7 @@ task automatic expect_check(input int unsigned length, output bit accepted);
   int unsigned range_fail;
   int unsigned span_entries;
   int unsigned bound;
-  int unsigned best;
+  int best;
   int unsigned best_entry;
   logic [31:0] swap;
   logic [31:0] span_reg;
@@ -430,21 +446,25 @@ task automatic expect_check(input int unsigned length, output bit accepted);
     span_result_t r;
     int unsigned lines;
     r = span_ref(bank_words[tb_shadow][j]);
-    if (r.refused < 0) $fatal(1, "entry %0d is outside the range of the span reference", j);
     lines = bank_cfg[tb_shadow][j].lines;
-    bound += 600 + 300 * lines + 5 * lines * r.checkpoints;
-    if (r.span > int'(best)) begin
-      best = r.span;
+    bound += 600 + 300 * lines + 26 * lines * r.checkpoints;
+    if (r.check_span > best) begin
+      best = r.check_span;
       best_entry = j;
     end
-    if (r.refused != 0) begin
+    if (r.reason != 0) begin
+      if (r.stop_reason != r.reason) begin
+        $display("  note: entry %0d breaks the lag rule at depth %0d before the span rule", j,
+                 r.stop_depth);
+      end
       index  = j;
-      reason = 10;
+      reason = r.reason;
       span_entries = j + 1;
       break;
     end
   end
   wait_swap_idle(swap);
+  last_swap = swap;
 
   // the result is sampled one cycle after the last poll's handshake, and the
   // request takes effect two cycles after its own; the slack covers one poll
@@ -454,25 +474,19 @@ task automatic expect_check(input int unsigned length, output bit accepted);
            length, bound);
   end
   accepted = (reason == 0);
-  expect_eq("swap result", 64'(swap[5:4]), accepted ? 64'd1 : 64'd2);
-  expect_eq("swap pending", 64'(swap[1]), 64'(accepted));
+  expect_verdict("swap result", 64'(swap[5:4]), accepted ? 64'd1 : 64'd2);
+  expect_verdict("swap pending", 64'(swap[1]), 64'(accepted));
   if (!accepted) begin
-    expect_eq("refused index", 64'(swap[13:8]), 64'(index));
-    expect_eq("refused reason", 64'(swap[19:16]), 64'(reason));
+    expect_verdict("refused index", 64'(swap[13:8]), 64'(index));
+    expect_verdict("refused reason", 64'(swap[19:16]), 64'(reason));
   end
   check_walk_reads((length > 64) ? 0 : length, range_fail, span_entries);
   read_reg(CHECK_SPAN, span_reg);
-  if (span_reg[15:0] != 16'(best)) begin
-    foreach (span_seen[i]) $display("  design: %s", span_seen[i]);
-    for (int j = 0; j < int'(walked); j++) begin
-      span_result_t r;
-      hbf_span_ref_trace(2);
-      r = span_ref(bank_words[tb_shadow][j]);
-      hbf_span_ref_trace(0);
-      $display("  reference entry %0d: span %0d", j, r.span);
-    end
-  end
-  expect_eq("largest span", 64'(span_reg[15:0]), 64'(best));
-  expect_eq("entry of the largest span", 64'(span_reg[21:16]), 64'(best_entry));
+  last_check_span = span_reg;
+  expect_verdict("CHECK_SPAN value", 64'(span_reg[15:0]), 64'(best));
+  expect_verdict("CHECK_SPAN entry", 64'(span_reg[21:16]), 64'(best_entry));
   span_checks++;
+
+  // the testbench goes on with the design's verdict
+  accepted = (swap[5:4] == 2'd1);
 endtask

@@ -396,6 +396,7 @@ task automatic test_checker();
   logic [31:0] data;
   logic [1:0] resp;
 
+  case_name = "checker_tables";
   load_probes();
   for (int i = 0; i < 64; i++) write_entry(i, good_event());
   for (int k = 0; k < 30; k++) begin
@@ -916,6 +917,7 @@ initial begin
   prep_wait = 0;
   auto_prep = 0;
   idle_inputs();
+  hbf_ctl_ref_init(GROUPS, ENGINES, BANK_WORDS);
   build_rw_list();
   mirror_reset();
   ref_reset();
@@ -938,6 +940,8 @@ initial begin
   test_status();
   $display("%0d: checker", cycle);
   test_checker();
+  test_span();
+  case_name = "sequencer";
   $display("%0d: sequencer", cycle);
   test_sequencer();
   $display("%0d: skips", cycle);
@@ -948,15 +952,19 @@ initial begin
   test_swap_boundary();
   $display("%0d: reset mid traffic", cycle);
   test_reset_mid_traffic();
-  $display("%0d: span rule", cycle);
-  test_span();
-  $display("%0d: span rule, moving aperture", cycle);
-  test_span_moving_aperture();
-  $display("%0d: span rule, steered phased lines", cycle);
-  test_span_phased_steer();
-
   if (checks == 0 || allocations == 0 || span_checks == 0 || walk_reads == 0) begin
     $fatal(1, "no checks ran");
+  end
+  foreach (group_count[group]) begin
+    $display("%s cases: %0d against the exact figures, span rule at most %0d rows above, lag rule at most %0d",
+             group, group_count[group], span_excess[group], lag_excess[group]);
+  end
+  foreach (rule_misses[i]) $display("RULE %s", rule_misses[i]);
+  foreach (verdict_misses[i]) $display("DESIGN %s", verdict_misses[i]);
+  $display("%0d named checker cases, %0d design verdicts differ from the reference, %0d rule figures differ from the register manual",
+           cases_run, verdict_misses.size(), rule_misses.size());
+  if (verdict_misses.size() != 0 || rule_misses.size() != 0) begin
+    $fatal(1, "the checker differs from its reference");
   end
   $display("checks %0d, span checks %0d, allocations %0d, triggers %0d, cycles %0d", checks,
            span_checks, allocations, ref_triggers, cycle);

@@ -1,0 +1,7 @@
+module hbf_tb_ctl_reduced;
+
+  timeunit 1ns; timeprecision 100ps;
+
+  hbf_tb_ctl u_tb ();
+
+endmodule
