@@ -159,8 +159,8 @@ Known defects
        cutoff, which the present rule refuses at 2,233 rows, are accepted at
        119 rows with an exact span of 77, and that ``cone_across_linear`` is
        refused at 2,186 rows (exact 2,175), where the prototype before gave
-       11. The RTL and the register-level checker of the model do not yet
-       apply the new rule, so they still refuse the first kind of event
+       11. The register-level checker of the model applies the new rule. The
+       RTL does not yet, so it still refuses the first kind of event
    * - engine rate within an event
      - the register manual now specifies the engine-lag rule (code 11),
        which refuses an event whose windows an engine at its full rate,
@@ -358,9 +358,11 @@ and 5 with none, and the image is bit-exact.
      - its point is the full-size ring. At 32 channels no transmit angle
        reaches 2,048 rows (658 at most)
 
-The delay-span rule of the checker is the full-size limit of 2,048 samples
-at both sizes, so at the reduced size it accepts events whose windows the
-ring cannot hold. Such an event is flagged overrun instead of refused.
+The delay-span rule of the checker in the RTL is the full-size limit of
+2,048 samples at both sizes, so at the reduced size it accepts events whose
+windows the ring cannot hold. Such an event is flagged overrun instead of
+refused. The engine-lag rule of the register manual refuses it, and the
+model's register-level checker applies that rule.
 
 Not built
 ---------

@@ -71,8 +71,10 @@ events the span rule must stay within 128 rows of the exact span. The review
 cases must also be refused where the exact figures pass the limits, the span
 of ``span_reduced_lanes`` must stay within 128 rows of the exact span, and in
 ``cone_across_convex`` every element that the lanes pass between checkpoints
-16 and 36 must lie in the set that the rule forms for that interval. It runs outside CI. The register-level checker of the model
-and the RTL still apply the former rule.
+16 and 36 must lie in the set that the rule forms for that interval. It runs
+outside CI. The register-level checker of the model applies both rules by
+calling the same prototype, so the top-level tests expect their verdicts. The
+RTL still applies the former rule.
 
 Unless a test sets its own scene, every top-level test runs on the point grid
 of the model (points every 5 mm from 5 to 150 mm deep, 2,000 codes peak) with
@@ -250,23 +252,27 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
        20 MS/s events, longer than the event's loss timeout and shorter than
        the previous event's
    * - ``span_limit``
-     - the delay-span rule of the checker: a span of exactly 2,048 rows
-       accepted, the next transmit angle refused, and a table whose refused
+     - the delay-span rule of the checker: two lines at the ends of a linear
+       probe 76.8 mm wide (0.6 mm pitch at full size, 2.4 mm at the reduced
+       size) under a plane wave whose angle gives a bound of exactly 2,048
+       rows, accepted at full size and refused with code 11 at the reduced
+       size, the next angle refused with code 10, and a table whose refused
        entry sits between two good ones; ``CHECK_SPAN`` read against the model
    * - ``ring_span``
      - an event whose span equals the ring's delay span (2,048 rows at full
        size), three times back to back, with no overrun
    * - ``span_moving``
      - three steered linear lines under a plane wave, the last of whose
-       apertures slides off the array at depth after it stops growing; the
-       sample rate whose span is exactly 2,048 rows is accepted and runs with
-       no overrun flag, and the next one up is refused
+       apertures slides off the array at depth after it stops growing;
+       refused with code 10 at 39,727 kHz and with code 11 at 35,000 kHz,
+       and accepted at 38,414 kHz, where it runs with the image bit-exact and
+       no overrun flag
    * - ``aperture_limit``
      - the event of ``span_moving`` ended at 10,240 samples, past the depth
        of 9,614 at which the limited aperture of its last line reaches
-       element 0 and the span peaks; the highest accepted sample rate (span
-       2,048 rows) runs with the image bit-exact and no overrun flag, and the
-       next one up is refused
+       element 0; the highest sample rate that the model's rules accept runs
+       with the image bit-exact and no overrun flag, and the next one up is
+       refused with the model's code
    * - ``probe_change``
      - seven drawn events whose probes run linear, convex, phased, linear,
        phased, convex and linear, so that every probe kind follows every
@@ -438,9 +444,12 @@ the block's timing. ``SWAP_STATUS.checking`` lasts for the checker's walk and
 ``pending`` until an allocation that waits for a free context, so both are
 left out of the comparison. Tests wait for ``checking`` to clear before they
 compare the result, index and reason, and they check where the swap took
-effect through ``SWAP_TRIGGER``. ``CHECK_SPAN`` is not compared after a
-refusal by the delay-span rule, because the walk stops at the first
-checkpoint above the limit and the order of the checkpoints is free.
+effect through ``SWAP_TRIGGER``. ``CHECK_SPAN`` is compared after every
+request. After a refusal by the span or lag rule it holds the largest
+``span(n)`` up to and including the first interval that breaks either rule,
+which the model finds by bisection over the entry's checkpoints, because the
+intervals up to a checkpoint ``n`` are exactly those of the entry cut to
+``n + 1`` samples.
 
 Unit testbenches
 ----------------
@@ -481,12 +490,14 @@ Unit testbenches
    * - ``out``
      - blocks, compounding, hazard guard, frame and descriptor rings, errors
      - an image model of the DRAM page
-   * - ``ctl``
+   * - ``ctl``, ``ctl_reduced``
      - register access, SLVERR, write-one-to-clear against a hardware set,
-       tables, checker and its delay-span rule, swap, contexts, skipped
-       triggers
-     - a register model of the testbench and a C reference of the span rule
-       (``dv/unit/ctl/hbf_span_ref.c``)
+       tables, checker and its delay-span and engine-lag rules, swap,
+       contexts, skipped triggers, at full size and at two groups and
+       engines with rings of 1,008 rows
+     - a register model of the testbench, and the model's C prototype of the
+       span and lag rules with its exact figures on the tables the testbench
+       writes (``dv/unit/ctl/hbf_span_ref.c``)
 
 Regression
 ----------

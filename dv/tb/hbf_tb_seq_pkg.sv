@@ -9,6 +9,11 @@ package hbf_tb_seq_pkg;
   );
 
   import "DPI-C" function int hbf_model_event_span(int entry);
+  import "DPI-C" function int hbf_model_event_check(
+    int entry,
+    output int lag,
+    output int room
+  );
   import "DPI-C" function int hbf_model_irq();
 
   localparam int SETUP_FIRST_BOUND = 1;

@@ -855,16 +855,31 @@
     end
   endtask
 
-  // The checker accepts a span of exactly 2,048 rows, refuses one just
-  // above, and refuses a table whose bad entry sits between two good ones.
+  localparam int REASON_SPAN = 10;
+  localparam int REASON_LAG = 11;
+
+  // The delay-span rule accepts a bound of exactly 2,048 rows and refuses
+  // one just above, also when the bad entry sits between two good ones. The
+  // probe keeps its width of 76.8 mm with fewer elements at the reduced size,
+  // where the engine-lag rule refuses the event at 2,048 rows because the
+  // 1,008-row ring cannot hold it.
   task automatic test_span_limit();
     int accept_angle;
     int refuse_angle;
     int span;
+    int lag;
+    int room;
+    int code;
     int samples = 3072;
-    int elements = 128;
+    int elements = (CHANNELS < 128) ? CHANNELS : 128;
+    int want = (CHANNELS < 128) ? REASON_LAG : 0;
 
-    prepare_wide(elements);
+    hbf_tb_sw_probe(3, int'(PROBE_LINEAR), elements, 0.6 * 128 / elements, 0.0);
+    prepare();
+    hbf_tb_sw_tables(4);
+    u_axil.max_gap = 0;
+    apply_writes();
+    u_axil.max_gap = 3;
     angle_for_span(elements, samples, 2048, accept_angle, span);
     check(span == 2048, $sformatf("span: no angle gives 2048 rows, nearest %0d", span));
     angle_for_span(elements, samples, 2049, refuse_angle, span);
@@ -872,17 +887,21 @@
 
     span_fields(elements, accept_angle, samples);
     write_current(0);
-    expect_swap(1, 1, 0, 0);
+    apply_writes();
+    code = hbf_model_event_check(0, lag, room);
+    $display("span: 2048 rows, lag %0d of %0d, code %0d", lag, room, code);
+    check(code == want, $sformatf("span: code %0d at 2048 rows, expected %0d", code, want));
+    expect_swap(1, code == 0, 0, code);
 
     span_fields(elements, refuse_angle, samples);
     write_current(0);
-    expect_swap(1, 0, 0, 10);
+    expect_swap(1, 0, 0, REASON_SPAN);
 
     event_linear(0, ENGINES, 40000, 512);
     span_fields(elements, refuse_angle, samples);
     write_current(1);
     event_linear(2, ENGINES, 20000, 512);
-    expect_swap(3, 0, 1, 10);
+    expect_swap(3, 0, 1, REASON_SPAN);
   endtask
 
   // three steered lines on probe 3 under a plane wave; the aperture of the
@@ -902,42 +921,20 @@
     set_field("steer_step", -3665);
   endtask
 
-  // The checker accepts the moving-aperture event at a span of exactly 2,048
-  // rows, refuses it one row above, and the accepted event runs with no
-  // overrun flag in its line headers.
-  task automatic run_moving_span(string name, int samples);
-    int low = 38000;
-    int high = 40000;
-    int span;
-    int above;
-
+  // The checker refuses the moving-aperture event at 39,727 kHz, where its
+  // span is 2,073 rows, and at 35,000 kHz, where an engine would fall
+  // further behind the ring, and accepts it at 38,414 kHz, the highest rate
+  // whose lag fits. The accepted event runs with no overrun flag in its line
+  // headers.
+  task automatic test_span_moving();
     prepare_wide(128);
-    while (high - low > 1) begin
-      int middle = (low + high) / 2;
-      moving_span_fields(middle, samples);
-      write_current(0);
-      apply_writes();
-      span = hbf_model_event_span(0);
-      if (span > 2048) high = middle;
-      else low = middle;
-    end
-    moving_span_fields(high, samples);
+    moving_span_fields(39727, 16384);
     write_current(0);
-    apply_writes();
-    above = hbf_model_event_span(0);
-    moving_span_fields(low, samples);
+    expect_swap(1, 0, 0, REASON_SPAN);
+    moving_span_fields(35000, 16384);
     write_current(0);
-    apply_writes();
-    span = hbf_model_event_span(0);
-    $display("%s: %0d samples, %0d kHz gives %0d rows, %0d kHz gives %0d", name, samples, low, span,
-             high, above);
-    check(span == 2048, $sformatf("%s: no sample rate gives 2048 rows, nearest %0d", name, span));
-    check(above > 2048 && above <= 2052, $sformatf("%s: just above the limit is %0d", name, above));
-
-    moving_span_fields(high, samples);
-    write_current(0);
-    expect_swap(1, 0, 0, 10);
-    moving_span_fields(low, samples);
+    expect_swap(1, 0, 0, REASON_LAG);
+    moving_span_fields(38414, 16384);
     write_current(0);
     start_sequence(1);
     dly_check_enable = 1'b1;
@@ -946,15 +943,47 @@
     expect_lines(0, 1);
   endtask
 
-  task automatic test_span_moving();
-    run_moving_span("span_moving", 16384);
-  endtask
-
-  // The limited aperture of line 2 reaches element 0 at depth 9,614, where
-  // the span peaks. Ending the event at 10,240 samples keeps that checkpoint
-  // and stops before the windows of line 0 fall behind the ring.
+  // The limited aperture of line 2 reaches element 0 at depth 9,614. Ending
+  // the event at 10,240 samples keeps that depth. The highest rate that the
+  // model's rules accept and the lowest that they refuse are found by
+  // bisection, the refused rate goes to the checker and the accepted event
+  // runs with no overrun flag.
   task automatic test_aperture_limit();
-    run_moving_span("aperture_limit", 10240);
+    int samples = 10240;
+    int low = 30000;
+    int high = 40000;
+    int lag;
+    int room;
+    int code;
+
+    prepare_wide(128);
+    moving_span_fields(low, samples);
+    write_current(0);
+    apply_writes();
+    code = hbf_model_event_check(0, lag, room);
+    check(code == 0, $sformatf("aperture_limit: refused with code %0d at %0d kHz", code, low));
+    while (high - low > 1) begin
+      int middle = (low + high) / 2;
+      moving_span_fields(middle, samples);
+      write_current(0);
+      apply_writes();
+      if (hbf_model_event_check(0, lag, room) == 0) low = middle;
+      else high = middle;
+    end
+    moving_span_fields(high, samples);
+    write_current(0);
+    apply_writes();
+    code = hbf_model_event_check(0, lag, room);
+    $display("aperture_limit: accepted up to %0d kHz, %0d kHz gives code %0d, span %0d, lag %0d of %0d",
+             low, high, code, hbf_model_event_span(0), lag, room);
+    expect_swap(1, 0, 0, code);
+    moving_span_fields(low, samples);
+    write_current(0);
+    start_sequence(1);
+    dly_check_enable = 1'b1;
+    fire();
+    settle();
+    expect_lines(0, 1);
   endtask
 
   // an event whose span is the checker's limit of 2,048 rows, back to back
