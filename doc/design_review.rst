@@ -757,11 +757,31 @@ through the model's rule and exact span and through the stated timing.
        against 1,700 rows, inside the ring. The trigger spacing, which takes
        ``F`` from the same ``g``, is short by the same rows.
      - high
-     - Open. The rule, its prototype and the exact schedule of the model
-       must follow the reference of a line through intervals in which its
-       lanes may all have a zero window entry.
-     - ``make -C dv/model span`` (case to be added, expected to be refused
-       with code 11)
+     - Fixed in the product, not in the rule. The readiness bound counts
+       every lane inside the aperture, whatever its window entry (Beam
+       engine and lanes, Start conditions), so it follows the counted set of
+       the rule, whose formulas are unchanged. The register manual no longer
+       says that a lane of zero entry does not count, and the model's exact
+       schedule waits for every lane inside the aperture. The case now has
+       an exact lag of 340 rows against the rule's 467 and overwrites no
+       window. The 40 MS/s variant gives 643 against 953 and the full-size
+       layout 352 against 1,080. All three are accepted, with the rule at or
+       above the exact span and lag. With the former count the model gives
+       the exact lags 1,354, 996 and 1,700 of the finding, above the rule,
+       and all three cases fail. ``hbf_apod`` gives the engine the inside
+       bit of every lane beside its weight, and the engine counts a lane
+       when that bit is set (``make unit-apod``, ``make unit-engine``, fifth
+       pass, ``make top-zero_entry SIZE=reduced``). A reviewer who had no
+       part in the change worked it with the requirements: the bound stayed
+       at or above every weighted window end over 3,000 random events at
+       both sizes and six window tables (the former count fell below in 27
+       events on a table of three runs), the three cases gave the figures
+       above, ``make -C dv/model span`` counting every lane inside the
+       aperture in the exact schedule failed none of its 1,709 events, with
+       exact lags up by at most 8 rows, and the lead on Hann tables grew by
+       at most 20 rows. No fault was found.
+     - ``make -C dv/model span``: ``lag_zero_entries``,
+       ``lag_zero_entries_40``, ``lag_zero_entries_full``
    * - S10
      - The place of an empty directivity range is wrong on a convex probe.
        The test of ``y`` projects ``P - E(m)`` on the chord from ``m`` to
@@ -781,11 +801,16 @@ through the model's rule and exact span and through the stated timing.
        narrower than about half the angle between elements. A short search
        found no event in which it carries the exact span above the rule.
      - medium
-     - Open. On a convex probe the side of ``m`` is to be taken from the
-       angle about the center of curvature, for example the sign of ``X(m)
-       x P`` against that of ``X(m) x X(m + 1)``.
-     - ``make -C dv/model span`` (cone set check over the interval 784 to
-       900 of this case, to be added)
+     - Fixed in the specification and the C prototype. The RTL does not
+       apply it yet. On a convex probe ``y`` is ``m + 1`` when the signs of
+       ``X(m) x P`` and ``X(j) x X(j + 1)`` agree and are not zero, with
+       ``j`` as in the linear test, and the text gives the widths of the
+       products (Delay-span rule, Stations). Linear and phased probes are
+       unchanged. On the case the range at depth 900 is ``[12, 11]``, and
+       the cone set of the interval 784 to 900 is elements 10 to 12, which
+       holds element 11 at each of its 81 passes. With the chord test the
+       same checks fail. No figure of the random or sweep events changed.
+     - ``make -C dv/model span``: ``cone_place_convex``
 
 The coverage argument of the readiness bound, phased lines steered 45
 degrees at 16,384 samples in all three transmit modes, the flags of a line

@@ -1435,6 +1435,7 @@ static void check_deep_echo(void)
 }
 
 struct rule_tally {
+  int intervals;
   int events;
   int64_t span_excess;
   int64_t lag_excess;
@@ -1456,6 +1457,28 @@ static int compare_excess(const void *a, const void *b)
   return (x > y) - (x < y);
 }
 
+/* the span of the rule again from its checkpoints and intervals */
+static void check_intervals(const hbf_event_t *event, const char *what, const struct hbf_check_result *rule)
+{
+  static struct hbf_check_interval interval;
+  int64_t points[HBF_CHECK_MAX_POINTS];
+  int64_t span = -1;
+  char label[160];
+  int count = hbf_check_points(event, points);
+  int k;
+
+  for (k = 0; k < (count > 1 ? count - 1 : 1); k++) {
+    int side;
+
+    hbf_check_interval(event, points[k], points[count > 1 ? k + 1 : k], &interval);
+    for (side = 0; side < 2; side++)
+      if (interval.span[side] > span)
+        span = interval.span[side];
+  }
+  snprintf(label, sizeof(label), "%s, span over the intervals", what);
+  expect(span == rule->span && count == rule->checkpoints, label, (double)span, (double)rule->span);
+}
+
 /* the checker rules against every lane at every depth */
 static void check_rules(const hbf_event_t *event, const char *what, struct rule_tally *tally,
                         struct hbf_check_result *rule, struct hbf_check_result *exact)
@@ -1464,6 +1487,8 @@ static void check_rules(const hbf_event_t *event, const char *what, struct rule_
 
   hbf_check_event(event, rule);
   hbf_check_exact(event, exact);
+  if (tally->intervals)
+    check_intervals(event, what, rule);
   printf("%s: span rule %lld exact %lld, lag rule %lld exact %lld, reason %u\n", what, (long long)rule->span,
          (long long)exact->span, (long long)rule->lag, (long long)exact->lag, rule->reason);
   snprintf(label, sizeof(label), "%s, span", what);
@@ -1521,6 +1546,7 @@ static void check_span_sweep(void)
   int variant;
 
   memset(&tally, 0, sizeof(tally));
+  tally.intervals = 1;
   setup_block(16);
   load_probe(3, HBF_KIND_PHASED, 63, 200e-6, 0.0);
   for (variant = 0; variant < 16; variant++) {
@@ -1622,6 +1648,7 @@ static void check_span_random(int reduced, int count)
     event.delay_offset = random_between(0, 3) == 0 ? random_between(-64, 256) : 0;
     snprintf(what, sizeof(what), "%s random %d, probe %d mode %d, %d lines, %d kHz, %d samples", reduced ? "reduced" : "full",
              i, probe, (int)event.tx_mode, lines, (int)event.fs_khz, (int)event.samples);
+    tally.intervals = i % 8 == 0;
     check_rules(&event, what, &tally, &rule, &exact);
   }
   tally_report(reduced ? "random events, reduced size" : "random events, full size", &tally);
@@ -1665,6 +1692,7 @@ static void check_span_cases(void)
   int high = 39727;
 
   memset(&tally, 0, sizeof(tally));
+  tally.intervals = 1;
   setup_block(16);
 
   event = base_event();
@@ -1822,15 +1850,79 @@ static void check_cone(const char *what, const hbf_event_t *event, int64_t n0, i
   free(fixed);
 }
 
+/* the stations of one line against the lanes' own aperture and directivity
+ * tests at every depth from n0 to n1 */
+static void check_stations(const char *what, const hbf_event_t *event, int line, int64_t n0, int64_t n1)
+{
+  struct hbf_fixed_event *fixed = calloc(1, sizeof(*fixed));
+  struct hbf_check_station station;
+  struct hbf_aperture aperture;
+  int64_t wrong = 0;
+  int64_t empty = 0;
+  int64_t n;
+  int elements;
+  int e;
+
+  if (!fixed)
+    abort();
+  hbf_fixed_setup(fixed, event, hbf.probe, hbf.apod_elements, hbf.element, hbf.channels);
+  elements = fixed->elements_capped < fixed->channels ? fixed->elements_capped : fixed->channels;
+  for (n = n0; n <= n1; n++) {
+    int first = -1;
+    int last = -2;
+    int runs = 0;
+    int bad = 0;
+
+    hbf_check_station(event, line, n, &station);
+    hbf_aperture_at(fixed, &fixed->line[line], n, &aperture);
+    for (e = 0; e < elements; e++) {
+      struct hbf_track track;
+
+      if (hbf_aperture_inside(&aperture, e) != (station.aperture_low <= e && e <= station.aperture_high))
+        bad = 1;
+      hbf_track_at(&fixed->line[line], n, fixed->ex[e], fixed->ez[e], fixed->nx[e], fixed->nz[e], &track);
+      if (!hbf_direction_ok(fixed, &track))
+        continue;
+      if (last != e - 1)
+        runs++;
+      if (first < 0)
+        first = e;
+      last = e;
+    }
+
+    /* one run of passing elements, or an empty range placed on the array */
+    if (first < 0) {
+      empty++;
+      bad |= station.direction_high != station.direction_low - 1 || station.direction_low < 0 ||
+             station.direction_low > elements;
+    } else {
+      bad |= runs != 1 || station.direction_low != first || station.direction_high != last;
+    }
+    if (bad && wrong < 5)
+      printf("%s: depth %lld, station %lld to %lld, aperture %lld to %lld, lanes pass %d to %d in %d runs\n", what,
+             (long long)n, (long long)station.direction_low, (long long)station.direction_high,
+             (long long)station.aperture_low, (long long)station.aperture_high, first, last, runs);
+    wrong += bad;
+  }
+  printf("%s: stations of depths %lld to %lld, %lld with an empty range, %lld wrong\n", what, (long long)n0,
+         (long long)n1, (long long)empty, (long long)wrong);
+  expect(wrong == 0, what, (double)wrong, 0);
+  free(fixed);
+}
+
 /* the failing cases of the review of the span and lag rules */
 static void check_review_cases(void)
 {
   struct rule_tally tally;
   struct hbf_check_result rule;
   struct hbf_check_result exact;
+  struct hbf_check_station station;
   hbf_event_t event;
+  int64_t low;
+  int64_t high;
 
   memset(&tally, 0, sizeof(tally));
+  tally.intervals = 1;
   setup_block(16);
 
   /* lines that reach the array from beside it */
@@ -1872,11 +1964,31 @@ static void check_review_cases(void)
   print_rules("cone_across_linear", &rule, &exact);
   expect(exact.span > 2048, "cone_across_linear above 2,048 rows", (double)exact.span, 2048);
   expect_refused("cone_across_linear", &rule, HBF_REASON_SPAN);
+  check_stations("cone_across_linear stations", &event, 0, 4096, 4352);
 
   event = review_event(1, 1, 2048, 16, 28378);
   event.line_pos0 = 27606;
   event.steer0 = 20673;
   check_cone("cone_across_convex", &event, 16, 36);
+  check_stations("cone_across_convex stations", &event, 0, 0, 256);
+
+  /* a convex cone that has passed element 11 and not yet reached 12, with
+   * the sample point well outside the circle */
+  load_probe(3, HBF_KIND_CONVEX, 38, 500e-6, 13e-3);
+  event = review_event(3, 1, 4096, 116, 32764);
+  event.line_pos0 = 300;
+  event.steer0 = 11058;
+  check_cone("cone_place_convex", &event, 784, 900);
+  hbf_check_cone(&event, 0, 784, 900, &low, &high);
+  expect(low <= 11 && 11 <= high, "cone_place_convex holds element 11", (double)low, 11);
+  hbf_check_station(&event, 0, 900, &station);
+  printf("cone_place_convex: range at depth 900 is %lld to %lld\n", (long long)station.direction_low,
+         (long long)station.direction_high);
+  expect(station.direction_low == 12 && station.direction_high == 11, "cone_place_convex place at depth 900",
+         (double)station.direction_low, 12);
+  check_stations("cone_place_convex stations", &event, 0, 700, 1100);
+  check_rules(&event, "cone_place_convex", &tally, &rule, &exact);
+  print_rules("cone_place_convex", &rule, &exact);
 
   /* near distance on a table whose x falls with the index */
   load_falling_probe(3, 128, 600e-6);
@@ -1890,6 +2002,19 @@ static void check_review_cases(void)
   expect(exact.span > 2048, "span_falling_table above 2,048 rows", (double)exact.span, 2048);
   expect_refused("span_falling_table", &rule, HBF_REASON_SPAN);
 
+  /* lines whose lanes inside the aperture have zero window entries, with
+   * entry 255 cleared as well as entry 0 */
+  write_register(HBF_TBL_WINDOW(255), 0);
+  load_probe(3, HBF_KIND_LINEAR, 128, 1e-3, 0.0);
+  event = review_event(3, 2, 16384, 16, 0);
+  event.fs_khz = 20000;
+  event.tx_angle = 40 * 286;
+  event.line_pos0 = 64 * 256;
+  event.line_pos_step = -128 * 256;
+  check_rules(&event, "lag_zero_entries_full", &tally, &rule, &exact);
+  print_rules("lag_zero_entries_full", &rule, &exact);
+  write_register(HBF_TBL_WINDOW(255), (unsigned)lround(32768.0 * 0.5 * (1.0 + cos(HBF_PI * 127 / 128.0))));
+
   /* elements without lanes at the reduced size */
   hbf_model_init(2, 2, 64);
   load_tables(17);
@@ -1902,6 +2027,20 @@ static void check_review_cases(void)
   check_rules(&event, "span_reduced_lanes", &tally, &rule, &exact);
   print_rules("span_reduced_lanes", &rule, &exact);
   expect(rule.span <= exact.span + 128, "span_reduced_lanes within 128 rows", (double)rule.span, (double)exact.span);
+
+  /* line 1 keeps only element 31, whose window entry is 0, from depth 1,250 */
+  event = review_event(0, 2, 16384, 16, 0);
+  event.fs_khz = 30000;
+  event.tx_angle = -8580;
+  event.line_pos0 = 4096;
+  event.line_pos_step = 20224;
+  check_rules(&event, "lag_zero_entries", &tally, &rule, &exact);
+  print_rules("lag_zero_entries", &rule, &exact);
+
+  event.fs_khz = 40000;
+  event.tx_angle = -20 * 286;
+  check_rules(&event, "lag_zero_entries_40", &tally, &rule, &exact);
+  print_rules("lag_zero_entries_40", &rule, &exact);
   tally_report("review cases", &tally);
 }
 
