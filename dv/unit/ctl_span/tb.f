@@ -1,8 +1,3 @@
-// the model's headers, relative to the folder of the harness
--CFLAGS $(VM_USER_DIR:%=-I%/../../model)
--CFLAGS $(VM_USER_DIR:%=-I%/../../../sw)
--LDFLAGS model/libhbf_model.a
--LDFLAGS -lm
 rtl/pkg/hbf_pkg.sv
 rtl/pkg/hbf_geom_pkg.sv
 rtl/geom/hbf_geom_div.sv
