@@ -188,14 +188,54 @@ Configuration checker
 
 ``hbf_ctl_check`` walks the shadow copy of the event table when software
 requests a swap. A first walk applies the range and rate rules to words 0 to 2
-of every entry. A second walk, in ``hbf_ctl_span``, measures the delay span of
-every entry that passed: it keeps its own copy of the element positions from
-the table broadcast, forms the event and line constants in its own instance of
-``hbf_geom_line``, and evaluates every line at each checkpoint depth through
-one pipelined square-root unit, one line every 4 cycles. The checker shares no
+of every entry. A second walk, in ``hbf_ctl_span``, applies the delay-span and
+engine-lag rules to every entry that passed. It keeps its own copy of the
+element positions and normals from the table broadcast and forms the event and
+line constants in its own instance of ``hbf_geom_line``. The checker shares no
 arithmetic unit with ``hbf_geom``, so seeds are never delayed by a walk. The
-rules, the arithmetic and the walk time are specified in the register manual
-(Configuration checker).
+rules and the walk time are specified in the register manual (Configuration
+checker).
+
+An entry passes through these units in turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Unit
+     - Work
+   * - ``hbf_ctl_span_depths``
+     - the checkpoints in rising order, each once, with the aperture breaks
+       from two dividers
+   * - ``hbf_ctl_span_setup``
+     - per line, the first readiness bound, the focal jump and the speed
+       ``v2`` with its root, one line every 8 cycles
+   * - ``hbf_ctl_span_cone``
+     - the directivity range of one line at one checkpoint
+   * - ``hbf_ctl_span_station``
+     - the sample point, transmit term and aperture ends of one line at one
+       checkpoint, one every other cycle
+   * - ``hbf_ctl_span_sets``
+     - the counted and weighted sets and the sags of one line over one
+       interval
+   * - ``hbf_ctl_span_ends``
+     - the delay bounds of one line at both ends of an interval, one every 18
+       cycles, on its own square root
+   * - ``hbf_ctl_span_bound``
+     - the extremes over the lines of an interval, the engine schedule and
+       the verdict of both rules at both ends
+
+``hbf_ctl_span_walk`` runs the stream. It sends every line of every
+checkpoint to the directivity unit and queues up to 64 requests, so that the
+loop of that unit stays full. As the ranges return in order, the stations are
+formed, four at most in flight, and each station is paired with the one of the
+same line at the previous checkpoint, which a RAM of one word per line holds.
+The pair goes through the sets and the ends, and the bound closes an interval
+after its last line. The line setup and the stations use one square root in
+turn, because the setups of an entry end before its first station. A span
+break stops the walk. A lag break freezes ``CHECK_SPAN``, and the walk goes on
+to the end of the entry only to look for a span break, whose code is the
+lower.
 
 The directivity range of one line at one checkpoint (Delay-span rule,
 Stations) is formed by ``hbf_ctl_span_cone``. A request carries the line

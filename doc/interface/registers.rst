@@ -1090,17 +1090,22 @@ lanes. At the reduced size the rule refuses every event whose windows the
 Walk time
 ~~~~~~~~~
 
-The second walk reads words 0 to 9 of each entry, forms the event and line
-constants in its own copy of the line-constant unit of ``hbf_geom``, forms
-the stations of every line at each checkpoint and bounds each interval. One
-line takes at most 26 cycles per checkpoint, most of them in the 17 square
-roots of the directivity bisections, with both square-root units of the copy
-in use. Two of them are for the place of an empty range and the reference
-``U``. An entry of ``L`` lines with ``K`` checkpoints takes at most ``600 +
-300 * L + 26 * L * K`` cycles, and ``K`` is at most ``ceil(N / 256) + 37 +
-2 * L``. For 64 entries of 32 lines and 16,384 samples (``K = 165``) the walk
-ends within 9.5 million cycles (29 ms at 333 MHz). The walk stops early at
-the first interval that breaks either rule.
+The second walk reads words 0 to 9 of each entry and forms the event and line
+constants in its own copy of the line-constant unit of ``hbf_geom``. It then
+sends every line at each checkpoint through the directivity range, the
+station, the interval sets and the interval ends, in a stream that overlaps
+the checkpoints. A directivity range takes 17 passes around a loop of 50
+cycles, so the first range of an entry is ready 850 cycles after its request,
+and the ends of one line over one interval take 18 cycles, which set the pace
+once the loop is full. An entry of ``L`` lines with ``K`` checkpoints takes at
+most ``1100 + 300 * L + 26 * L * K`` cycles, and ``K`` is at most ``ceil(N /
+256) + 37 + 2 * L``. For 64 entries of 32 lines and 16,384 samples (``K =
+165``) the walk ends within 9.5 million cycles (29 ms at 333 MHz).
+
+The walk stops at the first interval that breaks the span rule. After an
+interval that breaks the lag rule it goes on through the entry, because a
+later span break gives the lower code, but ``CHECK_SPAN`` keeps the value it
+had at that interval.
 
 Margin
 ~~~~~~

@@ -52,15 +52,17 @@ module hbf_ctl_span
     S_LINES_START,
     S_LINES,
     S_CONST,
-    S_SETUP,
     S_WALK,
     S_NEXT
   } state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
+    U_IDLE,
     U_READ,
+    U_CAPTURE,
     U_REQUEST,
-    U_WAIT
+    U_WAIT,
+    U_DONE
   } setup_e;
 
   state_e state;
@@ -307,9 +309,10 @@ module hbf_ctl_span
     end
   end
 
-  // line setup, one line after another
+  // line setup, one line after another beside the first checkpoints
   setup_e setup_state;
   line_t setup_line;
+  line_const_t setup_const;
   logic setup_all;
   logic setup_req;
   logic setup_ready;
@@ -321,30 +324,37 @@ module hbf_ctl_span
   logic setup_valid;
   line_bounds_t setup;
   logic bound_start;
+  logic setup_read;
 
-  assign setup_req = (state == S_SETUP) && (setup_state == U_REQUEST);
+  assign setup_req = setup_state == U_REQUEST;
+  assign setup_read = setup_state == U_READ;
   assign setup_all = (setup_state == U_WAIT) && setup_valid && (setup.line == last_line);
   assign bound_start = (state == S_CONST) && const_step == 3'(CONST_WAIT);
-  assign walk_start = (state == S_SETUP) && setup_all;
+  assign walk_start = bound_start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      setup_state <= U_READ;
+      setup_state <= U_IDLE;
       setup_line  <= '0;
-    end else if (state != S_SETUP) begin
+    end else if (bound_start) begin
       setup_state <= U_READ;
       setup_line  <= '0;
     end else begin
       case (setup_state)
-        U_READ: setup_state <= U_REQUEST;
+        U_READ: setup_state <= U_CAPTURE;
+        U_CAPTURE: setup_state <= U_REQUEST;
         U_REQUEST: begin
           if (setup_ready) begin
             setup_line  <= setup_line + 1'b1;
             setup_state <= (setup_line == last_line) ? U_WAIT : U_READ;
           end
         end
+        U_WAIT: if (setup_all) setup_state <= U_DONE;
         default: ;
       endcase
+    end
+    if (setup_state == U_CAPTURE) begin
+      setup_const <= line_const_t'(line_rdata);
     end
   end
 
@@ -393,7 +403,7 @@ module hbf_ctl_span
       .delay_offset (cfg.delay_offset),
       .req_valid    (setup_req),
       .req_ready    (setup_ready),
-      .req_line     (line_const_t'(line_rdata)),
+      .req_line     (setup_const),
       .req_tag      (setup_line),
       .element_re   (setup_element_re),
       .element_raddr(setup_element_raddr),
@@ -445,6 +455,8 @@ module hbf_ctl_span
       .start        (walk_start),
       .stop         (span_found),
       .busy         (walk_busy),
+      .stations_start(setup_all),
+      .line_hold    (setup_read),
       .point_valid  (point_valid),
       .point        (point),
       .point_last   (point_last),
@@ -476,8 +488,8 @@ module hbf_ctl_span
   );
 
   // line constant and element ports, one user per phase
-  assign line_re = (state == S_SETUP && setup_state == U_READ) || walk_line_re;
-  assign line_raddr = (state == S_SETUP) ? LINE_ADDR_W'(setup_line) : walk_line_raddr;
+  assign line_re = setup_read || walk_line_re;
+  assign line_raddr = setup_read ? LINE_ADDR_W'(setup_line) : walk_line_raddr;
 
   always_comb begin
     element_re = port_take || const_re || setup_element_re || walk_element_re;
@@ -640,9 +652,8 @@ module hbf_ctl_span
         S_READ: if (ret_last) state <= S_LINES_START;
         S_LINES_START: state <= S_LINES;
         S_LINES: if (!line_busy && !depths_busy && !line_write) state <= S_CONST;
-        S_CONST: if (const_step == 3'(CONST_WAIT)) state <= S_SETUP;
-        S_SETUP: if (walk_start) state <= S_WALK;
-        S_WALK: if (!walk_busy) state <= S_NEXT;
+        S_CONST: if (walk_start) state <= S_WALK;
+        S_WALK: if (!walk_busy && setup_state == U_DONE) state <= S_NEXT;
         S_NEXT: begin
           if (span_found || lag_found || SEQ_LEN_W'(entry) + 1'b1 == entry_count) begin
             state <= S_IDLE;

@@ -78,23 +78,18 @@ module hbf_ctl_span_bound
     return held + (rows <<< ROW_SHIFT);
   endfunction
 
-  // extremes of the interval over its lines
+  // extremes of the interval over its lines, in three stages after each
+  // end; the ends of one interval come at least 18 cycles apart
   logic [1:0] weighted_any;
   logic [1:0] ready_any;
   value_t weighted_high[2];
   value_t weighted_low[2];
   value_t ready_high[2];
   line_t line;
-  value_t held;
-  depth_t held_depth;
   value_t latest;
-  value_t idle_old[2];
-  value_t idle_new[2];
   value_t depth_row[2];
 
   assign line = line_end.line;
-  assign held = reference[line];
-  assign held_depth = reference_depth[line];
   assign depth_row[0] = VALUE_W'(first_depth) <<< ROW_SHIFT;
   assign depth_row[1] = VALUE_W'(last_depth) <<< ROW_SHIFT;
 
@@ -102,38 +97,99 @@ module hbf_ctl_span_bound
     latest = line_end.counted_high[0] - depth_row[0];
     if (line_end.counted_high[1] - depth_row[1] > latest)
       latest = line_end.counted_high[1] - depth_row[1];
-    idle_old[0] = idle_bound(held, held_depth, first_depth, focal_sample[line], focal_jump[line]);
-    idle_old[1] = idle_bound(held, held_depth, last_depth, focal_sample[line], focal_jump[line]);
-    idle_new[0] =
-        idle_bound(latest, first_depth, first_depth, focal_sample[line], focal_jump[line]);
-    idle_new[1] = idle_bound(latest, first_depth, last_depth, focal_sample[line], focal_jump[line]);
   end
 
+  // stage 1: the end and the line's reference before it moves
+  logic [2:0] end_stage;
+  line_end_t end_q;
+  depth_t first_q;
+  depth_t last_q;
+  value_t held_q;
+  depth_t held_depth_q;
+  value_t latest_q;
+  depth_t focal_q;
+  logic [DELAY_W-1:0] jump_q;
+  logic unused_end;
+
+  assign unused_end = ^{end_q.line};
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      weighted_any <= '0;
-      ready_any <= '0;
-    end else if (start || result_valid) begin
-      weighted_any <= '0;
-      ready_any <= '0;
-    end else if (end_valid) begin
+    if (end_valid) begin
+      end_q <= line_end;
+      first_q <= first_depth;
+      last_q <= last_depth;
+      held_q <= reference[line];
+      held_depth_q <= reference_depth[line];
+      latest_q <= latest;
+      focal_q <= focal_sample[line];
+      jump_q <= focal_jump[line];
+    end
+  end
+
+  // stage 2: readiness of the line without lanes under either reference
+  value_t idle_old[2];
+  value_t idle_new[2];
+
+  always_ff @(posedge clk) begin
+    if (end_stage[0]) begin
+      idle_old[0] <= idle_bound(held_q, held_depth_q, first_q, focal_q, jump_q);
+      idle_old[1] <= idle_bound(held_q, held_depth_q, last_q, focal_q, jump_q);
+      idle_new[0] <= idle_bound(latest_q, first_q, first_q, focal_q, jump_q);
+      idle_new[1] <= idle_bound(latest_q, first_q, last_q, focal_q, jump_q);
+    end
+  end
+
+  // stage 3: readiness of the line at both ends
+  value_t line_ready[2];
+
+  always_ff @(posedge clk) begin
+    if (end_stage[1]) begin
       for (int side = 0; side < 2; side++) begin
         value_t ready;
-        ready = line_end.counted ? line_end.counted_high[side] : idle_old[side];
-        if (line_end.counted && line_end.on_array != 2'b11) begin
+        ready = end_q.counted ? end_q.counted_high[side] : idle_old[side];
+        if (end_q.counted && end_q.on_array != 2'b11) begin
           if (idle_old[side] > ready) ready = idle_old[side];
           if (idle_new[side] > ready) ready = idle_new[side];
         end
-        if (!ready_any[side] || ready > ready_high[side]) ready_high[side] <= ready;
-        ready_any[side] <= 1'b1;
-        if (line_end.weighted) begin
-          if (!weighted_any[side] || line_end.weighted_high[side] > weighted_high[side]) begin
-            weighted_high[side] <= line_end.weighted_high[side];
+        line_ready[side] <= ready;
+      end
+    end
+  end
+
+  // the extremes are taken after stage 3 and cleared once the close has
+  // taken them
+  logic [2:0] close_delay;
+  logic close_taken;
+
+  assign close_taken = close_delay[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_stage <= '0;
+      close_delay <= '0;
+      weighted_any <= '0;
+      ready_any <= '0;
+    end else begin
+      end_stage <= {end_stage[1:0], end_valid};
+      close_delay <= {close_delay[1:0], close};
+      if (start || close_taken) begin
+        weighted_any <= '0;
+        ready_any <= '0;
+      end else if (end_stage[2]) begin
+        ready_any <= 2'b11;
+        if (end_q.weighted) weighted_any <= 2'b11;
+      end
+    end
+    if (end_stage[2]) begin
+      for (int side = 0; side < 2; side++) begin
+        if (!ready_any[side] || line_ready[side] > ready_high[side]) ready_high[side] <= line_ready[side];
+        if (end_q.weighted) begin
+          if (!weighted_any[side] || end_q.weighted_high[side] > weighted_high[side]) begin
+            weighted_high[side] <= end_q.weighted_high[side];
           end
-          if (!weighted_any[side] || line_end.weighted_low[side] < weighted_low[side]) begin
-            weighted_low[side] <= line_end.weighted_low[side];
+          if (!weighted_any[side] || end_q.weighted_low[side] < weighted_low[side]) begin
+            weighted_low[side] <= end_q.weighted_low[side];
           end
-          weighted_any[side] <= 1'b1;
         end
       end
     end
@@ -151,74 +207,113 @@ module hbf_ctl_span_bound
     end
   end
 
-  // engine schedule, scaled by the rate limit
+  // engine schedule, scaled by the rate limit, in four stages after the
+  // extremes are taken
   logic signed [SCHEDULE_W-1:0] engine;
   logic signed [SCHEDULE_W-1:0] engine_start;
-  logic [STEP_W-1:0] engine_step;
-  logic signed [SCHEDULE_W-1:0] engine_first;
-  logic signed [SCHEDULE_W-1:0] engine_last;
-  logic signed [SCHEDULE_W-1:0] ready_scaled[2];
-  logic signed [SCHEDULE_W-1:0] low_scaled[2];
   logic signed [SCHEDULE_W-1:0] ring_limit;
   logic signed [LIMIT_W-1:0] ring_rows;
   logic [DEPTH_SPAN_W-1:0] height;
 
-  assign height = DEPTH_SPAN_W'(last_depth) - DEPTH_SPAN_W'(first_depth);
+  always_ff @(posedge clk) begin
+    if (close) height <= DEPTH_SPAN_W'(last_depth) - DEPTH_SPAN_W'(first_depth);
+  end
   assign engine_start = SCHEDULE_W'(RATE_LIMIT_KHZ) * ((SCHEDULE_W'(START_ROWS) <<< ROW_SHIFT) -
                                                       (SCHEDULE_W'(delay_offset) <<< OFFSET_SHIFT));
-  assign engine_step = STEP_W'(height) * STEP_W'(per_engine) * STEP_W'(fs_khz) << ROW_SHIFT;
   assign ring_rows = LIMIT_W'(RING_DEPTH) - LIMIT_W'(WINDOW_ROWS + RING_LEAD) - LIMIT_W'(entry_step);
-  assign ring_limit = SCHEDULE_W'(ring_rows) * SCHEDULE_W'(ROW_SCALED);
 
-  for (genvar side = 0; side < 2; side++) begin : g_scaled
-    assign ready_scaled[side] = SCHEDULE_W'(RATE_LIMIT_KHZ) * SCHEDULE_W'(ready_high[side]);
-    assign low_scaled[side]   = SCHEDULE_W'(RATE_LIMIT_KHZ) * SCHEDULE_W'(weighted_low[side]);
+  always_ff @(posedge clk) begin
+    if (start) ring_limit <= SCHEDULE_W'(ring_rows) * SCHEDULE_W'(ROW_SCALED);
   end
 
-  always_comb begin
-    engine_first = engine;
-    if (ready_any[0] && ready_scaled[0] > engine_first) engine_first = ready_scaled[0];
-    engine_last = engine_first + SCHEDULE_W'(engine_step);
-    if (ready_any[1] && ready_scaled[1] > engine_last) engine_last = ready_scaled[1];
-  end
-
-  // span and lag at both ends; a lag above the ring is a multiple of the
-  // scaled row above the limit, so no quotient is formed
+  // stage 1: scaled extremes, step and spread
+  logic [3:0] stage_valid;
+  logic [1:0] weighted_q;
+  logic [1:0] ready_q;
+  logic signed [SCHEDULE_W-1:0] ready_scaled[2];
+  logic signed [SCHEDULE_W-1:0] low_scaled[2];
+  logic [STEP_W-1:0] engine_step;
   logic signed [VALUE_W-1:0] spread[2];
 
-  assign spread[0] = weighted_high[0] - weighted_low[0];
-  assign spread[1] = weighted_high[1] - weighted_low[1];
+  always_ff @(posedge clk) begin
+    if (close_taken) begin
+      weighted_q <= weighted_any;
+      ready_q <= ready_any;
+      engine_step <= STEP_W'(height) * STEP_W'(per_engine) * STEP_W'(fs_khz) << ROW_SHIFT;
+      for (int side = 0; side < 2; side++) begin
+        ready_scaled[side] <= SCHEDULE_W'(RATE_LIMIT_KHZ) * SCHEDULE_W'(ready_high[side]);
+        low_scaled[side] <= SCHEDULE_W'(RATE_LIMIT_KHZ) * SCHEDULE_W'(weighted_low[side]);
+        spread[side] <= weighted_high[side] - weighted_low[side];
+      end
+    end
+  end
+
+  // stage 2: the wait at the first end, and the span in rows
+  logic signed [SCHEDULE_W-1:0] engine_first;
+  logic signed [VALUE_W-1:0] rows[2];
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[0]) begin
+      engine_first <= (ready_q[0] && ready_scaled[0] > engine) ? ready_scaled[0] : engine;
+      for (int side = 0; side < 2; side++) begin
+        rows[side] <= (spread[side] >>> ROW_SHIFT) + VALUE_W'(WINDOW_ROWS);
+      end
+    end
+  end
+
+  // stage 3: the wait at the last end, and the lag at the first
+  logic signed [SCHEDULE_W-1:0] engine_last;
+  logic signed [SCHEDULE_W-1:0] engine_run;
+  logic signed [SCHEDULE_W-1:0] behind_first;
+
+  assign engine_run = engine_first + SCHEDULE_W'(engine_step);
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[1]) begin
+      engine_last <= (ready_q[1] && ready_scaled[1] > engine_run) ? ready_scaled[1] : engine_run;
+      behind_first <= engine_first - low_scaled[0];
+    end
+  end
+
+  // stage 4: the lag at the last end and both verdicts; a lag above the ring
+  // is a multiple of the scaled row above the limit, so no quotient is formed
+  logic signed [SCHEDULE_W-1:0] behind_last;
+
+  assign behind_last = engine_last - low_scaled[1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      stage_valid <= '0;
       engine <= '0;
-      result_valid <= 1'b0;
       span_any <= '0;
       span_fail <= 1'b0;
       lag_fail <= 1'b0;
     end else begin
-      result_valid <= close;
+      stage_valid <= {stage_valid[2:0], close_taken};
       if (start) begin
         engine <= engine_start;
-      end else if (close) begin
+      end else if (stage_valid[2]) begin
         engine <= engine_last;
-        span_any <= weighted_any;
+      end
+      if (stage_valid[2]) begin
+        span_any <= weighted_q;
         span_fail <= 1'b0;
-        lag_fail <= 1'b0;
+        lag_fail <= (weighted_q[0] && behind_first > ring_limit) ||
+            (weighted_q[1] && behind_last > ring_limit);
         for (int side = 0; side < 2; side++) begin
-          logic signed [SCHEDULE_W-1:0] behind;
-          behind = ((side == 0) ? engine_first : engine_last) - low_scaled[side];
-          span_value[side] <= SPAN_VALUE_W'((spread[side] >>> ROW_SHIFT) + VALUE_W'(WINDOW_ROWS));
-          lag_behind[side] <= behind;
-          if (weighted_any[side]) begin
-            if ((spread[side] >>> ROW_SHIFT) + VALUE_W'(WINDOW_ROWS) > VALUE_W'(SPAN_LIMIT)) begin
-              span_fail <= 1'b1;
-            end
-            if (behind > ring_limit) lag_fail <= 1'b1;
-          end
+          if (weighted_q[side] && rows[side] > VALUE_W'(SPAN_LIMIT)) span_fail <= 1'b1;
         end
       end
     end
+    if (stage_valid[2]) begin
+      lag_behind[0] <= behind_first;
+      lag_behind[1] <= behind_last;
+      for (int side = 0; side < 2; side++) begin
+        span_value[side] <= SPAN_VALUE_W'(rows[side]);
+      end
+    end
   end
+
+  assign result_valid = stage_valid[3];
 
 endmodule

@@ -36,6 +36,12 @@ module hbf_ctl_span_walk
     input  logic stop,
     output logic busy,
 
+    // the stations start once the line setups have left the square root
+    input logic stations_start,
+
+    // line constant port in use by the setup
+    input logic line_hold,
+
     // checkpoints
     input  logic   point_valid,
     input  depth_t point,
@@ -172,7 +178,7 @@ module hbf_ctl_span_walk
   assign cone_req = (issue_state == I_REQUEST) && order_room && !stop;
   assign cone_take = cone_req && cone_ready;
   assign advance = cone_take && issue_line == last_line;
-  assign base_start = start;
+  assign base_start = stations_start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -191,7 +197,7 @@ module hbf_ctl_span_walk
         I_READ: begin
           if (stop) begin
             issue_state <= I_DONE;
-          end else if (point_valid && !station_read) begin
+          end else if (point_valid && !station_read && !line_hold) begin
             issue_state <= I_CAPTURE;
           end
         end
@@ -307,17 +313,25 @@ module hbf_ctl_span_walk
   logic station_valid;
   station_t station;
   logic pair_pop;
+  logic stations_open;
 
   assign meta_room = meta_count < (STATION_PTR_W + 1)'(STATIONS);
-  assign station_read = (station_state == S_IDLE) && range_count != '0 && meta_room;
-  assign range_pop = station_read;
+  assign station_read = stations_open && (station_state == S_IDLE) && range_count != '0 &&
+      meta_room && !line_hold && !stop;
+  assign range_pop = station_read || (stop && range_count != '0);
   assign station_req = station_state == S_REQUEST;
   assign station_take = station_req && station_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       station_state <= S_IDLE;
+      stations_open <= 1'b0;
     end else begin
+      if (start) begin
+        stations_open <= 1'b0;
+      end else if (stations_start) begin
+        stations_open <= 1'b1;
+      end
       case (station_state)
         S_IDLE: if (station_read) station_state <= S_CAPTURE;
         S_CAPTURE: station_state <= S_REQUEST;
@@ -336,7 +350,7 @@ module hbf_ctl_span_walk
     end
   end
 
-  assign line_re = station_read || (issue_state == I_READ && point_valid && !stop);
+  assign line_re = station_read || (issue_state == I_READ && point_valid && !stop && !line_hold);
   assign line_raddr = LINE_ADDR_W'(station_read ? range_head.line : issue_line);
 
   hbf_ctl_span_station u_station (
@@ -461,7 +475,7 @@ module hbf_ctl_span_walk
     end else begin
       case (interval_state)
         T_IDLE: begin
-          if (pair_pop && (!meta_head.order.first || meta_head.order.last)) begin
+          if (pair_pop && !stop && (!meta_head.order.first || meta_head.order.last)) begin
             interval_state <= T_SETS;
           end
         end

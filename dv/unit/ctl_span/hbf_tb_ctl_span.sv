@@ -78,6 +78,7 @@ module hbf_tb_ctl_span;
   localparam int unsigned SPAN_VALUE_W = VALUE_W - 13;
   localparam int unsigned SCHEDULE_W = 64;
   localparam int BOUND_WORK = 4000;
+  localparam int BOUND_LATENCY = 8;
   localparam longint RATE_LIMIT_KHZ = 40984;
   localparam longint LAG_ROW = RATE_LIMIT_KHZ * 16384;
   localparam int REASON_SPAN = 10;
@@ -863,7 +864,10 @@ module hbf_tb_ctl_span;
       bound_close = 1'b1;
       @(negedge clk);
       bound_close = 1'b0;
-      if (!bound_valid) $fatal(1, "event %0d: no result of interval %0d", index, k);
+      for (int wait_cycles = 0; !bound_valid; wait_cycles++) begin
+        if (wait_cycles == BOUND_LATENCY) $fatal(1, "event %0d: no result of interval %0d", index, k);
+        @(negedge clk);
+      end
       for (int side = 0; side < 2; side++) begin
         if (span_any[side]) begin
           longint behind;
