@@ -90,6 +90,16 @@ void hbf_ctl_ref_exact(int w0, int w1, int w2, int w3, int w4, int w5, int w6, i
   *overwritten = (int)exact.overwritten;
 }
 
+// the span of the former rule, which evaluated every channel inside the
+// aperture at fewer checkpoints and had no lag rule, kept by the model as
+// hbf_span_rule; the cases use it only to show that they tell the rules apart
+int hbf_ctl_ref_former(int w0, int w1, int w2, int w3, int w4, int w5, int w6, int w7, int w8, int w9) {
+  hbf_event_t event;
+
+  decode(w0, w1, w2, w3, w4, w5, w6, w7, w8, w9, &event);
+  return saturate(hbf_span_rule(&event));
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -53,6 +53,19 @@ package hbf_tb_ctl_pkg;
     output int overwritten
   );
 
+  import "DPI-C" function int hbf_ctl_ref_former(
+    input int w0,
+    input int w1,
+    input int w2,
+    input int w3,
+    input int w4,
+    input int w5,
+    input int w6,
+    input int w7,
+    input int w8,
+    input int w9
+  );
+
   typedef struct {
     int reason;
     int check_span;
@@ -86,6 +99,10 @@ package hbf_tb_ctl_pkg;
     hbf_ctl_ref_exact(w[0], w[1], w[2], w[3], w[4], w[5], w[6], w[7], w[8], w[9], r.span, r.lag,
                       r.room, r.overwritten);
     return r;
+  endfunction
+
+  function automatic int former_ref(input logic [31:0] w[16]);
+    return hbf_ctl_ref_former(w[0], w[1], w[2], w[3], w[4], w[5], w[6], w[7], w[8], w[9]);
   endfunction
 
   // bit positions of the event entry, as listed in the register document

@@ -1,6 +1,11 @@
 localparam int unsigned PROBE_TABLE = 16'h4000;
 localparam int unsigned ELEMENT_TABLE = 16'h6000;
 localparam int STEER_PER_DEGREE = 286;
+localparam int SPAN_LIMIT = 2048;
+localparam int CODE_SPAN = 10;
+
+// the stated margin of the span rule over the exact span in the sweep
+localparam int SWEEP_SPAN_MARGIN = 128;
 
 // aperture-limit case, found with the reference: its span peaks at
 // n_half - 1 = 4,819, and 2,048 and 2,049 rows lie between plane-wave angles
@@ -150,6 +155,10 @@ function automatic void expect_rule(input string name, input span_result_t r, in
   group_count[group]++;
   if (x.span >= 0 && r.span - x.span > span_excess[group]) span_excess[group] = r.span - x.span;
   if (x.lag >= 0 && r.lag - x.lag > lag_excess[group]) lag_excess[group] = r.lag - x.lag;
+  if (group == "sweep" && x.span >= 0 && r.span - x.span > SWEEP_SPAN_MARGIN) begin
+    rule_misses.push_back($sformatf("%s: span rule %0d more than %0d rows above the exact span %0d", name,
+                                    r.span, SWEEP_SPAN_MARGIN, x.span));
+  end
   if (x.span >= 0 && r.span < x.span) begin
     rule_misses.push_back($sformatf("%s: span rule %0d below the exact span %0d", name, r.span,
                                     x.span));
@@ -165,14 +174,20 @@ endfunction
 
 // One entry through the checker, compared with the reference. want is the
 // code that the register manual states for the case, or -1. With fit set,
-// the case must be accepted wherever its exact span and lag fit.
+// the case must be accepted wherever its exact span and lag fit. With former
+// set, the case must tell the rules apart: the former rule must give another
+// verdict, or accept with another CHECK_SPAN. After a refusal by both the
+// former CHECK_SPAN depended on the order of its checkpoints, so it does not
+// count there.
 task automatic run_case(input string name, input event_cfg_t ev, input int want = -1,
-                        input bit fit = 0, input bit exact = 1);
+                        input bit fit = 0, input bit exact = 1, input bit former = 0);
   span_result_t r;
   exact_result_t x;
   bit accepted;
   int unsigned misses;
   int code;
+  int former_span;
+  int former_code;
   string line;
   string verdict;
 
@@ -197,15 +212,22 @@ task automatic run_case(input string name, input event_cfg_t ev, input int want 
     rule_misses.push_back($sformatf("%s: refused with code %0d, exact span %0d and lag %0d fit", name,
                                     code, x.span, x.lag));
   end
+  former_span = former_ref(pack_event(ev, 0));
+  former_code = (former_span > SPAN_LIMIT) ? CODE_SPAN : 0;
+  if (former && former_code == code && !(code == 0 && former_span != r.check_span)) begin
+    rule_misses.push_back($sformatf("%s: the former rule gives code %0d and %0d rows, so the case cannot tell the rules apart",
+                                    name, former_code, former_span));
+  end
 
   write_entry(0, ev);
   request_swap(1);
   expect_check(1, accepted);
   verdict = (verdict_misses.size() == misses) ? "agrees" : "differs";
   line = $sformatf(
-      "%s: reference code %0d, span %0d at %0d, lag %0d at %0d of %0d; exact span %0d, lag %0d, overwritten %0d; design code %0d, CHECK_SPAN %0d (%s)",
+      "%s: reference code %0d, span %0d at %0d, lag %0d at %0d of %0d; exact span %0d, lag %0d, overwritten %0d; former code %0d, span %0d; design code %0d, CHECK_SPAN %0d (%s)",
       name, code, r.span, r.span_depth, r.lag, r.lag_depth, r.room, x.span, x.lag, x.overwritten,
-      last_swap[5:4] == 2'd1 ? 0 : int'(last_swap[19:16]), last_check_span[15:0], verdict);
+      former_code, former_span, last_swap[5:4] == 2'd1 ? 0 : int'(last_swap[19:16]),
+      last_check_span[15:0], verdict);
   $display("  %s", line);
   case_lines.push_back(line);
   cases_run++;
@@ -227,12 +249,16 @@ endfunction
 // Two lines over both ends of a linear probe of 128 x 0.6 mm under a steep
 // plane wave, whose span peaks just before the aperture stops growing. The
 // angles of a span of exactly 2,048 and 2,049 rows are found with the
-// reference, which must place the peak at n_half - 1.
+// reference, which must place the peak at n_half - 1. The former rule gives
+// 2,048 rows at the refused angle, and the accepted angle is moved towards
+// the axis, keeping 2,048 rows, until the former rule gives fewer, so that
+// its CHECK_SPAN differs.
 task automatic test_aperture_limit();
   event_cfg_t ev;
   span_result_t r;
   int low = -21000;
   int high = -19000;
+  int accept;
   longint half_step;
   longint n_half;
   load_probe(3, probe_of(0, 128, 4800));
@@ -244,26 +270,33 @@ task automatic test_aperture_limit();
     int middle = (low + high) / 2;
     ev.tx_angle = 16'(middle);
     r = span_ref(pack_event(ev, 0));
-    if (r.span > 2048) low = middle;
+    if (r.span > SPAN_LIMIT) low = middle;
     else high = middle;
   end
   half_step = (longint'(64000) * 1540 * (longint'(1) << 24)) /
       (longint'(APERTURE_FNUM) * 4800 * APERTURE_FS_KHZ);
   n_half = (longint'(128) * (longint'(1) << 23) + half_step - 1) / half_step;
-  ev.tx_angle = 16'(high);
+
+  accept = high;
+  ev.tx_angle = 16'(accept);
+  while (former_ref(pack_event(ev, 0)) >= SPAN_LIMIT && accept < high + 64) begin
+    accept++;
+    ev.tx_angle = 16'(accept);
+  end
   r = span_ref(pack_event(ev, 0));
-  $display("  aperture limit: angle %0d gives %0d rows at depth %0d, n_half %0d", high, r.span,
+  $display("  aperture limit: angle %0d gives %0d rows at depth %0d, n_half %0d", accept, r.span,
            r.span_depth, n_half);
-  if (r.span != 2048 || r.span_depth != n_half - 1) begin
+  if (r.span != SPAN_LIMIT || r.span_depth != n_half - 1) begin
     $fatal(1, "aperture limit: %0d rows at depth %0d", r.span, r.span_depth);
   end
-  run_case("aperture_limit_2048", ev, 0);
+  run_case("aperture_limit_2048", ev, 0, 0, 1, 1);
+
   ev.tx_angle = 16'(low);
   r = span_ref(pack_event(ev, 0));
-  if (r.span != 2049 || r.span_depth != n_half - 1) begin
+  if (r.span != SPAN_LIMIT + 1 || r.span_depth != n_half - 1) begin
     $fatal(1, "aperture limit: the next angle gives %0d rows at depth %0d", r.span, r.span_depth);
   end
-  run_case("aperture_limit_2049", ev, 10);
+  run_case("aperture_limit_2049", ev, CODE_SPAN, 0, 1, 1);
 endtask
 
 // the convex event of the top-level test entry_step, mirrored where the
@@ -275,28 +308,31 @@ task automatic test_entry_step();
   ev = review_event(3, ENGINES, 256, 16, 0);
   ev.line_pos0 = 16'(mirrored ? CHANNELS * 256 - 128 : 16256);
   ev.steer0 = 16'(mirrored ? -2564 : 2564);
-  run_case("entry_step", ev);
+  run_case("entry_step", ev, -1, 0, 1, 1);
 endtask
 
-// one phased line steered 30, 42 and 45 degrees to 16,384 samples in each
-// transmit mode
+// Two phased lines steered to -30 and 30, -42 and 42, and -45 and 45
+// degrees under a focused transmit to 16,384 samples, on 128 elements of
+// 0.5 mm at 1,300 m/s with a cutoff of 30 degrees. The cutoff removes most of
+// the aperture at depth, and the former rule, which counted those channels,
+// refused every one at full size.
 task automatic test_phased_steer();
   int degrees[3] = '{30, 42, 45};
+  load_probe(3, probe_of(2, 128, 4000));
   foreach (degrees[i]) begin
-    for (int mode = 0; mode < 3; mode++) begin
-      event_cfg_t ev;
-      int steer = degrees[i] * STEER_PER_DEGREE;
-      ev = review_event(2, 1, 16384, 32, 16384);
-      ev.tx_mode = tx_mode_e'(mode);
-      ev.line_pos0 = 16'(8064);
-      ev.steer0 = 16'(steer);
-      ev.tx_angle = 16'(mode == 1 ? steer : 0);
-      ev.tx_source_x = 24'(mode == 0 ? 64000 : 0);
-      ev.tx_source_z = 24'(mode == 0 ? 320000 : -80000);
-      run_case($sformatf("phased_%0d_%s", degrees[i], mode == 0 ? "focused" :
-                         mode == 1 ? "plane" : "diverging"), ev, -1, 1);
-    end
+    event_cfg_t ev;
+    int steer = degrees[i] * STEER_PER_DEGREE;
+    ev = review_event(3, 2, 16384, 16, 28378);
+    ev.tx_mode = TX_FOCUSED;
+    ev.sound_mps = 12'd1300;
+    ev.line_pos0 = 16'(16256);
+    ev.steer0 = 16'(-steer);
+    ev.steer_step = 16'(2 * steer);
+    ev.tx_source_x = 24'(64000);
+    ev.tx_source_z = 24'(320000);
+    run_case($sformatf("phased_%0d", degrees[i]), ev, -1, 1, 1, CHANNELS == 128);
   end
+  load_probe(3, default_probe(3));
 endtask
 
 // the cases of the register manual's margin table
