@@ -515,6 +515,54 @@ Unit testbenches
        span and lag rules with its exact figures on the tables the testbench
        writes (``dv/unit/ctl/hbf_span_ref.c``)
 
+``unit-ctl`` writes each case of the delay-span and engine-lag rules to entry 0
+of the shadow copy, requests a swap and compares the result, the refused entry,
+the reason code and ``CHECK_SPAN`` with the model's prototype, which also gives
+the interval at which the walk stops. An accepted case is compared with the
+exact figures of the lanes as well. Both rules must be at or above them, a
+case whose exact windows would be overwritten must be refused, and over the 96
+events of the geometry sweep the span rule must stay within 128 rows of the
+exact span. The directed cases must also tell the rules from the former rule,
+which counted every channel inside the aperture at fewer checkpoints and had no
+lag rule (``hbf_span_rule`` of the model). The former rule must give another
+verdict, or accept with another ``CHECK_SPAN``, and the testbench fails a case
+that does not. The table gives what ``make unit-ctl`` saw on an RTL checker
+that still applies the former rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Case
+     - Event
+     - Former rule in the RTL
+   * - ``aperture_limit_2048``, ``aperture_limit_2049``
+     - two lines over elements 0 and 127 of a linear probe of 128 elements of
+       0.6 mm, steered -2,000, ``fnum`` 39, 39,651 kHz, 8,000 samples, under
+       a plane wave whose angle gives 2,048 and 2,049 rows at depth 4,819,
+       the last before the aperture stops growing. The accepted angle is the
+       first towards the axis at which the former rule gives 2,047 rows
+     - accepted with ``CHECK_SPAN`` 2,047, and accepted at 2,048 rows where
+       the rule refuses with code 10
+   * - ``entry_step``
+     - the convex line of the top-level test ``entry_step`` (128 elements of
+       0.3 mm on a 60 mm radius, plane wave at 0 degrees, 40 MS/s,
+       ``line_pos0`` 16,256, ``steer0`` 2,564, ``fnum`` 16, ``dir_cos`` 0),
+       one line per engine, 256 samples, accepted with 243 rows
+     - accepted with ``CHECK_SPAN`` 269
+   * - ``phased_30``, ``phased_42``, ``phased_45``
+     - two lines steered to minus and plus 30, 42 and 45 degrees from the
+       center of a phased probe of 128 elements of 0.5 mm, focused at
+       (8 mm, 40 mm), 1,300 m/s, ``fnum`` 16, a cutoff of 30 degrees, 40 MS/s
+       and 16,384 samples, accepted with 1,445, 1,835 and 1,926 rows (exact
+       1,432, 1,816 and 1,896)
+     - refused with code 10 (``CHECK_SPAN`` 2,121, 2,554 and 2,675)
+
+The quoted cases of the register manual and the cases of the design review
+run with the codes that the register manual gives for them. At the reduced
+size the aperture-limit cases, the sweep and the former-rule condition of
+the phased cases are left out, because they need the full array.
+
 Regression
 ----------
 
