@@ -53,6 +53,23 @@ grid unless the test sets its own scene. ``.ci/run`` ran every test of
        4,090 rows behind. The model has no timing, so it expects neither the
        flag nor the zeroed windows
 
+   * - ``unit-ctl``
+     - the checker RTL of this tree still applies the former delay-span rule,
+       which counts every channel inside the aperture at fewer checkpoints,
+       and has no engine-lag rule. The testbench compares it with the
+       model's prototype of the register manual's rules, and at seed 1 319
+       comparisons differ: 46 results, pending bits, refused entries or
+       codes, 2 counts of the checker's reads and 271 ``CHECK_SPAN`` values. Every directed case of the checker differs as the
+       verification page lists, for example ``aperture_limit_2049`` is
+       accepted at 2,048 rows and ``phased_30`` is refused with code 10
+   * - ``unit-ctl_reduced``
+     - the same testbench at the reduced size, for the same reason. At seed
+       1 232 comparisons differ, 27 of them results, pending bits, refused
+       entries or codes and 205 of them ``CHECK_SPAN``. The
+       former rule has no engine-lag rule, so it accepts events that the
+       1,008-row ring cannot hold, such as ``lag_beside_two_elements`` and
+       ``span_reduced_lanes``, which the register manual refuses with code 11
+
 Surviving planted faults
 ------------------------
 
