@@ -506,6 +506,7 @@ module hbf_ctl_span
 
   // span and lag of every interval
   logic [SLOT_W:0] per_engine;
+  logic bound_busy;
   logic bound_valid;
   logic [1:0] span_any;
   logic [SPAN_VALUE_W-1:0] span_value[2];
@@ -539,6 +540,7 @@ module hbf_ctl_span
       .end_valid        (end_valid),
       .line_end         (line_end),
       .close            (close),
+      .busy             (bound_busy),
       .result_valid     (bound_valid),
       .span_any         (span_any),
       .span_value       (span_value),
@@ -653,7 +655,7 @@ module hbf_ctl_span
         S_LINES_START: state <= S_LINES;
         S_LINES: if (!line_busy && !depths_busy && !line_write) state <= S_CONST;
         S_CONST: if (walk_start) state <= S_WALK;
-        S_WALK: if (!walk_busy && setup_state == U_DONE) state <= S_NEXT;
+        S_WALK: if (!walk_busy && !bound_busy && setup_state == U_DONE) state <= S_NEXT;
         S_NEXT: begin
           if (span_found || lag_found || SEQ_LEN_W'(entry) + 1'b1 == entry_count) begin
             state <= S_IDLE;

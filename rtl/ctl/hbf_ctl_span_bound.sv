@@ -35,6 +35,7 @@ module hbf_ctl_span_bound
     input line_end_t line_end,
     input logic close,
 
+    output logic busy,
     output logic result_valid,
     output logic [1:0] span_any,
     output logic [SPAN_VALUE_W-1:0] span_value[2],
@@ -315,5 +316,6 @@ module hbf_ctl_span_bound
   end
 
   assign result_valid = stage_valid[3];
+  assign busy = end_stage != '0 || close_delay != '0 || stage_valid != '0;
 
 endmodule

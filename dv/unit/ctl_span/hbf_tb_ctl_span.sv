@@ -322,6 +322,7 @@ module hbf_tb_ctl_span;
   depth_t first_depth;
   depth_t last_depth;
   logic bound_close;
+  logic bound_busy;
   logic bound_valid;
   logic [1:0] span_any;
   logic [SPAN_VALUE_W-1:0] span_value[2];
@@ -348,6 +349,7 @@ module hbf_tb_ctl_span;
       .end_valid        (end_valid),
       .line_end         (line_end),
       .close            (bound_close),
+      .busy             (bound_busy),
       .result_valid     (bound_valid),
       .span_any         (span_any),
       .span_value       (span_value),
