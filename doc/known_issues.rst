@@ -54,21 +54,17 @@ grid unless the test sets its own scene. ``.ci/run`` ran every test of
        flag nor the zeroed windows
 
    * - ``unit-ctl``
-     - the checker RTL of this tree still applies the former delay-span rule,
-       which counts every channel inside the aperture at fewer checkpoints,
-       and has no engine-lag rule. The testbench compares it with the
-       model's prototype of the register manual's rules, and at seed 1 319
-       comparisons differ: 46 results, pending bits, refused entries or
-       codes, 2 counts of the checker's reads and 271 ``CHECK_SPAN`` values. Every directed case of the checker differs as the
-       verification page lists, for example ``aperture_limit_2049`` is
-       accepted at 2,048 rows and ``phased_30`` is refused with code 10
+     - the testbench bounds the checker's time by the former walk-time
+       figure of ``600 + 300 * L + 26 * L * K`` cycles per entry, which the
+       first range of the directivity loop (850 cycles) does not fit for an
+       entry of one line and few checkpoints. The register manual now gives
+       ``1100 + 300 * L + 26 * L * K`` (Walk time). With that figure in a
+       scratch copy of the testbench the run passes at seed 1, and none of
+       the 218 named cases differs from the reference in verdict, entry,
+       code or ``CHECK_SPAN``
    * - ``unit-ctl_reduced``
-     - the same testbench at the reduced size, for the same reason. At seed
-       1 232 comparisons differ, 27 of them results, pending bits, refused
-       entries or codes and 205 of them ``CHECK_SPAN``. The
-       former rule has no engine-lag rule, so it accepts events that the
-       1,008-row ring cannot hold, such as ``lag_beside_two_elements`` and
-       ``span_reduced_lanes``, which the register manual refuses with code 11
+     - the same testbench at the reduced size, for the same reason. With the
+       new figure in a scratch copy it passes at seed 1
 
 Surviving planted faults
 ------------------------
@@ -177,8 +173,8 @@ Known defects
        cutoff, which the present rule refuses at 2,233 rows, are accepted at
        119 rows with an exact span of 77, and that ``cone_across_linear`` is
        refused at 2,186 rows (exact 2,175), where the prototype before gave
-       11. The register-level checker of the model applies the new rule. The
-       RTL does not yet, so it still refuses the first kind of event.
+       11. The register-level checker of the model and the RTL
+       (``make unit-ctl``, ``make unit-ctl_reduced``) apply the new rule.
        The rounding of ``D2`` and ``proj`` can also pass the element next to
        the place of an empty range for a depth or two inside an interval
        whose two ends are empty at that place, and the extra element of
@@ -192,9 +188,6 @@ Known defects
        searched. Adding the extra element to empty ranges as well raises the
        largest span margin over the random events from 88 to 1,720 rows, so
        the rule is left as it is. Found by a search of random events.
-       ``hbf_ctl_span_cone`` forms the directivity range of the rule
-       bit-exact with the prototype (``make unit-ctl_cone``), and the span
-       walk does not use it yet.
    * - engine rate within an event
      - the register manual now specifies the engine-lag rule (code 11),
        which refuses an event whose windows an engine at its full rate,
@@ -211,10 +204,9 @@ Known defects
        window entry, as the readiness bound of the lane page and the engine
        do. Counted only over lanes with a nonzero entry, ``lag_zero_entries``
        (reduced size, rule lag 467) would have an exact lag of 1,354 and
-       overwrite windows from depth 10,706. The RTL does not yet apply the
-       rule, so an event such as
-       ``span_moving`` is still accepted, and its lines carry the overrun
-       flag from depth 14,541 on, where the store blocks the windows
+       overwrite windows from depth 10,706. The RTL applies the rule
+       (``make unit-ctl``, ``make unit-ctl_reduced``), so an event such as
+       ``span_moving`` at 39,727 kHz is refused
    * - delay-span rule between checkpoints
      - the register manual now specifies the rule as a bound over every depth,
        from the chords of the delays between checkpoints and bounds on their
@@ -226,10 +218,8 @@ Known defects
        at most 21 rows above it over the sweep. The 7-line linear focused
        event that the present rule accepts at 2,048 rows (exact span 2,049
        at depth 1,579) is refused, and so is ``span_falling_table`` (2,100
-       rows, exact 2,087). The RTL does not yet apply the new rule, so it
-       can still accept an event whose span is a few rows above 2,048. The
-       ring holds 4,080 rows at full size, so none of those windows is
-       overwritten
+       rows, exact 2,087). The RTL applies the new rule (``make
+       unit-ctl``, ``make unit-ctl_reduced``)
    * - reset handshake of an AFE FIFO
      - an AFE domain reset alone drops its ready level for ``SYNC_STAGES +
        1`` frame edges and then runs again without waiting for the core's
@@ -378,11 +368,10 @@ and 5 with none, and the image is bit-exact.
      - its point is the full-size ring. At 32 channels no transmit angle
        reaches 2,048 rows (658 at most)
 
-The delay-span rule of the checker in the RTL is the full-size limit of
-2,048 samples at both sizes, so at the reduced size it accepts events whose
-windows the ring cannot hold. Such an event is flagged overrun instead of
-refused. The engine-lag rule of the register manual refuses it, and the
-model's register-level checker applies that rule.
+The delay-span rule of the checker is the full-size limit of 2,048 samples
+at both sizes. At the reduced size the engine-lag rule refuses the events
+whose windows the 1,008-row ring cannot hold, in the RTL and in the model's
+register-level checker.
 
 Not built
 ---------

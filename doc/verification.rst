@@ -522,6 +522,14 @@ Unit testbenches
        falling element tables, requests back to back and with random gaps,
        and a reset in mid-traffic followed by a request in the first cycle
      - the checker prototype of the C model (``hbf_check_station``)
+   * - ``ctl_span``, ``ctl_span_reduced``
+     - the checkpoints, stations, interval sets and sags, interval ends and
+       line setups of the span walk over 2,000 random events and the quoted
+       cases, each unit alone, and the bound of both rules fed from the
+       prototype's stations and ranges over the first 600 of them, with span,
+       lag and verdict compared
+     - the checker prototype of the C model and its exported checkpoints,
+       stations and intervals
 
 ``unit-ctl`` writes each case of the delay-span and engine-lag rules to entry 0
 of the shadow copy, requests a swap and compares the result, the refused entry,

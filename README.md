@@ -36,7 +36,7 @@ angles.
 - Baseband mixing and decimating FIR, line headers, compounding by
   read-modify-write and a frame-descriptor ring.
 - An event sequence table of 64 entries with a shadow copy and a checker of
-  ranges, lane capacity and the 2,048-sample delay span.
+  ranges, lane capacity, the 2,048-sample delay span and the engine lag.
 
 ## Layout of the repository
 
@@ -116,7 +116,7 @@ register-boundary table). The whole block has not been synthesized as one.
 | 8 lines at 40 MS/s with compounding, 500 ns DRAM latency, write-ready low on 12,550 of 25,038 write cycles | no sample dropped, image bit-exact, 1,040 compounded blocks compared | no sample dropped | `make top-throughput` |
 | lane idle cycles per event change beyond the sample-period slack, 64-event mixed sequence | 63 changes measured, worst 15, mean 4.9, no trigger skipped, image bit-exact, 757 compounded blocks compared | 64 | `make top-mixed64` |
 | readiness bound against the largest weighted window end, convex entry case | 495 frames, never short, lead at most 38 rows | never short | `make unit-engine` |
-| delay-span and engine-lag rules of the register manual, as prototyped in C, against the exact span and lag of every weighted lane at every depth, 1,709 events at both sizes (96 geometry-sweep events, 800 random at each size, the quoted and review cases) | never below; span at most 21 rows above over the sweep and 88 (full) and 85 (reduced) over the random events, lag at most 12, 66 and 348 rows above; no event accepted whose exact windows are overwritten. The RTL still applies the former rule | never below | `make -C dv/model span` |
+| delay-span and engine-lag rules of the register manual, as prototyped in C, against the exact span and lag of every weighted lane at every depth, 1,709 events at both sizes (96 geometry-sweep events, 800 random at each size, the quoted and review cases) | never below; span at most 21 rows above over the sweep and 88 (full) and 85 (reduced) over the random events, lag at most 12, 66 and 348 rows above; no event accepted whose exact windows are overwritten. The RTL applies both rules, and `make unit-ctl` and `make unit-ctl_reduced` find its verdicts and `CHECK_SPAN` equal to the prototype's | never below | `make -C dv/model span` |
 | first seeds of an event, `prep_start` to `prep_done`, 1, 8 and 32 lines | 207, 700 and 2,394 cycles (linear, phased), 217, 711 and 2,413 (convex); checked against 250 + 71 (L - 1 + R) | none stated | `make unit-geom` |
 | compounding protocol, message model and pipeline model | no error; 684,592, 501,828 and 643,221 states, and 95,612 with three angles; seven planted protocol faults each caught | no error | `make model` |
 | formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; sum credits and the five context allocator proofs in full, the others bounded at 28, 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
@@ -162,16 +162,9 @@ channels, 8 engines of 16 lanes and banks of 256 words.
 
 This is not release 1.0. What stands between it and 1.0:
 
-- The configuration checker in the RTL applies a delay-span rule that can
-  pass the 2,048-sample limit by a few rows between its checkpoints, counts
-  channels that the directivity cutoff removes, and has no engine-lag rule,
-  so it can accept an event whose windows the ring overwrites before the
-  engine reads them (`top-span_moving` fails so, with the lines flagged
-  overrun). The register manual specifies both rules anew and the C
-  prototype shows them against the exact windows, but two review findings
-  on them are open (zero window entries inside the aperture, the place of an
-  empty directivity range on a small convex probe) and their RTL is not
-  written.
+- The second walk of the configuration checker (`hbf_ctl_span` and the
+  units of its delay-span and engine-lag rules) has not been synthesized, so
+  its timing at 3.0 ns is not measured.
 - `make synth` has not completed. `hbf_store` misses 3.0 ns by 8.3 ns
   through one unbuffered write-address net to its 1,024 macros, `hbf_geom`
   has no figures on this RTL, and the full-size top with its units as black
