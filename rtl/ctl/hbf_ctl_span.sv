@@ -599,8 +599,8 @@ module hbf_ctl_span
     end
   end
 
-  // entry sequence; a lag break freezes CHECK_SPAN, and the entry is walked
-  // on to its end for a span break, whose code is the lower
+  // A lag break freezes CHECK_SPAN, and the entry is walked on to its end for
+  // a span break, whose code is the lower.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= S_IDLE;

@@ -81,8 +81,9 @@ module hbf_ctl_span_walk
     output logic close
 );
 
-  // the cone holds up to CONE_LOOP requests, so its results are queued for
-  // that many; stations are queued for STATIONS
+  // The directivity loop holds CONE_LOOP requests, so up to ORDERS requests
+  // and ranges are queued to keep it full. STATIONS covers the root latency
+  // of the stations at the pace of the ends.
   localparam int unsigned ORDERS = 64;
   localparam int unsigned STATIONS = 4;
   localparam int unsigned ENDS = 8;
@@ -417,8 +418,8 @@ module hbf_ctl_span_walk
   assign meta_head = meta_t'(meta_bits);
   assign station_head = station_t'(station_bits);
 
-  // previous checkpoint of every line; the read returns the old word of the
-  // address written in the same cycle
+  // Previous checkpoint of every line. The read returns the old word of the
+  // address written in the same cycle.
   previous_t previous_in;
   previous_t previous;
   logic [$bits(previous_t)-1:0] previous_bits;
