@@ -1096,7 +1096,7 @@ sends every line at each checkpoint through the directivity range, the
 station, the interval sets and the interval ends, in a stream that overlaps
 the checkpoints. A directivity range takes 17 passes around a loop of 50
 cycles, so the first range of an entry is ready 850 cycles after its request,
-and the ends of one line over one interval take 18 cycles, which set the pace
+and the ends of one line over one interval take 19 cycles, which set the pace
 once the loop is full. An entry of ``L`` lines with ``K`` checkpoints takes at
 most ``1100 + 300 * L + 26 * L * K`` cycles, and ``K`` is at most ``ceil(N /
 256) + 37 + 2 * L``. For 64 entries of 32 lines and 16,384 samples (``K =
