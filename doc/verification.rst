@@ -81,7 +81,8 @@ of the lanes' own tests at every depth of a stretch of the three cone cases,
 and the bounds of single intervals (``hbf_check_interval``) must give the
 span of the whole rule in the sweep, the quoted and review cases and one
 random event in eight. It runs outside CI. The register-level checker of
-the model and the RTL still apply the former rule.
+the model applies both rules by calling the same prototype, so the top-level
+tests expect their verdicts. The RTL still applies the former rule.
 
 Unless a test sets its own scene, every top-level test runs on the point grid
 of the model (points every 5 mm from 5 to 150 mm deep, 2,000 codes peak) with
@@ -259,23 +260,27 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
        20 MS/s events, longer than the event's loss timeout and shorter than
        the previous event's
    * - ``span_limit``
-     - the delay-span rule of the checker: a span of exactly 2,048 rows
-       accepted, the next transmit angle refused, and a table whose refused
+     - the delay-span rule of the checker: two lines at the ends of a linear
+       probe 76.8 mm wide (0.6 mm pitch at full size, 2.4 mm at the reduced
+       size) under a plane wave whose angle gives a bound of exactly 2,048
+       rows, accepted at full size and refused with code 11 at the reduced
+       size, the next angle refused with code 10, and a table whose refused
        entry sits between two good ones; ``CHECK_SPAN`` read against the model
    * - ``ring_span``
      - an event whose span equals the ring's delay span (2,048 rows at full
        size), three times back to back, with no overrun
    * - ``span_moving``
      - three steered linear lines under a plane wave, the last of whose
-       apertures slides off the array at depth after it stops growing; the
-       sample rate whose span is exactly 2,048 rows is accepted and runs with
-       no overrun flag, and the next one up is refused
+       apertures slides off the array at depth after it stops growing;
+       refused with code 10 at 39,727 kHz and with code 11 at 35,000 kHz,
+       and accepted at 38,414 kHz, where it runs with the image bit-exact and
+       no overrun flag
    * - ``aperture_limit``
      - the event of ``span_moving`` ended at 10,240 samples, past the depth
        of 9,614 at which the limited aperture of its last line reaches
-       element 0 and the span peaks; the highest accepted sample rate (span
-       2,048 rows) runs with the image bit-exact and no overrun flag, and the
-       next one up is refused
+       element 0; the highest sample rate that the model's rules accept runs
+       with the image bit-exact and no overrun flag, and the next one up is
+       refused with the model's code
    * - ``probe_change``
      - seven drawn events whose probes run linear, convex, phased, linear,
        phased, convex and linear, so that every probe kind follows every
@@ -455,9 +460,12 @@ the block's timing. ``SWAP_STATUS.checking`` lasts for the checker's walk and
 ``pending`` until an allocation that waits for a free context, so both are
 left out of the comparison. Tests wait for ``checking`` to clear before they
 compare the result, index and reason, and they check where the swap took
-effect through ``SWAP_TRIGGER``. ``CHECK_SPAN`` is not compared after a
-refusal by the delay-span rule, because the walk stops at the first
-checkpoint above the limit and the order of the checkpoints is free.
+effect through ``SWAP_TRIGGER``. ``CHECK_SPAN`` is compared after every
+request. After a refusal by the span or lag rule it holds the largest
+``span(n)`` up to and including the first interval that breaks either rule,
+which the model finds by bisection over the entry's checkpoints, because the
+intervals up to a checkpoint ``n`` are exactly those of the entry cut to
+``n + 1`` samples.
 
 Unit testbenches
 ----------------
@@ -498,12 +506,78 @@ Unit testbenches
    * - ``out``
      - blocks, compounding, hazard guard, frame and descriptor rings, errors
      - an image model of the DRAM page
-   * - ``ctl``
+   * - ``ctl``, ``ctl_reduced``
      - register access, SLVERR, write-one-to-clear against a hardware set,
-       tables, checker and its delay-span rule, swap, contexts, skipped
-       triggers
-     - a register model of the testbench and a C reference of the span rule
-       (``dv/unit/ctl/hbf_span_ref.c``)
+       tables, checker and its delay-span and engine-lag rules, swap,
+       contexts, skipped triggers, at full size and at two groups and
+       engines with rings of 1,008 rows
+     - a register model of the testbench, and the model's C prototype of the
+       span and lag rules with its exact figures on the tables the testbench
+       writes (``dv/unit/ctl/hbf_span_ref.c``)
+   * - ``ctl_cone``
+     - the directivity range of every line at every checkpoint of 3 events
+       of the design review (S7 on a linear and a convex probe, S10) and of
+       240 random events of every probe kind, transmit mode and cutoff (90,
+       60, 45 and 30 degrees) at 128 and 32 channels, with rising and
+       falling element tables, requests back to back and with random gaps,
+       and a reset in mid-traffic followed by a request in the first cycle
+     - the checker prototype of the C model (``hbf_check_station``)
+   * - ``ctl_span``, ``ctl_span_reduced``
+     - the checkpoints, stations, interval sets and sags, interval ends and
+       line setups of the span walk over 2,000 random events and the quoted
+       cases, each unit alone, and the bound of both rules fed from the
+       prototype's stations and ranges over the first 600 of them, with span,
+       lag and verdict compared
+     - the checker prototype of the C model and its exported checkpoints,
+       stations and intervals
+
+``unit-ctl`` writes each case of the delay-span and engine-lag rules to entry 0
+of the shadow copy, requests a swap and compares the result, the refused entry,
+the reason code and ``CHECK_SPAN`` with the model's prototype, which also gives
+the interval at which the walk stops. An accepted case is compared with the
+exact figures of the lanes as well. Both rules must be at or above them, a
+case whose exact windows would be overwritten must be refused, and over the 96
+events of the geometry sweep the span rule must stay within 128 rows of the
+exact span. The directed cases must also tell the rules from the former rule,
+which counted every channel inside the aperture at fewer checkpoints and had no
+lag rule (``hbf_span_rule`` of the model). The former rule must give another
+verdict, or accept with another ``CHECK_SPAN``, and the testbench fails a case
+that does not. The table gives what ``make unit-ctl`` saw on an RTL checker
+that still applies the former rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Case
+     - Event
+     - Former rule in the RTL
+   * - ``aperture_limit_2048``, ``aperture_limit_2049``
+     - two lines over elements 0 and 127 of a linear probe of 128 elements of
+       0.6 mm, steered -2,000, ``fnum`` 39, 39,651 kHz, 8,000 samples, under
+       a plane wave whose angle gives 2,048 and 2,049 rows at depth 4,819,
+       the last before the aperture stops growing. The accepted angle is the
+       first towards the axis at which the former rule gives 2,047 rows
+     - accepted with ``CHECK_SPAN`` 2,047, and accepted at 2,048 rows where
+       the rule refuses with code 10
+   * - ``entry_step``
+     - the convex line of the top-level test ``entry_step`` (128 elements of
+       0.3 mm on a 60 mm radius, plane wave at 0 degrees, 40 MS/s,
+       ``line_pos0`` 16,256, ``steer0`` 2,564, ``fnum`` 16, ``dir_cos`` 0),
+       one line per engine, 256 samples, accepted with 243 rows
+     - accepted with ``CHECK_SPAN`` 269
+   * - ``phased_30``, ``phased_42``, ``phased_45``
+     - two lines steered to minus and plus 30, 42 and 45 degrees from the
+       center of a phased probe of 128 elements of 0.5 mm, focused at
+       (8 mm, 40 mm), 1,300 m/s, ``fnum`` 16, a cutoff of 30 degrees, 40 MS/s
+       and 16,384 samples, accepted with 1,445, 1,835 and 1,926 rows (exact
+       1,432, 1,816 and 1,896)
+     - refused with code 10 (``CHECK_SPAN`` 2,121, 2,554 and 2,675)
+
+The quoted cases of the register manual and the cases of the design review
+run with the codes that the register manual gives for them. At the reduced
+size the aperture-limit cases, the sweep and the former-rule condition of
+the phased cases are left out, because they need the full array.
 
 Regression
 ----------
