@@ -53,19 +53,6 @@ grid unless the test sets its own scene. ``.ci/run`` ran every test of
        4,090 rows behind. The model has no timing, so it expects neither the
        flag nor the zeroed windows
 
-   * - ``unit-ctl``
-     - the testbench bounds the checker's time by the former walk-time
-       figure of ``600 + 300 * L + 26 * L * K`` cycles per entry, which the
-       first range of the directivity loop (850 cycles) does not fit for an
-       entry of one line and few checkpoints. The register manual now gives
-       ``1100 + 300 * L + 26 * L * K`` (Walk time). With that figure in a
-       scratch copy of the testbench the run passes at seed 1, and none of
-       the 218 named cases differs from the reference in verdict, entry,
-       code or ``CHECK_SPAN``
-   * - ``unit-ctl_reduced``
-     - the same testbench at the reduced size, for the same reason. With the
-       new figure in a scratch copy it passes at seed 1
-
 Surviving planted faults
 ------------------------
 

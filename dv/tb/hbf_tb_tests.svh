@@ -11,7 +11,7 @@
   localparam int unsigned SWAP_PENDING = 32'h2;
   localparam int unsigned HBF_ID_VALUE = 32'h4842_4600;
   localparam int STEER_PER_DEGREE = 286;
-  localparam int SPAN_WALK_CYCLES = 400 + 300 * 32 + 4 * 32 * (64 + 1 + 4 * 32);
+  localparam int SPAN_WALK_CYCLES = 1100 + 300 * 32 + 26 * 32 * (64 + 37 + 2 * 32);
 
   // rows of margin between an event's last row and the next trigger
   int gap_margin = 48;

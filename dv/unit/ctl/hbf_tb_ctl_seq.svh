@@ -447,7 +447,7 @@ task automatic expect_check(input int unsigned length, output bit accepted);
     int unsigned lines;
     r = span_ref(bank_words[tb_shadow][j]);
     lines = bank_cfg[tb_shadow][j].lines;
-    bound += 600 + 300 * lines + 26 * lines * r.checkpoints;
+    bound += 1100 + 300 * lines + 26 * lines * r.checkpoints;
     if (r.check_span > best) begin
       best = r.check_span;
       best_entry = j;
