@@ -333,6 +333,14 @@ must start at row ``W``, the banks are written, and ``W`` and ``V`` advance by
 ``count`` at the end of that cycle, so rows are readable by every request
 from the next cycle on.
 
+Every channel group keeps its own copy of ``W``, ``V``, the block counter and
+the write slot, and every lane its own copy of the write slot, which selects
+the write address and enables of its eight banks. The copies change in the
+same cycles and always agree, and those of group 0 drive ``row.take`` and
+``ring.committed_row``. They keep the load of each register within its
+group, because a single write slot register would drive every bank of the
+store.
+
 Word addresses are formed without a divide. The store keeps
 ``floor(W / 16) mod BANK_WORDS`` as a counter, and the word of a requested row
 is that counter less the block distance ``floor(W / 16) - floor(R / 16)``,

@@ -15,79 +15,89 @@ module hbf_store
   localparam int unsigned BANK_DATA_W = WORD_SAMPLES * SAMPLE_W;
   localparam logic [BANK_ADDR_W-1:0] LAST_WORD = BANK_ADDR_W'(BANK_WORDS - 1);
 
-  row_t committed;
-  logic [BANK_ADDR_W-1:0] block;
-  logic [BANK_ADDR_W-1:0] block_next;
-  logic [FILL_W-1:0] filled;
-  logic [FILL_W:0] filled_sum;
-  logic [BLOCK_ROW_W:0] batch_end;
-
-  logic write_wait;
-  logic take;
-  logic [BANKS-1:0] write_bank;
-  logic [BANKS-1:0] write_wrapped;
-  logic [BANKS-1:0][BANK_ADDR_W-1:0] write_addr;
-
-  logic [BANK_ADDR_W-1:0] read_block;
-
-  // write slot
-  // the ring write cycle sends no request, so the banks have no read two
-  // cycles later
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_wait <= 1'b0;
-      take <= 1'b0;
-    end else begin
-      write_wait <= sched.ring_write;
-      take <= write_wait;
-    end
-  end
-
-  assign row.take   = take;
-
-  // batch commit
-  assign block_next = (block == LAST_WORD) ? '0 : block + 1'b1;
-  assign batch_end  = {1'b0, committed[BLOCK_ROW_W-1:0]} + (BLOCK_ROW_W + 1)'(row.count);
-  assign filled_sum = {1'b0, filled} + (FILL_W + 1)'(row.count);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      committed <= '0;
-      block <= '0;
-      filled <= '0;
-    end else if (take) begin
-      committed <= committed + ROW_W'(row.count);
-      filled <= (filled_sum > (FILL_W + 1)'(RING_DEPTH)) ? FILL_W'(RING_DEPTH) : filled_sum[FILL_W-1:0];
-      if (batch_end[BLOCK_ROW_W]) begin
-        block <= block_next;
-      end
-    end
-  end
-
-  // bank b takes the batch row (b - W) mod 8 rows after W if the batch is that
-  // long. that row is in the next block when W is in a high half and b lies
-  // below W mod 8.
-  assign write_wrapped = ~({BANKS{1'b1}} << committed[BANK_W-1:0]);
-
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      write_bank[b] = ({1'b0, BANK_W'(b) - committed[BANK_W-1:0]} < row.count);
-      write_addr[b] = (committed[BANK_W] && write_wrapped[b]) ? block_next : block;
-    end
-  end
-
-  // block counter as seen by the requests of this cycle
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_block <= '0;
-    end else begin
-      read_block <= block;
-    end
-  end
-
-  assign ring.committed_row = committed;
+  logic [GROUPS-1:0][BANKS-1:0] write_bank;
+  logic [GROUPS-1:0][BANKS-1:0] write_upper;
+  logic [GROUPS-1:0][BANK_ADDR_W-1:0] write_word;
+  logic [GROUPS-1:0][BANK_ADDR_W-1:0] write_word_next;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    row_t committed;
+    logic [BANK_ADDR_W-1:0] block;
+    logic [BANK_ADDR_W-1:0] block_next;
+    logic [FILL_W-1:0] filled;
+    logic [FILL_W:0] filled_sum;
+    logic [BLOCK_ROW_W:0] batch_end;
+    logic write_wait;
+    logic take;
+    logic [BANKS-1:0] write_wrapped;
+    logic [BANK_ADDR_W-1:0] read_block;
+
+    // write slot
+    // The ring write cycle sends no request, so the banks have no read two
+    // cycles later. Every group keeps its own copy of the write slot and of
+    // the ring state, so that no register drives the banks of more than one
+    // group at 3.0 ns. The keep attribute stops synthesis from merging the
+    // copies.
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        write_wait <= 1'b0;
+        take <= 1'b0;
+      end else begin
+        write_wait <= sched.ring_write;
+        take <= write_wait;
+      end
+    end
+
+    // batch commit
+    assign block_next = (block == LAST_WORD) ? '0 : block + 1'b1;
+    assign batch_end  = {1'b0, committed[BLOCK_ROW_W-1:0]} + (BLOCK_ROW_W + 1)'(row.count);
+    assign filled_sum = {1'b0, filled} + (FILL_W + 1)'(row.count);
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        committed <= '0;
+        block <= '0;
+        filled <= '0;
+      end else if (take) begin
+        committed <= committed + ROW_W'(row.count);
+        filled <= (filled_sum > (FILL_W + 1)'(RING_DEPTH)) ? FILL_W'(RING_DEPTH) : filled_sum[FILL_W-1:0];
+        if (batch_end[BLOCK_ROW_W]) begin
+          block <= block_next;
+        end
+      end
+    end
+
+    // block counter as seen by the requests of this cycle
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_block <= '0;
+      end else begin
+        read_block <= block;
+      end
+    end
+
+    if (g == 0) begin : g_ports
+      assign row.take = take;
+      assign ring.committed_row = committed;
+    end
+
+    // bank b takes the batch row (b - W) mod 8 rows after W if the batch is
+    // that long. that row is in the next block when W is in a high half and b
+    // lies below W mod 8.
+    assign write_wrapped = ~({BANKS{1'b1}} << committed[BANK_W-1:0]);
+    assign write_word[g] = block;
+    assign write_word_next[g] = block_next;
+
+    always_comb begin
+      for (int b = 0; b < BANKS; b++) begin
+        write_bank[g][b]  = ({1'b0, BANK_W'(b) - committed[BANK_W-1:0]} < row.count);
+        write_upper[g][b] = committed[BANK_W] && write_wrapped[b];
+      end
+    end
+
     for (genvar l = 0; l < LANES; l++) begin : g_lane
       localparam int unsigned CH = g * LANES + l;
 
@@ -112,6 +122,10 @@ module hbf_store
       logic [BANK_ADDR_W-1:0] addr_low;
       logic [BANK_ADDR_W-1:0] addr_high;
       logic [BANKS-1:0] wrapped_banks;
+
+      logic lane_take;
+      logic [BANK_ADDR_W-1:0] low_word;
+      logic [BANK_ADDR_W-1:0] high_word;
 
       logic second_read;
       logic second_valid;
@@ -192,10 +206,28 @@ module hbf_store
       // high half
       assign wrapped_banks = ~({BANKS{1'b1}} << first_bank);
 
+      // write slot of the lane
+      // Each lane registers its own copy of the write slot, because one
+      // register of the group cannot drive the write controls of 128 banks
+      // at 3.0 ns. The keep attribute stops synthesis from merging the
+      // copies.
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          lane_take <= 1'b0;
+        end else begin
+          lane_take <= write_wait;
+        end
+      end
+
+      assign low_word  = lane_take ? write_word[g] : addr_low;
+      assign high_word = lane_take ? write_word_next[g] : addr_high;
+
       for (genvar b = 0; b < BANKS; b++) begin : g_bank
         logic [BANK_W-1:0] bank_tap;
         logic below_first;
         logic bank_read;
+        logic upper;
         logic enable;
         logic [BANK_ADDR_W-1:0] addr;
         sample_t [WORD_SAMPLES-1:0] word_write;
@@ -205,8 +237,9 @@ module hbf_store
         assign bank_tap = BANK_W'(b) - first_bank;
         assign below_first = wrapped_banks[b];
         assign bank_read = first_read && ({1'b0, bank_tap} >= first_blank);
-        assign enable = take ? write_bank[b] : bank_read;
-        assign addr = take ? write_addr[b] : ((below_first && first_half) ? addr_high : addr_low);
+        assign upper = lane_take ? write_upper[g][b] : (below_first && first_half);
+        assign enable = lane_take ? write_bank[g][b] : bank_read;
+        assign addr = upper ? high_word : low_word;
 
         for (genvar h = 0; h < WORD_SAMPLES; h++) begin : g_half
           assign word_write[h] = row.data[h*BANKS+b][CH];
@@ -218,7 +251,7 @@ module hbf_store
         ) u_bank (
             .clk  (clk),
             .en   (enable),
-            .we   (take),
+            .we   (lane_take),
             .addr (addr),
             .wdata(word_write),
             .rdata(word_read)

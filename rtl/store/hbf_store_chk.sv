@@ -6,12 +6,14 @@ module hbf_store_chk
 
     input logic ring_write,
 
-    input logic                              take,
-    input logic [ BANK_W:0]                  count,
-    input row_t                              first_row,
-    input row_t                              committed_row,
-    input logic [BANKS-1:0]                  write_bank,
-    input logic [BANKS-1:0][BANK_ADDR_W-1:0] write_addr,
+    input logic take,
+    input logic [BANK_W:0] count,
+    input row_t first_row,
+    input row_t committed_row,
+    input logic [GROUPS-1:0][BANKS-1:0] write_bank,
+    input logic [GROUPS-1:0][BANKS-1:0] write_upper,
+    input logic [GROUPS-1:0][BANK_ADDR_W-1:0] write_word,
+    input logic [GROUPS-1:0][BANK_ADDR_W-1:0] write_word_next,
 
     input logic         [GROUPS-1:0]                      req_valid,
     input logic         [GROUPS-1:0][LANES-1:0]           req_enable,
@@ -27,8 +29,8 @@ module hbf_store_chk
   int signed rows_since_reset;
   int unsigned rows_held;
 
-  // row numbers held in every half-word, as the writes left them
-  int signed held_row[BANKS][BANK_WORDS][WORD_SAMPLES];
+  // row numbers held in every half-word of each group, as the writes left them
+  int signed held_row[GROUPS][BANKS][BANK_WORDS][WORD_SAMPLES];
 
   // own view of the ring contents
   always_ff @(posedge clk) begin
@@ -53,18 +55,26 @@ module hbf_store_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int b = 0; b < BANKS; b++) begin
-        for (int w = 0; w < BANK_WORDS; w++) begin
-          for (int h = 0; h < WORD_SAMPLES; h++) begin
-            held_row[b][w][h] <= -1;
+      for (int g = 0; g < GROUPS; g++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          for (int w = 0; w < BANK_WORDS; w++) begin
+            for (int h = 0; h < WORD_SAMPLES; h++) begin
+              held_row[g][b][w][h] <= -1;
+            end
           end
         end
       end
     end else if (take) begin
-      for (int b = 0; b < BANKS; b++) begin
-        if (write_bank[b]) begin
-          for (int h = 0; h < WORD_SAMPLES; h++) begin
-            held_row[b][write_addr[b]][h] <= slot_row(h * BANKS + b);
+      for (int g = 0; g < GROUPS; g++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          if (write_bank[g][b]) begin
+            for (int h = 0; h < WORD_SAMPLES; h++) begin
+              if (write_upper[g][b]) begin
+                held_row[g][b][write_word_next[g]][h] <= slot_row(h * BANKS + b);
+              end else begin
+                held_row[g][b][write_word[g]][h] <= slot_row(h * BANKS + b);
+              end
+            end
           end
         end
       end
@@ -91,10 +101,12 @@ module hbf_store_chk
   a_committed :
   assert property (@(posedge clk) disable iff (!rst_n) committed_row == rows_taken);
 
-  a_batch_written :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> $countones(
-      write_bank
-  ) == int'(count));
+  for (genvar g = 0; g < GROUPS; g++) begin : g_batch
+    a_batch_written :
+    assert property (@(posedge clk) disable iff (!rst_n) take |-> $countones(
+        write_bank[g]
+    ) == int'(count));
+  end
 
   // Every window answered ok lies inside the ring, every tap written since
   // reset is read from the half-word that holds its row after any write of
@@ -141,7 +153,7 @@ module hbf_store_chk
           int signed tap_row;
           tap_row = asked_row + i;
           if (held_later[0] && !unwritten_later[0][i] && (tap_row >= 0)) begin
-            if (held_row[tap_row%BANKS][(tap_row/BLOCK_ROWS)%BANK_WORDS][(tap_row/BANKS)%WORD_SAMPLES] != tap_row) begin
+            if (held_row[g][tap_row%BANKS][(tap_row/BLOCK_ROWS)%BANK_WORDS][(tap_row/BANKS)%WORD_SAMPLES] != tap_row) begin
               misplaced = 1'b1;
             end
           end
