@@ -52,6 +52,16 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 
+# The store's banks are placed in arrays, and at a halo of 2 um the row cuts
+# of neighbouring macros meet, so no row is left between them and detailed
+# placement finds no site for the leaf clock buffers among the macros. A halo
+# of 4 um leaves 4 um of rows in every channel, and the lower utilization
+# makes room for the wider spacing.
+ifeq ($(HBF_UNIT),hbf_store)
+export MACRO_PLACE_HALO = 4 4
+export CORE_UTILIZATION = 25
+endif
+
 # hold is repaired 20 ps past zero, because detailed routing takes back a few
 # ps of the margin that clock tree synthesis and global routing leave on short
 # paths at the fast corner
