@@ -55,11 +55,12 @@ export PLACE_DENSITY = 0.55
 # The store's banks are placed in arrays, and at a halo of 2 um the row cuts
 # of neighbouring macros meet, so no row is left between them and detailed
 # placement finds no site for the leaf clock buffers among the macros. A halo
-# of 4 um leaves 4 um of rows in every channel, and the lower utilization
-# makes room for the wider spacing.
+# of 4 um leaves 4 um of rows in every channel. The macros and their halos
+# then need 56% of the core at a utilization of 20%, and at 25% the macro
+# placer could not fit its clusters.
 ifeq ($(HBF_UNIT),hbf_store)
 export MACRO_PLACE_HALO = 4 4
-export CORE_UTILIZATION = 25
+export CORE_UTILIZATION = 20
 endif
 
 # hold is repaired 20 ps past zero, because detailed routing takes back a few
