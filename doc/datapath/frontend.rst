@@ -341,6 +341,12 @@ same cycles and always agree, and those of group 0 drive ``row.take`` and
 group, because a single write slot register would drive every bank of the
 store.
 
+The read side needs no further copies. Every lane registers its own block
+distance, first bank, half and blank count in the request cycle, so the word
+addresses and enables of a lane load only its own eight banks. The block
+counter of the requests is a registered copy per group, which loads the
+address adders of the 16 lanes of its group.
+
 Word addresses are formed without a divide. The store keeps
 ``floor(W / 16) mod BANK_WORDS`` as a counter, and the word of a requested row
 is that counter less the block distance ``floor(W / 16) - floor(R / 16)``,
