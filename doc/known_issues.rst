@@ -286,12 +286,6 @@ synthesis page, "Results"). What is still open:
 
    * - Part
      - Reason
-   * - ``hbf_store``
-     - misses 3,000 ps by 8,323.5 ps before placement. The ``row.take``
-       register drives the write address of all 1,024 bank macros and
-       ``ring.committed_row`` through one unbuffered net and 8 to 15 cells.
-       A registered copy of the address per group or lane is needed in the
-       RTL. First attempt
    * - ``hbf_geom``
      - no figures on this RTL. Its run did not start before the session's
        runs ended
@@ -390,14 +384,14 @@ Not built
    * - ``make synth``
      - bottom-up, every unit alone at full size, two at a time, then the top
        with the units as black boxes. It has not been run as a whole from a
-       clean clone on this RTL. ``hbf_store`` misses 3,000 ps and ``hbf_geom``
-       has no figures on it (see "Synthesis timing")
+       clean clone on this RTL. ``hbf_geom`` has no figures on it (see
+       "Synthesis timing")
    * - ``make pnr``
      - lays out every unit, those past about 40,000 cells at a reduced size
        of their own parameters (see the synthesis page, "Layout"). Only
        ``hbf_timebase`` and ``hbf_engine_seq`` have clean layouts, and
-       ``hbf_store`` at its reduced size failed once in clock tree
-       synthesis. ``hbf_ctl``
+       ``hbf_store`` at its reduced size has placement figures only, because
+       its run had not left clock tree synthesis. ``hbf_ctl``
        and ``hbf_geom`` have no size parameter that brings them near 40,000
        cells, so their layouts would run far longer than two hours, and
        ``hbf_interp`` has no size parameter. ``hbf_out`` is laid out at

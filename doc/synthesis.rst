@@ -300,13 +300,15 @@ against its 600 ps (``make synth-unit-hbf_xbar``).
 and +2,844.0 ps on the frame clocks. In each the worst path is a register
 driving its port (``make synth-unit-NAME``).
 
-``hbf_store`` misses 3,000 ps by 8,323.5 ps (265,679 cells, 378,668.7 um2,
-1,024 ``fakeram7_256x32``). The worst paths start at the ``row.take``
-register and reach the address pins of every bank macro of every group and
-``ring.committed_row`` through 8 to 15 cells, one unbuffered net that fans
-out to all 1,024 macros. The fix is a registered copy of the write address
-per group or per lane, as the engine's tracker address got, and it has not
-been made. This is the first attempt at the unit.
+``hbf_store`` gives 271,868 cells and 379,123.7 um2 with 1,024
+``fakeram7_256x32`` and meets 3,000 ps by +472.1 ps, on the
+``ring.committed_row`` register of group 0 driving its port (2 cells). The
+worst path into the banks is +1,797.9 ps, 10 cells from ``row.count`` to the
+enable of a bank macro of group 1 (``make synth-unit-hbf_store``, 60 minutes
+of synthesis and about 90 of timing at 2.5 GB beside other runs). The first
+run missed by 8,323.5 ps, because one write slot register drove the address
+of all 1,024 macros. Every group now keeps its own copy of the ring state
+and every lane its own write slot (Front end, Ring store).
 
 ``hbf_ctl`` kept the special checkpoint depths of ``hbf_ctl_span_limits`` in
 one table of 4,800 bits (32 lines of 150 bits), which the flow infers as a
@@ -440,7 +442,7 @@ full size.
    * - ``hbf_store``
      - reduced
      - ``HBF_GROUPS=1``, ``HBF_ENGINES=1``, ``HBF_BANK_WORDS=64``
-     - 33,450
+     - 33,518
      - 128 macros. With two groups it has 65,350 cells and 256 macros
    * - ``hbf_ingress``
      - reduced
@@ -571,13 +573,18 @@ other layout runs, in this tree or in copies of it and of its earlier state:
        in clock tree synthesis when these figures were taken. Global
        placement alone took 19 minutes
    * - ``make pnr-unit-hbf_store SIZE=reduced``
-     - stopped in clock tree synthesis. Detailed placement could not place
-       three leaf clock buffers (``DPL-0036``) among the 128 macros of the
-       one-group store. First attempt
+     - 33,518 cells and 128 macros, with a macro halo of 4 um at a core
+       utilization of 20%. Detailed placement placed every cell, and the
+       worst setup slack after the resizer's repair at placement was
+       +318.1 ps at WC, on ``ring.committed_row`` to its port. The run was
+       in clock tree synthesis when these figures were taken, so it has no
+       routed figures. An earlier run with a halo of 2 um stopped in clock
+       tree synthesis, because detailed placement could not place three
+       leaf clock buffers (``DPL-0036``) among the macros
 
 ``hbf_apod`` has not been laid out with the insertion budget.
-``hbf_store``, ``hbf_ingress``, ``hbf_out``, ``hbf_interp``, ``hbf_iq``,
-``hbf_dly``, ``hbf_ctl`` and ``hbf_geom`` have not been laid out at all.
+``hbf_ingress``, ``hbf_out``, ``hbf_interp``, ``hbf_iq``, ``hbf_dly``,
+``hbf_ctl`` and ``hbf_geom`` have not been laid out at all.
 
 Gate-level check
 ----------------

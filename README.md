@@ -142,7 +142,7 @@ register-boundary table). The whole block has not been synthesized as one.
 | `hbf_dly` alone | 264,084 cells, 53,222 um2, 112 macros, +478.0 ps | no negative slack | `make synth-unit-hbf_dly` |
 | `hbf_iq` alone | 344,692 cells, 48,991 um2, 64 macros, +500.7 ps | no negative slack | `make synth-unit-hbf_iq` |
 | `hbf_ingress` alone | 295,796 cells, 44,876 um2, +493.1 ps (core clock), +2,844.0 ps (frame clocks) | no negative slack | `make synth-unit-hbf_ingress` |
-| `hbf_store` alone | 265,679 cells, 378,669 um2, 1,024 macros, -8,323.5 ps (missed: one unbuffered address net to every bank macro) | no negative slack | `make synth-unit-hbf_store` |
+| `hbf_store` alone | 271,868 cells, 379,124 um2, 1,024 macros, +472.1 ps (`ring.committed_row` register to its port, and +1,797.9 ps from `row.count` into the banks) | no negative slack | `make synth-unit-hbf_store` |
 | the top at the reduced size with its 17 units as black boxes | 85,275 cells; worst path +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; worst path into logic +1,034.2 ps in the engine's weight product | no negative slack | `make synth-top SIZE=reduced` |
 | layout of `hbf_timebase` at full size | 164 cells, 17.4 of 26.6 um2; setup +1,803.9 ps (slow) and +2,126.5 ps (fast), hold +106.8 and +9.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_timebase`, `make gate-timebase` |
 | layout of `hbf_engine_seq` at full size | 5,359 cells, 641 of 1,417 um2; setup +216.8 ps (slow) and +410.5 ps (fast), hold +65.1 and +6.1 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_engine_seq`, `make gate-engine_seq` |
@@ -161,10 +161,8 @@ This is not release 1.0. What stands between it and 1.0:
   on them are open (zero window entries inside the aperture, the place of an
   empty directivity range on a small convex probe) and their RTL is not
   written.
-- `make synth` has not completed. `hbf_store` misses 3.0 ns by 8.3 ns
-  through one unbuffered write-address net to its 1,024 macros, `hbf_geom`
-  has no figures on this RTL, and the full-size top with its units as black
-  boxes did not finish.
+- `make synth` has not completed. `hbf_geom` has no figures on this RTL,
+  and the full-size top with its units as black boxes did not finish.
 - `make pnr` has clean layouts of `hbf_timebase` and `hbf_engine_seq` only.
   `hbf_ctl`, `hbf_geom` and `hbf_interp` have no size parameter that brings
   them near 40,000 cells, and the reduced top has not run a test as a
