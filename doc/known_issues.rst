@@ -390,8 +390,10 @@ Not built
      - lays out every unit, those past about 40,000 cells at a reduced size
        of their own parameters (see the synthesis page, "Layout"). Only
        ``hbf_timebase`` and ``hbf_engine_seq`` have clean layouts, and
-       ``hbf_store`` at its reduced size has placement figures only, because
-       its run had not left clock tree synthesis. ``hbf_ctl``
+       ``hbf_store`` at its reduced size stopped in clock tree synthesis at
+       the resizer's buffer limit, with setup failing at WC by 203.5 ps at
+       the ``ring.rsp_valid`` port and 4,213 hold endpoints at the bank
+       macros' write data pins (see the synthesis page, "Layout"). ``hbf_ctl``
        and ``hbf_geom`` have no size parameter that brings them near 40,000
        cells, so their layouts would run far longer than two hours, and
        ``hbf_interp`` has no size parameter. ``hbf_out`` is laid out at

@@ -573,14 +573,16 @@ other layout runs, in this tree or in copies of it and of its earlier state:
        in clock tree synthesis when these figures were taken. Global
        placement alone took 19 minutes
    * - ``make pnr-unit-hbf_store SIZE=reduced``
-     - 33,518 cells and 128 macros, with a macro halo of 4 um at a core
-       utilization of 20%. Detailed placement placed every cell, and the
-       worst setup slack after the resizer's repair at placement was
-       +318.1 ps at WC, on ``ring.committed_row`` to its port. The run was
-       in clock tree synthesis when these figures were taken, so it has no
-       routed figures. An earlier run with a halo of 2 um stopped in clock
-       tree synthesis, because detailed placement could not place three
-       leaf clock buffers (``DPL-0036``) among the macros
+     - stopped in clock tree synthesis (``RSZ-0060``, the resizer's buffer
+       limit). With a macro halo of 4 um at a core utilization of 20%,
+       detailed placement placed all 33,518 cells and the clock buffers
+       among the 128 macros. After the tree was built, the setup repair
+       left 297 endpoints failing at WC, worst -203.5 ps at the
+       ``ring.rsp_valid`` port. The hold repair found 4,213 endpoints, worst
+       -403.9 ps at the write data pins of the bank macros, and stopped
+       after 10,479 buffers. An earlier run with a halo of 2 um stopped
+       earlier, because detailed placement could not place three leaf clock
+       buffers (``DPL-0036``) among the macros
 
 ``hbf_apod`` has not been laid out with the insertion budget.
 ``hbf_ingress``, ``hbf_out``, ``hbf_interp``, ``hbf_iq``, ``hbf_dly``,
