@@ -287,14 +287,8 @@ did not complete (see the synthesis page, "Results"). What is open:
        there are no figures of this run. ``hbf_dly`` has figures of unchanged RTL, ``hbf_interp``
        only of earlier RTL
    * - ``hbf_iq``, ``hbf_ingress``, ``hbf_ctl``, ``hbf_store``
-     - not started in this run. Their figures are of earlier runs, on
-       unchanged RTL except ``hbf_ctl``
-   * - ``hbf_store``
-     - missed 3,000 ps by 8,323.5 ps on the same RTL in an earlier run. The
-       ``row.take`` register drives the write address of all 1,024 bank
-       macros and ``ring.committed_row`` through one unbuffered net and 8 to
-       15 cells. A registered copy of the address per group or lane is
-       needed in the RTL. First attempt
+     - not started in this run. Their figures are of separate runs of
+       ``make synth-unit-NAME``, on unchanged RTL except ``hbf_ctl``
    * - per-block list of ``make synth-top``
      - the timing step lists the worst 20,000 endpoints, which at full size
        are all direct wires between units at 0.0 ps, so the list names only
@@ -434,14 +428,15 @@ Not built
    * - ``make synth``
      - bottom-up, every unit alone at full size, two at a time, then the top
        with the units as black boxes. It did not complete from an empty
-       build folder on this RTL, and ``hbf_store`` missed 3,000 ps in an
-       earlier run on the same RTL (see "Synthesis timing")
+       build folder on this RTL (see "Synthesis timing")
    * - ``make pnr``
      - lays out every unit, those past about 40,000 cells at a reduced size
        of their own parameters (see the synthesis page, "Layout"). Only
        ``hbf_timebase`` and ``hbf_engine_seq`` have clean layouts, and
-       ``hbf_store`` at its reduced size failed once in clock tree
-       synthesis. ``hbf_ctl``
+       ``hbf_store`` at its reduced size stopped in clock tree synthesis at
+       the resizer's buffer limit, with setup failing at WC by 203.5 ps at
+       the ``ring.rsp_valid`` port and 4,213 hold endpoints at the bank
+       macros' write data pins (see the synthesis page, "Layout"). ``hbf_ctl``
        and ``hbf_geom`` have no size parameter that brings them near 40,000
        cells, so their layouts would run far longer than two hours, and
        ``hbf_interp`` has no size parameter. ``hbf_out`` is laid out at

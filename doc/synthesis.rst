@@ -384,8 +384,7 @@ dividers. No module is flattened into its parent, and the time is that of
 the load on the machine, not of one step that stalls.
 
 Figures of earlier single-unit runs, for the units whose run had not
-finished. The RTL of ``hbf_dly``, ``hbf_iq``, ``hbf_ingress`` and
-``hbf_store``, and the shared packages, interfaces and
+finished. The RTL of ``hbf_dly``, ``hbf_iq`` and ``hbf_ingress``, and the shared packages, interfaces and
 libraries, are unchanged from the commit named to this tree, and so are
 ``syn/unit.sdc`` and ``syn/boundary.tcl``. The RTL of ``hbf_ctl`` and
 ``hbf_interp`` has changed since.
@@ -419,13 +418,6 @@ libraries, are unchanged from the commit named to this tree, and so are
      - +493.1 ps on the core clock, +2,844.0 ps on the frame clocks, a
        register driving its port
      - 9013a8f, unchanged
-   * - ``hbf_store``
-     - 265,679
-     - 378,668.7
-     - 1,024 ``fakeram7_256x32``
-     - -8,323.5 ps, the ``row.take`` register to the address pins of every
-       bank macro and ``ring.committed_row`` (8 to 15 cells)
-     - 9013a8f, unchanged
    * - ``hbf_ctl``
      - 299,133
      - 45,377.4
@@ -440,9 +432,16 @@ libraries, are unchanged from the commit named to this tree, and so are
        the set select ``in_set`` to the difference register (32 cells)
      - 6762b89, changed since
 
-``hbf_store`` misses because the ``row.take`` register drives the write
-address of all 1,024 bank macros through one unbuffered net. A registered
-copy of the address per group or per lane is needed in the RTL.
+``hbf_store`` gives 271,868 cells and 379,123.7 um2 with 1,024
+``fakeram7_256x32`` and meets 3,000 ps by +472.1 ps, on the
+``ring.committed_row`` register of group 0 driving its port (2 cells). The
+worst path into the banks is +1,797.9 ps, 10 cells from ``row.count`` to the
+enable of a bank macro of group 1 (``make synth-unit-hbf_store``, 60 minutes
+of synthesis and about 90 of timing at 2.5 GB beside other runs). The first
+run missed by 8,323.5 ps, because one write slot register drove the address
+of all 1,024 macros. Every group now keeps its own copy of the ring state
+and every lane its own write slot (Front end, Ring store). These figures are of the RTL of 5372f14.
+
 
 ``hbf_out`` has 43,895 cells at full size and 42,972 cells (9,797.7 um2,
 28 macros, +494.7 ps) at the reduced size (``make synth-unit-hbf_out
@@ -581,7 +580,7 @@ full size.
    * - ``hbf_store``
      - reduced
      - ``HBF_GROUPS=1``, ``HBF_ENGINES=1``, ``HBF_BANK_WORDS=64``
-     - 33,450
+     - 33,518
      - 128 macros. With two groups it has 65,350 cells and 256 macros
    * - ``hbf_ingress``
      - reduced
@@ -711,13 +710,20 @@ other layout runs, in this tree or in copies of it and of its earlier state:
        in clock tree synthesis when these figures were taken. Global
        placement alone took 19 minutes
    * - ``make pnr-unit-hbf_store SIZE=reduced``
-     - stopped in clock tree synthesis. Detailed placement could not place
-       three leaf clock buffers (``DPL-0036``) among the 128 macros of the
-       one-group store. First attempt
+     - stopped in clock tree synthesis (``RSZ-0060``, the resizer's buffer
+       limit). With a macro halo of 4 um at a core utilization of 20%,
+       detailed placement placed all 33,518 cells and the clock buffers
+       among the 128 macros. After the tree was built, the setup repair
+       left 297 endpoints failing at WC, worst -203.5 ps at the
+       ``ring.rsp_valid`` port. The hold repair found 4,213 endpoints, worst
+       -403.9 ps at the write data pins of the bank macros, and stopped
+       after 10,479 buffers. An earlier run with a halo of 2 um stopped
+       earlier, because detailed placement could not place three leaf clock
+       buffers (``DPL-0036``) among the macros
 
 ``hbf_apod`` has not been laid out with the insertion budget.
-``hbf_store``, ``hbf_ingress``, ``hbf_out``, ``hbf_interp``, ``hbf_iq``,
-``hbf_dly``, ``hbf_ctl`` and ``hbf_geom`` have not been laid out at all.
+``hbf_ingress``, ``hbf_out``, ``hbf_interp``, ``hbf_iq``, ``hbf_dly``,
+``hbf_ctl`` and ``hbf_geom`` have not been laid out at all.
 
 Gate-level check
 ----------------

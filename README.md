@@ -134,7 +134,7 @@ RTL of the commit named.
 | `hbf_dly` alone, RTL of 9013a8f (unchanged) | 264,084 cells, 53,222 um2, 112 macros, +478.0 ps | no negative slack | `make synth-unit-hbf_dly` |
 | `hbf_iq` alone, RTL of 9013a8f (unchanged) | 344,692 cells, 48,991 um2, 64 macros, +500.7 ps | no negative slack | `make synth-unit-hbf_iq` |
 | `hbf_ingress` alone, RTL of 9013a8f (unchanged) | 295,796 cells, 44,876 um2, +493.1 ps (core clock), +2,844.0 ps (frame clocks) | no negative slack | `make synth-unit-hbf_ingress` |
-| `hbf_store` alone, RTL of 9013a8f (unchanged) | 265,679 cells, 378,669 um2, 1,024 macros, -8,323.5 ps (missed: one unbuffered address net to every bank macro) | no negative slack | `make synth-unit-hbf_store` |
+| `hbf_store` alone, RTL of 5372f14 | 271,868 cells, 379,124 um2, 1,024 macros, +472.1 ps (`ring.committed_row` register to its port, and +1,797.9 ps from `row.count` into the banks) | no negative slack | `make synth-unit-hbf_store` |
 | `hbf_ctl` alone, RTL of d50b2f2 (changed since) | 299,133 cells, 45,377 um2, 29 macros, +425.3 ps | no negative slack | `make synth-unit-hbf_ctl` |
 | `hbf_interp` alone, RTL of 6762b89 (changed since) | 492,079 cells, 57,017 um2, +502.0 ps | no negative slack | `make synth-unit-hbf_interp` |
 | the top at the reduced size with its units as 17 black boxes, RTL of 360a5af (changed since) | 85,275 cells; worst path +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; worst path into logic +1,034.2 ps in the engine's weight product | no negative slack | `make synth-top SIZE=reduced` |
@@ -170,9 +170,7 @@ This is not release 1.0. What stands between it and 1.0:
   so its timing at 3.0 ns is not measured.
 - `make synth` has not completed from an empty build folder. The full-size
   top with its units as black boxes and `hbf_geom` meet 3.0 ns, but the run
-  had not reached most units when its figures were taken, and `hbf_store`
-  missed 3.0 ns by 8.3 ns on the same RTL through one unbuffered
-  write-address net to its 1,024 macros.
+  had not reached most units when its figures were taken.
 - `make pnr` has clean layouts of `hbf_timebase` and `hbf_engine_seq` only.
   `hbf_ctl` and `hbf_geom` have no size parameter that brings them near
   40,000 cells, and the reduced top has not run a test as a netlist.
