@@ -12,9 +12,9 @@ Failing tests
 -------------
 
 Every top-level test runs on echo data of the model with noise, on the point
-grid unless the test sets its own scene. ``.ci/run`` ran every test of
-``dv/tests/top_tests.txt`` at its size and seed 1 on echo data, and only
-``top-accuracy`` and ``top-span_moving`` failed.
+grid unless the test sets its own scene. ``.ci/run`` runs every test of
+``dv/tests/top_tests.txt`` at its size and seed 1 on echo data, and the tests
+below fail.
 
 .. list-table::
    :header-rows: 1
@@ -28,30 +28,6 @@ grid unless the test sets its own scene. ``.ci/run`` ran every test of
        focused speckle case at fs/4 and 10 MS/s reach 39.2 dB against 40 dB
        (see "Missed targets"). ``make -C dv/model accuracy`` gives the same
        figures from the model alone.
-   * - ``top-span_moving``
-     - The checker accepts the event at 39,727 kHz (span 2,048 rows) and
-       refuses it at 39,728 kHz, as it should, and all 6,291,456 lane delays
-       match the model. The engine of line 0 then falls behind the ring
-       until its oldest windows are overwritten (see "engine rate within an
-       event"). Line 0 reads about 0.71 rows per depth sample (its largest
-       window end is row 6,236 at depth 8,192 and 10,585 at depth 14,336),
-       while the engine runs at its full rate of 41.0 M frames/s, about 0.97
-       rows per frame, so the oldest window of a frame lies 469 rows behind
-       the committed row at depth 256, 4,028 at depth 14,336 and 4,476 at
-       depth 16,128. From depth 14,541 on the store blocks the windows more
-       than 4,080 rows behind with ``RING_OVERWRITTEN``, and the engine flags
-       those 1,833 frames overrun.
-       The image has 1,829 wrong words (the testbench prints the first ten):
-       1,826 sample words of line 0 from 0x100000e374 (sample 14,541) to the
-       line end, word 3 of the line 0 header (0x4, overrun) and words 2 and
-       3 of the frame descriptor (``invalid_lines`` and an
-       ``invalid_count`` of 1). Probes of the ring requests and responses in
-       a scratch copy showed that over depths 14,548 to 14,580 every
-       weighted lane of line 0 asks for the model's window row with the
-       model's fraction and weight, the 1,596 windows that are not blocked
-       return the model's eight samples, and the other 285 lie 4,081 to
-       4,090 rows behind. The model has no timing, so it expects neither the
-       flag nor the zeroed windows
 
 Surviving planted faults
 ------------------------
@@ -249,9 +225,8 @@ Known defects
        spread (43 rows in the convex pass of ``unit-engine``, more where a
        wide aperture of a steered line is mostly cut). The reduced-size ring
        budget of the store page allows the bound a lead of 5 rows, so there
-       an event whose weighted windows fit the ring can be flagged overrun. The present delay-span rule of the
-       RTL counts every channel inside the aperture and so covers the
-       spread. The engine-lag rule of the register manual counts both the
+       an event whose weighted windows fit the ring can be flagged overrun. The engine-lag rule, which
+       the RTL applies, counts both the
        spread and the bound of a line without counted lanes, but still
        allows a lead of 5 rows where the ``n - A_n`` term adds up to 4 more
        at 40 MS/s with one slot. At full size the
@@ -391,9 +366,10 @@ bit-exact.
        prototype (``hbf_check_event`` and ``hbf_check_exact`` of the model),
        called on this event at the reduced size, gives a lag of 1,473 rows
        (exact 1,467) against the ring of 1,008, and the exact schedule
-       overwrites a window first at depth 1,417. The failure therefore
-       follows only from the checker of the RTL, which applies no engine-lag
-       rule yet (see "engine rate within an event")
+       overwrites a window first at depth 1,417. The failure was seen on
+       the RTL checker before it applied the engine-lag rule, which now
+       refuses the event. The test has not been run at the reduced size
+       since
 
 The delay-span rule of the checker is the full-size limit of 2,048 samples
 at both sizes. At the reduced size the engine-lag rule refuses the events

@@ -82,7 +82,7 @@ and the bounds of single intervals (``hbf_check_interval``) must give the
 span of the whole rule in the sweep, the quoted and review cases and one
 random event in eight. It runs outside CI. The register-level checker of
 the model applies both rules by calling the same prototype, so the top-level
-tests expect their verdicts. The RTL still applies the former rule.
+tests expect their verdicts. The RTL applies both rules.
 
 Unless a test sets its own scene, every top-level test runs on the point grid
 of the model (points every 5 mm from 5 to 150 mm deep, 2,000 codes peak) with
@@ -542,8 +542,8 @@ exact span. The directed cases must also tell the rules from the former rule,
 which counted every channel inside the aperture at fewer checkpoints and had no
 lag rule (``hbf_span_rule`` of the model). The former rule must give another
 verdict, or accept with another ``CHECK_SPAN``, and the testbench fails a case
-that does not. The table gives what ``make unit-ctl`` saw on an RTL checker
-that still applies the former rule.
+that does not. The table gives what ``make unit-ctl`` saw on the RTL checker
+before it applied the new rules.
 
 .. list-table::
    :header-rows: 1
