@@ -183,6 +183,18 @@ Known defects
        at depth 1,579) is refused, and so is ``span_falling_table`` (2,100
        rows, exact 2,087). The RTL applies the new rule (``make
        unit-ctl``, ``make unit-ctl_reduced``)
+   * - triggers faster than the engines
+     - a trigger is skipped only while the newest event has not been started
+       by every engine, so triggers spaced by the rows of each event but
+       shorter than its engine time are all bound, and every event starts
+       later than the one before it. In a run of the reduced-size event of
+       ``fast_trigger`` (two lines of 591 rows whose engine time is about
+       410 sample periods longer) on this rule, triggers 1 and 2 were bound,
+       the event of trigger 2 started behind two others, 1,015 image words
+       differed from the model in the sample words of its line, and
+       triggers 3 to 5 were then skipped. The register manual does not state
+       what software sees then, and no test of ``dv/tests/top_tests.txt``
+       triggers faster than the engines for several events
    * - reset handshake of an AFE FIFO
      - an AFE domain reset alone drops its ready level for ``SYNC_STAGES +
        1`` frame edges and then runs again without waiting for the core's

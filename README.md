@@ -165,6 +165,10 @@ channels, 8 engines of 16 lanes and banks of 256 words.
 
 This is not release 1.0. What stands between it and 1.0:
 
+- Triggers spaced by the rows of each event but shorter than its engine
+  time are all bound, so the engines fall further behind with every event
+  until the ring overwrites windows, and what software sees then is not
+  specified (known issues, "triggers faster than the engines").
 - The walk of the configuration checker that applies the delay-span and
   engine-lag rules (`hbf_ctl_span` and its units) has not been synthesized,
   so its timing at 3.0 ns is not measured.
