@@ -35,9 +35,9 @@ Surviving planted faults
 Rows of ``dv/mutants/mutants.tsv`` that survive their test, or that cannot be
 judged because their test fails without the fault, are listed here.
 ``make mutants`` reports them and does not fail the run while they are
-listed. No row is listed at present. Rows m08, m12, m22 and m25 are
-inactive because the lines they change were rewritten, and rows m31, m32 and
-m34 were drawn to replace m08, m12 and m25. Row m20, a reset value that no test can show, is
+listed. No row is listed at present. Rows m08, m12, m22, m25 and m31 to
+m33 are inactive because the lines they change were rewritten or removed,
+and rows m31, m32 and m34 to m37 were drawn to replace them. Row m20, a reset value that no test can show, is
 waived in its row because no equivalence check decided it (verification
 page, "Planted faults").
 

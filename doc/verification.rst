@@ -775,11 +775,12 @@ inactive. A surviving fault fails the run unless it is listed in
 rows may be waived. A fault whose test is itself a known failing test cannot
 be judged, and it fails the run unless it is listed as well.
 
-Rows m08, m12, m22 and m25 are inactive because the lines they change were
-rewritten. Rows m31 and m32, then m33, were drawn with the same script and
-operators to replace the first three, and m34 applies the operator of m25 to
-the rewritten loop, so the 30 active rows hold 15 control and 15 data
-faults.
+Rows m08, m12, m22, m25 and m31 to m33 are inactive because the lines they
+change were rewritten or removed. Rows m31 and m32, then m33, were drawn with
+the same script and operators to replace the first three, m34 applies the
+operator of m25 to the rewritten loop, and m35 to m37 put faults of the same
+kinds as m31 to m33 into the walk and the bound of the configuration
+checker, so the 30 active rows hold 15 control and 15 data faults.
 
 The planted-fault stage of one ``.ci/run`` on this tree's last tested state,
 beside the top-level build and tests on the 8-core development machine, took
