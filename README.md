@@ -121,7 +121,7 @@ RTL of the commit named.
 | first seeds of an event, `prep_start` to `prep_done`, 1, 8 and 32 lines | 207, 700 and 2,394 cycles (linear, phased), 217, 711 and 2,413 (convex); checked against 250 + 71 (L - 1 + R) | none stated | `make unit-geom` |
 | compounding protocol, message model and pipeline model | no error; 684,592, 501,828 and 643,221 states, and 95,612 with three angles; seven planted protocol faults each caught | no error | `make model` |
 | formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; sum credits and the five context allocator proofs in full, the others bounded at 28, 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
-| RTL lines and branches covered, unit tests and 31 reduced-size top-level tests | 99.7% and 99.5% after exclusions; 56 of 57 cover points hit, `c_mix_below` listed as unreachable | 90%, every cover point | `make coverage` |
+| RTL lines and branches covered, unit tests and 32 reduced-size top-level tests | 99.7% and 99.5% after exclusions; 56 of 57 cover points hit, `c_mix_below` listed as unreachable | 90%, every cover point | `make coverage` |
 | planted faults | 30 active rows, 29 killed, m20 waived | 30, at most two waived | `make mutants` |
 | `hbf_timebase` alone, RTL of 27ccf46 | 73 cells, 11 um2, +463.3 ps, 0.8 min | no negative slack | `make synth-unit-hbf_timebase` |
 | `hbf_engine_seq` alone, RTL of 27ccf46 | 4,522 cells, 571 um2, +492.8 ps, 2.2 min | no negative slack | `make synth-unit-hbf_engine_seq` |
