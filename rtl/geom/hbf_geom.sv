@@ -150,23 +150,7 @@ module hbf_geom (
     end
   end
 
-  always_comb begin
-    line_cfg.probe = ctl.ctx_cfg[prep_ctx].probe;
-    line_cfg.tx_mode = ctl.ctx_cfg[prep_ctx].tx_mode;
-    line_cfg.lines = ctl.ctx_cfg[prep_ctx].lines;
-    line_cfg.samples = ctl.ctx_cfg[prep_ctx].samples;
-    line_cfg.fs_khz = ctl.ctx_cfg[prep_ctx].fs_khz;
-    line_cfg.sound_mps = ctl.ctx_cfg[prep_ctx].sound_mps;
-    line_cfg.line_pos0 = ctl.ctx_cfg[prep_ctx].line_pos0;
-    line_cfg.line_pos_step = ctl.ctx_cfg[prep_ctx].line_pos_step;
-    line_cfg.steer0 = ctl.ctx_cfg[prep_ctx].steer0;
-    line_cfg.steer_step = ctl.ctx_cfg[prep_ctx].steer_step;
-    line_cfg.tx_origin_x = ctl.ctx_cfg[prep_ctx].tx_origin_x;
-    line_cfg.tx_source_x = ctl.ctx_cfg[prep_ctx].tx_source_x;
-    line_cfg.tx_source_z = ctl.ctx_cfg[prep_ctx].tx_source_z;
-    line_cfg.tx_angle = ctl.ctx_cfg[prep_ctx].tx_angle;
-    line_cfg.fnum = ctl.ctx_cfg[prep_ctx].fnum;
-  end
+  assign line_cfg = event_line_cfg(ctl.ctx_cfg[prep_ctx]);
 
   assign prep_begin = (prep_state == P_WAIT) && buffer_free && guard == GUARD_W'(GUARD_CYCLES);
   assign preparing = (prep_state == P_RUN);

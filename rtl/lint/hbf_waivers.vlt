@@ -5,6 +5,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hbf_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/hbf_geom_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/ctl/hbf_ctl_span_cone_pkg.sv"
 
+// the line parameters take only part of an event entry
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/hbf_geom_pkg.sv" -match "*'cfg'*"
+
 // bus fields that the specification ignores: protection types, the single AXI
 // ID per direction, the low byte-address bits and the OKAY/EXOKAY response bit
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/hbf_axil_if.sv" -match "*awaddr*"

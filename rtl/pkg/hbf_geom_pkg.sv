@@ -35,6 +35,16 @@ package hbf_geom_pkg;
   localparam int unsigned DIR_W = 26;
   localparam int unsigned NORMAL_W = 16;
 
+  // probe table of four fields a probe, element count and element table
+  localparam int unsigned PROBE_FIELDS = 4;
+  localparam int unsigned PROBE_INDEX_W = $clog2(PROBES * PROBE_FIELDS);
+  localparam int unsigned ELEMENT_COUNT_W = 8;
+  localparam int unsigned ELEMENT_ADDR_W = $clog2(PROBES * MAX_ELEMENTS);
+
+  // aperture half-width step and window growth of a line setup
+  localparam int unsigned HALF_STEP_W = 24;
+  localparam int unsigned ENTRY_STEP_W = 8;
+
   // fixed-point shifts of the delay computation
   localparam int unsigned POS_FRAC_W = 8;
   localparam int unsigned STEER_FRAC_W = 14;
@@ -91,10 +101,10 @@ package hbf_geom_pkg;
     logic signed [DELAY_W-1:0] first_bound;
     depth_t focal_sample;
     logic [DELAY_W-1:0] focal_jump;
-    logic [7:0] entry_step;
+    logic [ENTRY_STEP_W-1:0] entry_step;
     logic signed [23:0] ap_center0;
     logic signed [23:0] ap_center_step;
-    logic [23:0] ap_half_step;
+    logic [HALF_STEP_W-1:0] ap_half_step;
   } line_setup_t;
 
   // work items of the seed pipeline in hbf_geom
@@ -189,5 +199,26 @@ package hbf_geom_pkg;
     logic signed [23:0] ap_center0;
     logic signed [23:0] ap_center_step;
   } job_t;
+
+  // line parameters of an event entry
+  function automatic line_cfg_t event_line_cfg(input event_cfg_t cfg);
+    line_cfg_t line_cfg;
+    line_cfg.probe = cfg.probe;
+    line_cfg.tx_mode = cfg.tx_mode;
+    line_cfg.lines = cfg.lines;
+    line_cfg.samples = cfg.samples;
+    line_cfg.fs_khz = cfg.fs_khz;
+    line_cfg.sound_mps = cfg.sound_mps;
+    line_cfg.line_pos0 = cfg.line_pos0;
+    line_cfg.line_pos_step = cfg.line_pos_step;
+    line_cfg.steer0 = cfg.steer0;
+    line_cfg.steer_step = cfg.steer_step;
+    line_cfg.tx_origin_x = cfg.tx_origin_x;
+    line_cfg.tx_source_x = cfg.tx_source_x;
+    line_cfg.tx_source_z = cfg.tx_source_z;
+    line_cfg.tx_angle = cfg.tx_angle;
+    line_cfg.fnum = cfg.fnum;
+    return line_cfg;
+  endfunction
 
 endpackage

@@ -75,6 +75,10 @@ package hbf_pkg;
   localparam int unsigned WORD_W = 32;
   localparam int unsigned POS_W = 24;
   localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned PROBE_W = $clog2(PROBES);
+  localparam int unsigned FS_KHZ_W = 16;
+  localparam int unsigned DELAY_OFFSET_W = 16;
+  localparam int unsigned DIR_COS_W = 16;
   localparam int unsigned SHIFT_W = 5;
   localparam int unsigned IQ_TAPS = 64;
   localparam int unsigned IQ_SETS = 4;
@@ -146,11 +150,11 @@ package hbf_pkg;
 
   // one entry of the event sequence table
   typedef struct packed {
-    logic [1:0] probe;
+    logic [PROBE_W-1:0] probe;
     tx_mode_e tx_mode;
     logic [5:0] lines;
     logic [DEPTH_W-1:0] samples;
-    logic [15:0] fs_khz;
+    logic [FS_KHZ_W-1:0] fs_khz;
     logic [11:0] sound_mps;
     logic signed [15:0] line_pos0;
     logic signed [15:0] line_pos_step;
@@ -160,9 +164,9 @@ package hbf_pkg;
     pos_t tx_source_x;
     pos_t tx_source_z;
     angle_t tx_angle;
-    logic signed [15:0] delay_offset;
+    logic signed [DELAY_OFFSET_W-1:0] delay_offset;
     logic [7:0] fnum;
-    logic [15:0] dir_cos;
+    logic [DIR_COS_W-1:0] dir_cos;
     logic out_iq;
     logic [SHIFT_W-1:0] rf_shift;
     logic [4:0] decim;
