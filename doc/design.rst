@@ -204,6 +204,9 @@ An entry passes through these units in turn.
 
    * - Unit
      - Work
+   * - ``hbf_ctl_span_event``
+     - the table copies, the event and line constants, and the transmit
+       origin, convex centre and array surface in scaled units
    * - ``hbf_ctl_span_depths``
      - the checkpoints in rising order, each once, with the aperture breaks
        from two dividers
@@ -230,12 +233,12 @@ checkpoint to the directivity unit and queues up to 64 requests, so that the
 loop of that unit stays full. As the ranges return in order, the stations are
 formed, four at most in flight, and each station is paired with the one of the
 same line at the previous checkpoint, which a RAM of one word per line holds.
-The pair goes through the sets and the ends, and the bound closes an interval
-after its last line. The line setup and the stations use one square root in
-turn, because the setups of an entry end before its first station. A span
-break stops the walk. A lag break freezes ``CHECK_SPAN``, and the walk goes on
-to the end of the entry only to look for a span break, whose code is the
-lower.
+The pair goes through the sets and the ends in ``hbf_ctl_span_interval``, and
+the bound closes an interval after its last line. The line setup and the
+stations use one square root in turn, because the setups of an entry end
+before its first station. A span break stops the walk. A lag break freezes
+``CHECK_SPAN``, and the walk goes on to the end of the entry only to look for
+a span break, whose code is the lower.
 
 The directivity range of one line at one checkpoint (Delay-span rule,
 Stations) is formed by ``hbf_ctl_span_cone``. A request carries the line

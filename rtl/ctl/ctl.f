@@ -1,6 +1,6 @@
 rtl/ctl/hbf_ctl_pkg.sv
-rtl/ctl/hbf_ctl_span_pkg.sv
 rtl/ctl/hbf_ctl_span_cone_pkg.sv
+rtl/ctl/hbf_ctl_span_pkg.sv
 rtl/ctl/hbf_ctl_regs.sv
 rtl/ctl/hbf_ctl_span_tables.sv
 rtl/ctl/hbf_ctl_span_cone_eval.sv
@@ -11,7 +11,9 @@ rtl/ctl/hbf_ctl_span_station.sv
 rtl/ctl/hbf_ctl_span_sets.sv
 rtl/ctl/hbf_ctl_span_ends.sv
 rtl/ctl/hbf_ctl_span_bound.sv
+rtl/ctl/hbf_ctl_span_interval.sv
 rtl/ctl/hbf_ctl_span_walk.sv
+rtl/ctl/hbf_ctl_span_event.sv
 rtl/ctl/hbf_ctl_span.sv
 rtl/ctl/hbf_ctl_check.sv
 rtl/ctl/hbf_ctl_seq.sv

@@ -30,21 +30,16 @@ module hbf_ctl_span
     output logic fail,
     output logic [ENTRY_W-1:0] fail_index,
     output check_reason_e fail_reason,
-    output logic [15:0] span_max,
+    output logic [CHECK_SPAN_W-1:0] span_max,
     output logic [ENTRY_W-1:0] span_entry
 );
 
   localparam int unsigned SPAN_WORDS = 10;
-  localparam int unsigned CONST_MUL_W = 34;
-  localparam int unsigned CONST_WAIT = 5;
-  localparam int unsigned ELEMENT_ADDR_W = $clog2(PROBES * MAX_ELEMENTS);
-  localparam int unsigned LINE_CONST_W = $bits(line_const_t);
   localparam int unsigned LINE_ADDR_W = (MAX_LINES > 1) ? $clog2(MAX_LINES) : 1;
   localparam int unsigned ENGINE_SHIFT = $clog2(ENGINES);
   localparam int unsigned SPAN_VALUE_W = VALUE_W - 13;
   localparam int unsigned SCHEDULE_W = 64;
-  localparam int unsigned CHECK_SPAN_MAX = 65535;
-  localparam logic signed [2*CONST_MUL_W-1:0] SCALE_HALF = (2 * CONST_MUL_W)'(1) <<< (SCALE_SHIFT - 1);
+  localparam int unsigned CHECK_SPAN_MAX = 2 ** CHECK_SPAN_W - 1;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -80,15 +75,35 @@ module hbf_ctl_span
 
   assign last_line = line_t'(cfg.lines - 1'b1);
 
-  // probe and element tables
+  // tables, and the event and line constants
+  logic line_start;
+  logic line_busy;
+  logic scale_run;
   probe_kind_e kind;
-  logic [7:0] probe_count;
-  logic [23:0] pitch;
-  logic [23:0] radius;
-  logic [7:0] elements;
-  logic [7:0] lane_elements;
-  logic element_re;
-  logic [ELEMENT_ADDR_W-1:0] element_raddr;
+  logic [ELEMENT_COUNT_W-1:0] elements;
+  logic [ELEMENT_COUNT_W-1:0] lane_elements;
+  logic const_valid;
+  logic [HALF_STEP_W-1:0] line_half;
+  logic line_write;
+  depth_t line_focal;
+  logic [SCALE_W-1:0] scale;
+  logic [HALF_STEP_W-1:0] half_step;
+  logic [ENTRY_STEP_W-1:0] entry_step;
+  logic signed [DIR_W-1:0] tx_sine;
+  logic signed [DIR_W-1:0] tx_cosine;
+  logic signed [COORD_W-1:0] source_x;
+  logic signed [COORD_W-1:0] source_z;
+  logic signed [COORD_W-1:0] origin_x;
+  logic signed [COORD_W-1:0] center_z;
+  logic signed [COORD_W-1:0] surface_z;
+  depth_t focal_sample;
+  logic line_re;
+  logic [LINE_ADDR_W-1:0] line_raddr;
+  line_const_t line_rdata;
+  logic setup_element_re;
+  logic [ELEMENT_ADDR_W-1:0] setup_element_raddr;
+  logic walk_element_re;
+  logic [ELEMENT_ADDR_W-1:0] walk_element_raddr;
   pos_t element_x;
   pos_t element_z;
   logic cone_re[CONE_READS];
@@ -97,153 +112,67 @@ module hbf_ctl_span
   pos_t cone_z[CONE_READS];
   logic signed [NORMAL_W-1:0] cone_nx[CONE_READS];
   logic signed [NORMAL_W-1:0] cone_nz[CONE_READS];
-
-  assign elements = (probe_count > 8'd128) ? 8'd128 : probe_count;
-  assign lane_elements = (32'(elements) > CHANNELS) ? 8'(CHANNELS) : elements;
-
-  hbf_ctl_span_tables u_tables (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .tbl_valid    (tbl_valid),
-      .tbl_id       (tbl_id),
-      .tbl_index    (tbl_index),
-      .tbl_data     (tbl_data),
-      .probe        (cfg.probe),
-      .kind         (kind),
-      .count        (probe_count),
-      .pitch        (pitch),
-      .radius       (radius),
-      .element_re   (element_re),
-      .element_raddr(element_raddr),
-      .element_x    (element_x),
-      .element_z    (element_z),
-      .cone_re      (cone_re),
-      .cone_raddr   (cone_raddr),
-      .cone_x       (cone_x),
-      .cone_z       (cone_z),
-      .cone_nx      (cone_nx),
-      .cone_nz      (cone_nz)
-  );
-
-  // event and line constants
-  line_cfg_t line_cfg;
-  logic line_start;
-  logic port_take;
-  logic [8:0] port_addr;
-  logic base_inject;
-  seed_item_t base_item;
-  logic const_valid;
-  logic [SCALE_W-1:0] line_scale;
-  logic signed [DIR_W-1:0] line_sine;
-  logic signed [DIR_W-1:0] line_cosine;
-  logic [23:0] line_half;
-  logic [7:0] line_entry_step;
-  logic line_write;
-  logic [LINE_W-1:0] line_index;
-  line_const_t line_const;
-  logic line_busy;
-
-  always_comb begin
-    line_cfg.probe = cfg.probe;
-    line_cfg.tx_mode = cfg.tx_mode;
-    line_cfg.lines = cfg.lines;
-    line_cfg.samples = cfg.samples;
-    line_cfg.fs_khz = cfg.fs_khz;
-    line_cfg.sound_mps = cfg.sound_mps;
-    line_cfg.line_pos0 = cfg.line_pos0;
-    line_cfg.line_pos_step = cfg.line_pos_step;
-    line_cfg.steer0 = cfg.steer0;
-    line_cfg.steer_step = cfg.steer_step;
-    line_cfg.tx_origin_x = cfg.tx_origin_x;
-    line_cfg.tx_source_x = cfg.tx_source_x;
-    line_cfg.tx_source_z = cfg.tx_source_z;
-    line_cfg.tx_angle = cfg.tx_angle;
-    line_cfg.fnum = cfg.fnum;
-  end
+  logic bound_start;
+  line_bounds_t setup;
 
   assign line_start = (state == S_LINES_START);
+  assign scale_run  = (state == S_CONST);
 
-  hbf_geom_line u_line (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (line_start),
-      .cfg        (line_cfg),
-      .kind       (kind),
-      .count      (probe_count),
-      .pitch      (pitch),
-      .radius     (radius),
-      .port_take  (port_take),
-      .port_addr  (port_addr),
-      .port_x     (element_x),
-      .port_z     (element_z),
-      .base_inject(base_inject),
-      .base_item  (base_item),
-      .const_valid(const_valid),
-      .scale      (line_scale),
-      .tx_sine    (line_sine),
-      .tx_cosine  (line_cosine),
-      .half_step  (line_half),
-      .entry_step (line_entry_step),
-      .line_write (line_write),
-      .line_index (line_index),
-      .line_const (line_const),
-      .busy       (line_busy)
-  );
-
-  logic [SCALE_W-1:0] scale;
-  logic [23:0] half_step;
-  logic [7:0] entry_step;
-  logic signed [DIR_W-1:0] tx_sine;
-  logic signed [DIR_W-1:0] tx_cosine;
-  logic signed [COORD_W-1:0] source_x;
-  logic signed [COORD_W-1:0] source_z;
-  depth_t line_focal[MAX_LINES];
-  logic unused_line;
-
-  assign unused_line = ^{base_item};
-
-  always_ff @(posedge clk) begin
-    if (const_valid) begin
-      scale <= line_scale;
-      half_step <= line_half;
-      entry_step <= line_entry_step;
-      tx_sine <= line_sine;
-      tx_cosine <= line_cosine;
-    end
-    if (base_inject) begin
-      source_x <= base_item.origin_x;
-      source_z <= base_item.origin_z;
-    end
-    if (line_write) begin
-      line_focal[line_index] <= line_const.focal_sample;
-    end
-  end
-
-  // line constants of every line of the entry
-  logic line_re;
-  logic [LINE_ADDR_W-1:0] line_raddr;
-  logic [LINE_CONST_W-1:0] line_rdata;
-
-  hbf_ram_1r1w #(
-      .WORDS(MAX_LINES),
-      .WIDTH(LINE_CONST_W)
-  ) u_line_ram (
-      .clk  (clk),
-      .re   (line_re),
-      .raddr(line_raddr),
-      .rdata(line_rdata),
-      .we   (line_write),
-      .waddr(LINE_ADDR_W'(line_index)),
-      .wdata(line_const)
+  hbf_ctl_span_event u_event (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .tbl_valid          (tbl_valid),
+      .tbl_id             (tbl_id),
+      .tbl_index          (tbl_index),
+      .tbl_data           (tbl_data),
+      .cfg                (cfg),
+      .line_start         (line_start),
+      .line_busy          (line_busy),
+      .scale_run          (scale_run),
+      .scale_done         (bound_start),
+      .kind               (kind),
+      .elements           (elements),
+      .lane_elements      (lane_elements),
+      .const_valid        (const_valid),
+      .line_half          (line_half),
+      .line_write         (line_write),
+      .line_focal         (line_focal),
+      .scale              (scale),
+      .half_step          (half_step),
+      .entry_step         (entry_step),
+      .tx_sine            (tx_sine),
+      .tx_cosine          (tx_cosine),
+      .source_x           (source_x),
+      .source_z           (source_z),
+      .origin_x           (origin_x),
+      .center_z           (center_z),
+      .surface_z          (surface_z),
+      .focal_line         (setup.line),
+      .focal_sample       (focal_sample),
+      .line_re            (line_re),
+      .line_raddr         (line_raddr),
+      .line_rdata         (line_rdata),
+      .setup_element_re   (setup_element_re),
+      .setup_element_raddr(setup_element_raddr),
+      .walk_element_re    (walk_element_re),
+      .walk_element_raddr (walk_element_raddr),
+      .element_x          (element_x),
+      .element_z          (element_z),
+      .cone_re            (cone_re),
+      .cone_raddr         (cone_raddr),
+      .cone_x             (cone_x),
+      .cone_z             (cone_z),
+      .cone_nx            (cone_nx),
+      .cone_nz            (cone_nz)
   );
 
   // checkpoints
-  logic depths_busy;
-  logic walk_start;
-  logic advance;
-  logic point_valid;
+  logic   depths_busy;
+  logic   walk_start;
+  logic   advance;
+  logic   point_valid;
   depth_t point;
-  logic point_last;
+  logic   point_last;
 
   hbf_ctl_span_depths u_depths (
       .clk        (clk),
@@ -255,7 +184,7 @@ module hbf_ctl_span
       .const_valid(const_valid),
       .line_half  (line_half),
       .line_write (line_write),
-      .line_focal (line_const.focal_sample),
+      .line_focal (line_focal),
       .busy       (depths_busy),
       .start      (walk_start),
       .advance    (advance),
@@ -264,51 +193,6 @@ module hbf_ctl_span
       .point_last (point_last)
   );
 
-  // transmit origin, convex centre and array surface, scaled
-  logic [2:0] const_step;
-  logic const_re;
-  pos_t surface_raw;
-  logic signed [CONST_MUL_W-1:0] const_a[3];
-  logic signed [2*CONST_MUL_W-1:0] const_product[3];
-  logic signed [COORD_W-1:0] origin_x;
-  logic signed [COORD_W-1:0] center_z;
-  logic signed [COORD_W-1:0] surface_z;
-
-  assign const_re = (state == S_CONST) && (const_step == '0);
-  assign const_a[0] = CONST_MUL_W'(cfg.tx_origin_x);
-  assign const_a[1] = -CONST_MUL_W'({1'b0, radius});
-  assign const_a[2] = CONST_MUL_W'(surface_raw);
-
-  for (genvar k = 0; k < 3; k++) begin : g_const_mul
-    hbf_geom_mul #(
-        .A_W(CONST_MUL_W),
-        .B_W(CONST_MUL_W)
-    ) u_mul (
-        .clk    (clk),
-        .a      (const_a[k]),
-        .b      (CONST_MUL_W'({1'b0, scale})),
-        .product(const_product[k])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      const_step <= '0;
-    end else if (state == S_CONST) begin
-      const_step <= const_step + 1'b1;
-    end else begin
-      const_step <= '0;
-    end
-    if (state == S_CONST && const_step == 3'd1) begin
-      surface_raw <= element_z;
-    end
-    if (state == S_CONST && const_step == 3'(CONST_WAIT)) begin
-      origin_x  <= COORD_W'((const_product[0] + SCALE_HALF) >>> SCALE_SHIFT);
-      center_z  <= COORD_W'((const_product[1] + SCALE_HALF) >>> SCALE_SHIFT);
-      surface_z <= COORD_W'((const_product[2] + SCALE_HALF) >>> SCALE_SHIFT);
-    end
-  end
-
   // line setup, one line after another beside the first checkpoints
   setup_e setup_state;
   line_t setup_line;
@@ -316,20 +200,15 @@ module hbf_ctl_span
   logic setup_all;
   logic setup_req;
   logic setup_ready;
-  logic setup_element_re;
-  logic [ELEMENT_ADDR_W-1:0] setup_element_raddr;
   logic setup_root_valid;
   logic [ROOT_IN_W-1:0] setup_root_operand;
   root_tag_t setup_root_tag;
   logic setup_valid;
-  line_bounds_t setup;
-  logic bound_start;
   logic setup_read;
 
-  assign setup_req = setup_state == U_REQUEST;
+  assign setup_req  = setup_state == U_REQUEST;
   assign setup_read = setup_state == U_READ;
-  assign setup_all = (setup_state == U_WAIT) && setup_valid && (setup.line == last_line);
-  assign bound_start = (state == S_CONST) && const_step == 3'(CONST_WAIT);
+  assign setup_all  = (setup_state == U_WAIT) && setup_valid && (setup.line == last_line);
   assign walk_start = bound_start;
 
   always_ff @(posedge clk) begin
@@ -354,7 +233,7 @@ module hbf_ctl_span
       endcase
     end
     if (setup_state == U_CAPTURE) begin
-      setup_const <= line_const_t'(line_rdata);
+      setup_const <= line_rdata;
     end
   end
 
@@ -423,8 +302,6 @@ module hbf_ctl_span
   logic walk_busy;
   logic walk_line_re;
   logic [LINE_ADDR_W-1:0] walk_line_raddr;
-  logic walk_element_re;
-  logic [ELEMENT_ADDR_W-1:0] walk_element_raddr;
   logic end_valid;
   line_end_t line_end;
   depth_t first_depth;
@@ -432,77 +309,64 @@ module hbf_ctl_span
   logic close;
 
   hbf_ctl_span_walk u_walk (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .kind         (kind),
-      .probe        (cfg.probe),
-      .tx_mode      (cfg.tx_mode),
-      .last_line    (last_line),
-      .elements     (elements),
-      .lane_elements(lane_elements),
-      .scale        (scale),
-      .dir_cos      (cfg.dir_cos),
-      .half_step    (half_step),
-      .tx_sine      (tx_sine),
-      .tx_cosine    (tx_cosine),
-      .source_x     (source_x),
-      .source_z     (source_z),
-      .origin_x     (origin_x),
-      .center_z     (center_z),
-      .surface_z    (surface_z),
-      .setup_valid  (setup_valid),
-      .setup        (setup),
-      .start        (walk_start),
-      .stop         (span_found),
-      .busy         (walk_busy),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .kind          (kind),
+      .probe         (cfg.probe),
+      .tx_mode       (cfg.tx_mode),
+      .last_line     (last_line),
+      .elements      (elements),
+      .lane_elements (lane_elements),
+      .scale         (scale),
+      .dir_cos       (cfg.dir_cos),
+      .half_step     (half_step),
+      .tx_sine       (tx_sine),
+      .tx_cosine     (tx_cosine),
+      .source_x      (source_x),
+      .source_z      (source_z),
+      .origin_x      (origin_x),
+      .center_z      (center_z),
+      .surface_z     (surface_z),
+      .setup_valid   (setup_valid),
+      .setup         (setup),
+      .start         (walk_start),
+      .stop          (span_found),
+      .busy          (walk_busy),
       .stations_start(setup_all),
-      .line_hold    (setup_read),
-      .point_valid  (point_valid),
-      .point        (point),
-      .point_last   (point_last),
-      .advance      (advance),
-      .line_re      (walk_line_re),
-      .line_raddr   (walk_line_raddr),
-      .line_rdata   (line_const_t'(line_rdata)),
-      .element_re   (walk_element_re),
-      .element_raddr(walk_element_raddr),
-      .element_x    (element_x),
-      .element_z    (element_z),
-      .cone_re      (cone_re),
-      .cone_raddr   (cone_raddr),
-      .cone_x       (cone_x),
-      .cone_z       (cone_z),
-      .cone_nx      (cone_nx),
-      .cone_nz      (cone_nz),
-      .root_valid   (walk_root_valid),
-      .root_operand (walk_root_operand),
-      .root_tag     (walk_root_tag),
-      .result_valid (result_valid),
-      .result_root  (result_root),
-      .result_tag   (root_tag_t'(result_bits)),
-      .end_valid    (end_valid),
-      .line_end     (line_end),
-      .first_depth  (first_depth),
-      .last_depth   (last_depth),
-      .close        (close)
+      .line_hold     (setup_read),
+      .point_valid   (point_valid),
+      .point         (point),
+      .point_last    (point_last),
+      .advance       (advance),
+      .line_re       (walk_line_re),
+      .line_raddr    (walk_line_raddr),
+      .line_rdata    (line_rdata),
+      .element_re    (walk_element_re),
+      .element_raddr (walk_element_raddr),
+      .element_x     (element_x),
+      .element_z     (element_z),
+      .cone_re       (cone_re),
+      .cone_raddr    (cone_raddr),
+      .cone_x        (cone_x),
+      .cone_z        (cone_z),
+      .cone_nx       (cone_nx),
+      .cone_nz       (cone_nz),
+      .root_valid    (walk_root_valid),
+      .root_operand  (walk_root_operand),
+      .root_tag      (walk_root_tag),
+      .result_valid  (result_valid),
+      .result_root   (result_root),
+      .result_tag    (root_tag_t'(result_bits)),
+      .end_valid     (end_valid),
+      .line_end      (line_end),
+      .first_depth   (first_depth),
+      .last_depth    (last_depth),
+      .close         (close)
   );
 
-  // line constant and element ports, one user per phase
+  // line constant port, one user per phase
   assign line_re = setup_read || walk_line_re;
   assign line_raddr = setup_read ? LINE_ADDR_W'(setup_line) : walk_line_raddr;
-
-  always_comb begin
-    element_re = port_take || const_re || setup_element_re || walk_element_re;
-    if (port_take) begin
-      element_raddr = ELEMENT_ADDR_W'(port_addr);
-    end else if (const_re) begin
-      element_raddr = {cfg.probe, 7'd0};
-    end else if (setup_element_re) begin
-      element_raddr = setup_element_raddr;
-    end else begin
-      element_raddr = walk_element_raddr;
-    end
-  end
 
   // span and lag of every interval
   logic [SLOT_W:0] per_engine;
@@ -533,7 +397,7 @@ module hbf_ctl_span
       .line_valid       (setup_valid),
       .line_index       (setup.line),
       .line_first_bound (setup.first_bound),
-      .line_focal_sample(line_focal[setup.line]),
+      .line_focal_sample(focal_sample),
       .line_focal_jump  (setup.focal_jump),
       .first_depth      (first_depth),
       .last_depth       (last_depth),
@@ -551,15 +415,15 @@ module hbf_ctl_span
 
   // largest span of the interval, saturated
   logic interval_any;
-  logic [15:0] interval_span;
+  logic [CHECK_SPAN_W-1:0] interval_span;
 
   always_comb begin
     interval_any  = 1'b0;
     interval_span = '0;
     for (int side = 0; side < 2; side++) begin
-      logic [15:0] clamped;
-      clamped = (span_value[side] > SPAN_VALUE_W'(CHECK_SPAN_MAX)) ? 16'(CHECK_SPAN_MAX) :
-          span_value[side][15:0];
+      logic [CHECK_SPAN_W-1:0] clamped;
+      clamped = (span_value[side] > SPAN_VALUE_W'(CHECK_SPAN_MAX)) ? CHECK_SPAN_W'(CHECK_SPAN_MAX) :
+          span_value[side][CHECK_SPAN_W-1:0];
       if (span_any[side] && clamped > interval_span) begin
         interval_any  = 1'b1;
         interval_span = clamped;
@@ -573,15 +437,15 @@ module hbf_ctl_span
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reading <= 1'b0;
+      reading   <= 1'b0;
       read_word <= '0;
       ret_valid <= 1'b0;
-      ret_word <= '0;
-      ret_last <= 1'b0;
+      ret_word  <= '0;
+      ret_last  <= 1'b0;
     end else begin
       ret_valid <= reading;
-      ret_word <= read_word;
-      ret_last <= reading && (read_word == EVENT_WORD_W'(SPAN_WORDS - 1));
+      ret_word  <= read_word;
+      ret_last  <= reading && (read_word == EVENT_WORD_W'(SPAN_WORDS - 1));
       if ((state == S_IDLE && start && count != '0) ||
           (state == S_NEXT && !span_found && !lag_found &&
            SEQ_LEN_W'(entry) + 1'b1 != entry_count)) begin

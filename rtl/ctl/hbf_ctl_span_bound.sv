@@ -17,9 +17,9 @@ module hbf_ctl_span_bound
     input logic start,
     input tx_mode_e tx_mode,
     input logic [SLOT_W:0] per_engine,
-    input logic [15:0] fs_khz,
-    input logic [7:0] entry_step,
-    input logic signed [15:0] delay_offset,
+    input logic [FS_KHZ_W-1:0] fs_khz,
+    input logic [ENTRY_STEP_W-1:0] entry_step,
+    input logic signed [DELAY_OFFSET_W-1:0] delay_offset,
 
     // readiness reference of every line before its first counted interval
     input logic line_valid,
@@ -50,7 +50,7 @@ module hbf_ctl_span_bound
   localparam int unsigned FIRST_BOUND_LEAD = 5;
   localparam int unsigned WINDOW_ROWS = 9;
   localparam int unsigned RING_LEAD = 24;
-  localparam int unsigned STEP_W = SLOT_W + 1 + 16 + ROW_SHIFT + DEPTH_SPAN_W;
+  localparam int unsigned STEP_W = SLOT_W + 1 + FS_KHZ_W + ROW_SHIFT + DEPTH_SPAN_W;
   localparam int unsigned LIMIT_W = $clog2(RING_DEPTH + 1) + 1;
   localparam longint unsigned ROW_SCALED = longint'(RATE_LIMIT_KHZ) << ROW_SHIFT;
 
@@ -171,7 +171,7 @@ module hbf_ctl_span_bound
       weighted_any <= '0;
       ready_any <= '0;
     end else begin
-      end_stage <= {end_stage[1:0], end_valid};
+      end_stage   <= {end_stage[1:0], end_valid};
       close_delay <= {close_delay[1:0], close};
       if (start || close_taken) begin
         weighted_any <= '0;
@@ -183,7 +183,8 @@ module hbf_ctl_span_bound
     end
     if (end_stage[2]) begin
       for (int side = 0; side < 2; side++) begin
-        if (!ready_any[side] || line_ready[side] > ready_high[side]) ready_high[side] <= line_ready[side];
+        if (!ready_any[side] || line_ready[side] > ready_high[side])
+          ready_high[side] <= line_ready[side];
         if (end_q.weighted) begin
           if (!weighted_any[side] || end_q.weighted_high[side] > weighted_high[side]) begin
             weighted_high[side] <= end_q.weighted_high[side];
@@ -271,7 +272,7 @@ module hbf_ctl_span_bound
 
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
-      engine_last <= (ready_q[1] && ready_scaled[1] > engine_run) ? ready_scaled[1] : engine_run;
+      engine_last  <= (ready_q[1] && ready_scaled[1] > engine_run) ? ready_scaled[1] : engine_run;
       behind_first <= engine_first - low_scaled[0];
     end
   end

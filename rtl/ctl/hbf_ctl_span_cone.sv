@@ -2,18 +2,16 @@ module hbf_ctl_span_cone
   import hbf_pkg::*;
   import hbf_geom_pkg::*;
   import hbf_ctl_span_cone_pkg::*;
-#(
-    localparam int unsigned ELEMENT_ADDR_W = $clog2(PROBES * MAX_ELEMENTS)
-) (
+(
     input logic clk,
     input logic rst_n,
 
     // event constants, held for the whole walk of an entry
     input probe_kind_e kind,
-    input logic [1:0] probe,
-    input logic [7:0] lane_elements,
+    input logic [PROBE_W-1:0] probe,
+    input logic [ELEMENT_COUNT_W-1:0] lane_elements,
     input logic [SCALE_W-1:0] scale,
-    input logic [15:0] dir_cos,
+    input logic [DIR_COS_W-1:0] dir_cos,
     input logic signed [COORD_W-1:0] center_z,
 
     // one line at one checkpoint

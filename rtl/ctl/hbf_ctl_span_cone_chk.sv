@@ -5,7 +5,7 @@ module hbf_ctl_span_cone_chk
 (
     input logic clk,
     input logic rst_n,
-    input logic [7:0] lane_elements,
+    input logic [ELEMENT_COUNT_W-1:0] lane_elements,
     input logic req_valid,
     input logic req_ready,
     input line_const_t req_line,

@@ -6,8 +6,8 @@ module hbf_ctl_span_cone_eval
     input logic clk,
     input logic rst_n,
 
-    input logic [SCALE_W-1:0] scale,
-    input logic [15:0] dir_cos,
+    input logic [  SCALE_W-1:0] scale,
+    input logic [DIR_COS_W-1:0] dir_cos,
 
     // registered table words, and the request one cycle later
     input logic in_valid,

@@ -8,11 +8,11 @@ module hbf_ctl_span_depths
     // entry constants
     input logic clear,
     input depth_t samples,
-    input logic [7:0] elements,
+    input logic [ELEMENT_COUNT_W-1:0] elements,
     input tx_mode_e tx_mode,
 
     input logic const_valid,
-    input logic [23:0] line_half,
+    input logic [HALF_STEP_W-1:0] line_half,
 
     input logic   line_write,
     input depth_t line_focal,

@@ -2,15 +2,13 @@ module hbf_ctl_span_ends
   import hbf_pkg::*;
   import hbf_geom_pkg::*;
   import hbf_ctl_span_pkg::*;
-#(
-    localparam int unsigned ELEMENT_ADDR_W = $clog2(PROBES * MAX_ELEMENTS)
-) (
+(
     input logic clk,
     input logic rst_n,
 
     // event constants, held for the walk of an entry
     input probe_kind_e kind,
-    input logic [1:0] probe,
+    input logic [PROBE_W-1:0] probe,
     input logic [SCALE_W-1:0] scale,
     input logic signed [COORD_W-1:0] center_z,
     input logic signed [COORD_W-1:0] surface_z,

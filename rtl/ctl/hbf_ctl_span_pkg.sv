@@ -97,4 +97,29 @@ package hbf_ctl_span_pkg;
     value_t [1:0] weighted_low;
   } line_end_t;
 
+  // largest span of an entry, as read in CHECK_SPAN
+  localparam int unsigned CHECK_SPAN_W = 16;
+
+  // a checkpoint request and its directivity range, in request order
+  typedef struct packed {
+    hbf_pkg::depth_t depth;
+    logic first;
+    logic last;
+  } span_order_t;
+
+  typedef struct packed {
+    hbf_pkg::line_t line;
+    logic signed [hbf_ctl_span_cone_pkg::CONE_INDEX_W-1:0] low;
+    logic signed [hbf_ctl_span_cone_pkg::CONE_INDEX_W-1:0] high;
+  } span_range_t;
+
+  // what the interval of a station needs besides the station
+  typedef struct packed {
+    span_order_t order;
+    span_range_t range;
+    logic signed [hbf_geom_pkg::DIR_W-1:0] dir_x;
+    logic signed [hbf_geom_pkg::DIR_W-1:0] dir_z;
+    hbf_pkg::depth_t focal_sample;
+  } span_meta_t;
+
 endpackage

@@ -10,7 +10,7 @@ module hbf_ctl_span_sets
     // event constants, held for the walk of an entry
     input probe_kind_e kind,
     input tx_mode_e tx_mode,
-    input logic [7:0] lane_elements,
+    input logic [ELEMENT_COUNT_W-1:0] lane_elements,
     input logic signed [COORD_W-1:0] source_x,
     input logic signed [COORD_W-1:0] source_z,
     input logic signed [COORD_W-1:0] center_z,

@@ -2,24 +2,22 @@ module hbf_ctl_span_setup
   import hbf_pkg::*;
   import hbf_geom_pkg::*;
   import hbf_ctl_span_pkg::*;
-#(
-    localparam int unsigned ELEMENT_ADDR_W = $clog2(PROBES * MAX_ELEMENTS)
-) (
+(
     input logic clk,
     input logic rst_n,
 
     // event constants, held for the walk of an entry
     input tx_mode_e tx_mode,
-    input logic [1:0] probe,
+    input logic [PROBE_W-1:0] probe,
     input depth_t samples,
-    input logic [7:0] lane_elements,
+    input logic [ELEMENT_COUNT_W-1:0] lane_elements,
     input logic [SCALE_W-1:0] scale,
     input logic signed [DIR_W-1:0] tx_sine,
     input logic signed [DIR_W-1:0] tx_cosine,
     input logic signed [COORD_W-1:0] source_x,
     input logic signed [COORD_W-1:0] source_z,
     input logic signed [COORD_W-1:0] origin_x,
-    input logic signed [15:0] delay_offset,
+    input logic signed [DELAY_OFFSET_W-1:0] delay_offset,
 
     // one line, one every ROOTS cycles
     input logic req_valid,

@@ -8,8 +8,8 @@ module hbf_ctl_span_station
 
     // event constants, held for the walk of an entry
     input tx_mode_e tx_mode,
-    input logic [7:0] elements,
-    input logic [23:0] half_step,
+    input logic [ELEMENT_COUNT_W-1:0] elements,
+    input logic [HALF_STEP_W-1:0] half_step,
     input logic signed [DIR_W-1:0] tx_sine,
     input logic signed [DIR_W-1:0] tx_cosine,
     input logic signed [COORD_W-1:0] source_x,

@@ -2,9 +2,7 @@ module hbf_ctl_span_tables
   import hbf_pkg::*;
   import hbf_geom_pkg::*;
   import hbf_ctl_span_cone_pkg::*;
-#(
-    localparam int unsigned ELEMENT_ADDR_W = $clog2(PROBES * MAX_ELEMENTS)
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -13,11 +11,11 @@ module hbf_ctl_span_tables
     input logic [TBL_INDEX_W-1:0] tbl_index,
     input logic [31:0] tbl_data,
 
-    input logic [1:0] probe,
+    input logic [PROBE_W-1:0] probe,
     output probe_kind_e kind,
-    output logic [7:0] count,
-    output logic [23:0] pitch,
-    output logic [23:0] radius,
+    output logic [ELEMENT_COUNT_W-1:0] count,
+    output logic [POS_W-1:0] pitch,
+    output logic [POS_W-1:0] radius,
 
     input logic element_re,
     input logic [ELEMENT_ADDR_W-1:0] element_raddr,
@@ -33,13 +31,19 @@ module hbf_ctl_span_tables
 );
 
   localparam int unsigned ELEMENT_WORDS = PROBES * MAX_ELEMENTS;
-  localparam int unsigned FIELD_X = 0;
-  localparam int unsigned FIELD_Z = 1;
-  localparam int unsigned FIELD_NX = 2;
-  localparam int unsigned FIELD_NZ = 3;
+  localparam int unsigned FIELD_W = 2;
+  localparam logic [FIELD_W-1:0] FIELD_X = 0;
+  localparam logic [FIELD_W-1:0] FIELD_Z = 1;
+  localparam logic [FIELD_W-1:0] FIELD_NX = 2;
+  localparam logic [FIELD_W-1:0] FIELD_NZ = 3;
 
   logic element_write;
+  logic [FIELD_W-1:0] element_field;
   logic [ELEMENT_ADDR_W-1:0] element_waddr;
+  logic write_x;
+  logic write_z;
+  logic write_nx;
+  logic write_nz;
 
   // probe table
   hbf_geom_probe_table u_probe (
@@ -47,8 +51,8 @@ module hbf_ctl_span_tables
       .rst_n    (rst_n),
       .tbl_valid(tbl_valid),
       .tbl_id   (tbl_id),
-      .tbl_index(tbl_index[3:0]),
-      .tbl_data (tbl_data[23:0]),
+      .tbl_index(tbl_index[PROBE_INDEX_W-1:0]),
+      .tbl_data (tbl_data[POS_W-1:0]),
       .probe    (probe),
       .kind     (kind),
       .count    (count),
@@ -59,9 +63,14 @@ module hbf_ctl_span_tables
   // element positions; bit 11 of the index and the sign extension are unused
   logic unused_table;
 
-  assign unused_table  = ^{tbl_index[TBL_INDEX_W-1], tbl_data[31:POS_W]};
+  assign unused_table = ^{tbl_index[TBL_INDEX_W-1], tbl_data[31:POS_W]};
   assign element_write = tbl_valid && tbl_id == TBL_ELEMENT;
-  assign element_waddr = tbl_index[ELEMENT_ADDR_W+1:2];
+  assign element_field = tbl_index[FIELD_W-1:0];
+  assign element_waddr = tbl_index[FIELD_W+:ELEMENT_ADDR_W];
+  assign write_x = element_write && element_field == FIELD_X;
+  assign write_z = element_write && element_field == FIELD_Z;
+  assign write_nx = element_write && element_field == FIELD_NX;
+  assign write_nz = element_write && element_field == FIELD_NZ;
 
   hbf_ram_1r1w #(
       .WORDS(ELEMENT_WORDS),
@@ -71,7 +80,7 @@ module hbf_ctl_span_tables
       .re   (element_re),
       .raddr(element_raddr),
       .rdata(element_x),
-      .we   (element_write && tbl_index[1:0] == 2'(FIELD_X)),
+      .we   (write_x),
       .waddr(element_waddr),
       .wdata(tbl_data[POS_W-1:0])
   );
@@ -84,7 +93,7 @@ module hbf_ctl_span_tables
       .re   (element_re),
       .raddr(element_raddr),
       .rdata(element_z),
-      .we   (element_write && tbl_index[1:0] == 2'(FIELD_Z)),
+      .we   (write_z),
       .waddr(element_waddr),
       .wdata(tbl_data[POS_W-1:0])
   );
@@ -99,7 +108,7 @@ module hbf_ctl_span_tables
         .re   (cone_re[r]),
         .raddr(cone_raddr[r]),
         .rdata(cone_x[r]),
-        .we   (element_write && tbl_index[1:0] == 2'(FIELD_X)),
+        .we   (write_x),
         .waddr(element_waddr),
         .wdata(tbl_data[POS_W-1:0])
     );
@@ -112,7 +121,7 @@ module hbf_ctl_span_tables
         .re   (cone_re[r]),
         .raddr(cone_raddr[r]),
         .rdata(cone_z[r]),
-        .we   (element_write && tbl_index[1:0] == 2'(FIELD_Z)),
+        .we   (write_z),
         .waddr(element_waddr),
         .wdata(tbl_data[POS_W-1:0])
     );
@@ -125,7 +134,7 @@ module hbf_ctl_span_tables
         .re   (cone_re[r]),
         .raddr(cone_raddr[r]),
         .rdata(cone_nx[r]),
-        .we   (element_write && tbl_index[1:0] == 2'(FIELD_NX)),
+        .we   (write_nx),
         .waddr(element_waddr),
         .wdata(tbl_data[NORMAL_W-1:0])
     );
@@ -138,7 +147,7 @@ module hbf_ctl_span_tables
         .re   (cone_re[r]),
         .raddr(cone_raddr[r]),
         .rdata(cone_nz[r]),
-        .we   (element_write && tbl_index[1:0] == 2'(FIELD_NZ)),
+        .we   (write_nz),
         .waddr(element_waddr),
         .wdata(tbl_data[NORMAL_W-1:0])
     );
