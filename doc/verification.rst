@@ -1030,7 +1030,8 @@ and runs its proof, which must fail.
      - a read of a held block at cycle 11; the Verilator run at seed 1
        passes, so the simulation does not show this fault
    * - ``sum_credit``
-     - the queue count of ``hbf_sum_engine`` ignores pops
+     - the count of the result queue (``hbf_fifo`` in ``hbf_sum_engine``)
+       ignores pops
      - a result shown with none owed at cycle 17
    * - ``sum_order``
      - the read pointer of the result queue steps by two

@@ -1,11 +1,14 @@
 #!/usr/bin/env python3
 """Planted one-line RTL faults (deliberate test bugs), drawn once and run on copies.
 
-draw N UNIT=TEST... : add N rows, half in control logic, drawn with shuf from the units' RTL
+draw N [--exclude GLOB]... UNIT=TEST...
+                    : add N rows, half in control logic, drawn with shuf from the units' RTL,
+                      leaving out the files that match a GLOB
 run DIR [ID...]     : apply every active row, or the rows named, to a copy of the tree,
                       rebuild the unit it touches and run the unit test of the row
 """
 
+import fnmatch
 import hashlib
 import os
 import re
@@ -86,12 +89,14 @@ def mutate(text):
     return None
 
 
-def candidates(unit):
+def candidates(unit, excluded):
     lines = []
     for name in sorted(os.listdir(f"rtl/{unit}")):
         if not name.endswith(".sv") or "_chk" in name or "_bind" in name:
             continue
         path = f"rtl/{unit}/{name}"
+        if any(fnmatch.fnmatch(path, pattern) for pattern in excluded):
+            continue
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 code = text.split("//")[0].strip()
@@ -124,11 +129,11 @@ def shuf(items, count):
     return [items[int(index)] for index in picked]
 
 
-def draw(count, tests):
+def draw(count, tests, excluded):
     rows = read_table()
     next_id = 1 + max([int(row["id"][1:]) for row in rows], default=0)
     taken = {(row["file"], row["line"]) for row in rows}
-    pool = [(unit, *c) for unit in tests for c in candidates(unit) if (c[0], str(c[1])) not in taken]
+    pool = [(unit, *c) for unit in tests for c in candidates(unit, excluded) if (c[0], str(c[1])) not in taken]
     control = [c for c in pool if CONTROL_WORDS.search(c[3])]
     data = [c for c in pool if not CONTROL_WORDS.search(c[3])]
     for kind, group, share in (("control", control, count - count // 2), ("data", data, count // 2)):
@@ -305,8 +310,13 @@ def main():
         workdir = sys.argv[2] if len(sys.argv) > 2 else "build/mutants"
         sys.exit(0 if run(workdir, set(sys.argv[3:])) else 1)
     if len(sys.argv) >= 3 and sys.argv[1] == "draw":
-        tests = dict(item.split("=") for item in sys.argv[3:])
-        draw(int(sys.argv[2]), tests)
+        arguments = sys.argv[3:]
+        excluded = []
+        while len(arguments) >= 2 and arguments[0] == "--exclude":
+            excluded.append(arguments[1])
+            arguments = arguments[2:]
+        tests = dict(item.split("=") for item in arguments)
+        draw(int(sys.argv[2]), tests, excluded)
         return
     print(__doc__)
     sys.exit(2)

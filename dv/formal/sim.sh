@@ -53,7 +53,7 @@ else
 fi
 
 if build_one sum_credit_prop \
-  "$root/rtl/pkg/hbf_pkg.sv" "$root/rtl/sum/hbf_sum_pkg.sv" "$root/rtl/sum/hbf_sum_engine.sv" \
+  "$root/rtl/pkg/hbf_pkg.sv" "$root/rtl/sum/hbf_sum_pkg.sv" "$root/rtl/lib/hbf_fifo.sv" "$root/rtl/sum/hbf_sum_engine.sv" \
   "$here/hbf_sum_credit_prop.sv" "$here/hbf_tb_sum_credit_prop.sv"; then
   run_one sum_credit_prop
 else

@@ -6,12 +6,13 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL hbf_pkg.sv hbf_sum_pkg.sv hbf_sum_engine.sv hbf_sum_credit_prop.sv --top hbf_sum_credit_prop
+read_slang -DFORMAL hbf_pkg.sv hbf_sum_pkg.sv hbf_fifo.sv hbf_sum_engine.sv hbf_sum_credit_prop.sv --top hbf_sum_credit_prop
 prep -top hbf_sum_credit_prop
 
 [files]
 ../../rtl/pkg/hbf_defines.svh
 ../../rtl/pkg/hbf_pkg.sv
 ../../rtl/sum/hbf_sum_pkg.sv
+../../rtl/lib/hbf_fifo.sv
 ../../rtl/sum/hbf_sum_engine.sv
 hbf_sum_credit_prop.sv

@@ -287,9 +287,9 @@ module hbf_iq
   );
 
   // output queue
-  logic  out_push;
+  logic out_push;
   strm_t out_word;
-  logic  out_empty;
+  logic [OUT_W:0] out_count;
   strm_t out_head;
 
   assign out_push = stage_q[LAST_STAGE].live && stage_q[LAST_STAGE].out;
@@ -301,7 +301,7 @@ module hbf_iq
     end
   end
 
-  hbf_iq_fifo #(
+  hbf_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH($bits(strm_t))
   ) u_out (
@@ -310,12 +310,12 @@ module hbf_iq
       .push     (out_push),
       .push_data(out_word),
       .pop      (out_pop),
-      .empty    (out_empty),
+      .count    (out_count),
       .head     (out_head)
   );
 
   assign out_pop  = iq.valid && iq.ready;
-  assign iq.valid = !out_empty;
+  assign iq.valid = (out_count != '0);
   assign iq.data  = out_head;
 
 endmodule

@@ -13,12 +13,12 @@ bind hbf_iq hbf_iq_chk u_iq_chk (
     .out_depth(6'(OUT_DEPTH))
 );
 
-bind hbf_iq_fifo hbf_iq_fifo_chk #(
-    .DEPTH(DEPTH)
+bind hbf_iq hbf_iq_fifo_chk #(
+    .DEPTH(OUT_DEPTH)
 ) u_fifo_chk (
     .clk  (clk),
     .rst_n(rst_n),
-    .push (push),
-    .pop  (pop),
-    .count(count)
+    .push (u_out.push),
+    .pop  (u_out.pop),
+    .count(u_out.count)
 );

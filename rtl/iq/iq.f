@@ -4,5 +4,4 @@ rtl/iq/hbf_iq_mixer.sv
 rtl/iq/hbf_iq_coef.sv
 rtl/iq/hbf_iq_hist.sv
 rtl/iq/hbf_iq_mac.sv
-rtl/iq/hbf_iq_fifo.sv
 rtl/iq/hbf_iq.sv

@@ -26,7 +26,7 @@ bind hbf_sum_merge hbf_sum_merge_chk u_merge_chk (
 bind hbf_sum_engine hbf_sum_engine_chk u_engine_chk (
     .clk  (clk),
     .rst_n(rst_n),
-    .push (push),
-    .pop  (pop),
-    .count(count)
+    .push (u_queue.push),
+    .pop  (u_queue.pop),
+    .count(u_queue.count)
 );

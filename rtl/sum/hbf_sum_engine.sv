@@ -180,17 +180,10 @@ module hbf_sum_engine
   end
 
   // result queue
-  sum_entry_t queue[SUM_CREDITS];
-  logic [QUEUE_W-1:0] write_ptr;
-  logic [QUEUE_W-1:0] read_ptr;
+  sum_entry_t result;
   logic [QUEUE_W:0] count;
-  logic push;
 
-  assign push = round_valid_q;
-
-  always_ff @(posedge clk) begin
-    if (push) begin
-      queue[write_ptr] <= '{
+  assign result = '{
           rf: rf,
           ctx: round_tag_q.ctx,
           slot: round_tag_q.slot,
@@ -199,26 +192,20 @@ module hbf_sum_engine
           tag_only: round_tag_q.tag_only,
           flags: round_tag_q.flags
       };
-    end
-  end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_ptr <= '0;
-      read_ptr <= '0;
-      count <= '0;
-    end else begin
-      if (push) begin
-        write_ptr <= write_ptr + 1'b1;
-      end
-      if (pop) begin
-        read_ptr <= read_ptr + 1'b1;
-      end
-      count <= count + (QUEUE_W + 1)'(push) - (QUEUE_W + 1)'(pop);
-    end
-  end
+  hbf_fifo #(
+      .DEPTH(SUM_CREDITS),
+      .WIDTH($bits(sum_entry_t))
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (round_valid_q),
+      .push_data(result),
+      .pop      (pop),
+      .count    (count),
+      .head     (head)
+  );
 
   assign head_valid = (count != '0);
-  assign head = queue[read_ptr];
 
 endmodule
