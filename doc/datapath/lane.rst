@@ -709,9 +709,12 @@ Every test is self-checking and runs with a fixed seed (``+seed=N``).
        elements beyond element 0, so that from depth 65 its only lane is
        element 0 with a zero window entry, with rows arriving every 80
        cycles. Every frame that starts at least 64 cycles after the one
-       before it finds ``R_n = A_n = n - 1`` and must have a bound of exactly
-       the largest ``I + 5`` over the lanes inside the aperture at ``n - 1``
-       plus ``3 + entry_step``
+       before it finds ``A_n = n - 1``. When a lane lies inside the aperture
+       at ``n - 1``, it also finds ``R_n = n - 1`` and must have a bound of
+       exactly the largest ``I + 5`` over those lanes plus
+       ``3 + entry_step``. While no lane has yet been inside the aperture,
+       ``R_end`` is still ``first_bound`` with ``R_n = 0``, and the bound
+       must be exactly ``first_bound + n + 2 + entry_step``
 
 The engine testbench replaces ``hbf_dly`` with a behavioural stand-in whose
 delays, with every phase and sub-phase, follow a simple rule known to the

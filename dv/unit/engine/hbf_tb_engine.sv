@@ -712,12 +712,23 @@ module hbf_tb_engine;
     end
   end
 
+  // any lane inside the aperture at a depth below n
+  function automatic bit inside_before(input line_setup_t setup, input int n);
+    for (int depth = 0; depth < n; depth++) begin
+      if (inside_end(setup, depth) != -int'(NEVER)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // In the zero-edge pass a frame that starts long after the frame before it
   // finds that frame's delays and weights complete, so R_n = A_n = n - 1 and
   // its bound is exactly the window end of the lanes inside the aperture at
-  // n - 1 plus 3 + entry_step.
+  // n - 1 plus 3 + entry_step. Before any lane has been inside the aperture,
+  // R_end is still first_bound with R_n = 0, so the bound is exactly
+  // first_bound + n + 2 + entry_step.
   int edge_checked;
   int edge_zero_checked;
+  int edge_open_checked;
   int edge_last_start;
 
   always @(posedge clk) begin
@@ -742,6 +753,15 @@ module hbf_tb_engine;
           end
           edge_checked++;
           if (sample_end(events[k].setup[0], n - 1) == -int'(NEVER)) edge_zero_checked++;
+        end else if (cycles - edge_last_start >= SETTLED_CYCLES
+                     && !inside_before(events[k].setup[0], n)) begin
+          int expected;
+          expected = first_bound(events[k].setup[0]) + n + 2 + int'(events[k].setup[0].entry_step);
+          if (bound != expected) begin
+            $fatal(1, "event %0d depth %0d: readiness bound %0d before any lane, expected %0d", k,
+                   n, bound, expected);
+          end
+          edge_open_checked++;
         end
       end
       edge_last_start = cycles;
@@ -866,6 +886,7 @@ module hbf_tb_engine;
     row_cycles = ROW_CYCLES;
     edge_checked = 0;
     edge_zero_checked = 0;
+    edge_open_checked = 0;
     edge_last_start = 0;
     cycles = 0;
     frames = 0;
@@ -984,8 +1005,13 @@ module hbf_tb_engine;
     check_finished("the zero-edge pass");
     $display("zero-edge pass: %0d settled bounds exact, %0d of them after a frame without weights",
              edge_checked, edge_zero_checked);
+    $display("zero-edge pass: %0d settled bounds exact before any lane was inside",
+             edge_open_checked);
     if (edge_zero_checked < EVENTS * (EDGE_SAMPLES - EDGE_FIRST_INSIDE - 1) / 2) begin
       $fatal(1, "too few bounds checked in the zero-edge pass");
+    end
+    if (edge_open_checked < EVENTS * (EDGE_FIRST_INSIDE - 1) / 2) begin
+      $fatal(1, "too few bounds checked before any lane in the zero-edge pass");
     end
 
     $display("TEST PASSED");
