@@ -37,9 +37,11 @@ judged because their test fails without the fault, are listed here.
 ``make mutants`` reports them and does not fail the run while they are
 listed. No row is listed at present. Rows m08, m12, m22, m25 and m31 to
 m33 are inactive because the lines they change were rewritten or removed,
-and rows m31, m32 and m34 to m37 were drawn to replace them. Row m20, a reset value that no test can show, is
-waived in its row because no equivalence check decided it (verification
-page, "Planted faults").
+and rows m34 to m37 because the script did not draw them. Rows m31 to m33
+and m38 to m41 were drawn by the script to replace them, so 30 rows are
+active. Row m20, a reset value that no test can show, is waived in its row
+because no equivalence check decided it (verification page, "Planted
+faults").
 
 Missed targets
 --------------

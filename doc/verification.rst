@@ -756,9 +756,10 @@ Planted faults
 ``python3 scripts/mutants.py draw N UNIT=TEST...`` draws N lines with
 ``shuf`` across the units named, half of them in control logic by the
 script's keyword rule, and takes each fault from the script's fixed list of
-operators. ``make mutants`` applies each active row to a copy of the tree,
-rebuilds only the unit testbench named in its row and runs only the test of
-its row. ``python3 scripts/mutants.py run DIR ID...`` runs only the rows
+operators. Each ``--exclude GLOB`` given before the units leaves the files
+whose path matches the pattern out of the draw. ``make mutants`` applies
+each active row to a copy of the tree, rebuilds only the unit testbench
+named in its row and runs only the test of its row. ``python3 scripts/mutants.py run DIR ID...`` runs only the rows
 named. The copies share the ccache of the test run, so a fault recompiles
 only the generated files that it changes. Each line of the output gives the
 row, its unit and test, its run time and its outcome.
@@ -777,17 +778,41 @@ be judged, and it fails the run unless it is listed as well.
 
 Rows m08, m12, m22, m25 and m31 to m33 are inactive because the lines they
 change were rewritten or removed. Rows m31 and m32, then m33, were drawn with
-the same script and operators to replace the first three, m34 applies the
-operator of m25 to the rewritten loop, and m35 to m37 put faults of the same
-kinds as m31 to m33 into the walk and the bound of the configuration
-checker, so the 30 active rows hold 15 control and 15 data faults.
+the same script and operators to replace the first three. Rows m34 to m37
+are inactive because their lines were chosen by hand and not drawn by the
+script. Rows m38 to m41 were drawn in their place, with the same script,
+random source and operators, by the command below. It names every unit that
+has a unit testbench, and it leaves out the configuration-checker and
+line-geometry files whose lines were being rewritten at the time, so that
+the new rows would not lose their lines at once. The draw landed in
+``hbf_engine_seq``, ``hbf_afe_port`` and ``hbf_ingress_batch``, and the 30
+active rows hold 15 control and 15 data faults.
+
+.. code-block:: text
+
+   python3 scripts/mutants.py draw 4 --exclude 'rtl/ctl/hbf_ctl_span*.sv' \
+     --exclude rtl/ctl/hbf_ctl.sv --exclude rtl/ctl/hbf_ctl_seq.sv \
+     --exclude rtl/ctl/hbf_ctl_check.sv --exclude rtl/ctl/hbf_ctl_regs.sv \
+     --exclude rtl/geom/hbf_geom_line.sv --exclude rtl/geom/hbf_geom_cordic.sv \
+     --exclude rtl/geom/hbf_geom_div.sv --exclude rtl/geom/hbf_geom.sv \
+     apod=unit-apod ctl=unit-ctl dly=unit-dly engine=unit-engine \
+     geom=unit-geom ingress=unit-ingress interp=unit-interp iq=unit-iq \
+     out=unit-out store=unit-store sum=unit-sum xbar=unit-xbar
 
 The planted-fault stage of one ``.ci/run`` on this tree's last tested state,
 beside the top-level build and tests on the 8-core development machine, took
-1,012 s. It killed 29 rows, and m20 survived and is waived. An earlier run of
-the whole table with ``PARALLEL=2`` on the shared machine, at a load average
-of 20 to 30, took 4,245 s, with rows m05 (1,077 s) and m19 (963 s) stopped
-by the cycle watchdog of ``unit-geom``.
+1,012 s. It killed 29 rows, and m20 survived and is waived. That run
+predates rows m38 to m41, and the whole table has not been run since. Those
+four were run alone with ``python3 scripts/mutants.py run build/mutants m38
+m39 m40 m41`` and ``PARALLEL=1`` on the shared machine. Rows m39, m40 and
+m41 were killed by ``unit-engine`` and ``unit-ingress`` in 107 to 139 s
+each. Row m38, which subtracts ``entry_step`` instead of adding it in the
+readiness bound of a line that has no reference frame yet, survived, because
+no pass checked that bound exactly. The zero-edge pass of ``unit-engine``
+now checks it (lane page, "Verification"), and the rerun of m38 was killed
+in 81 s. An earlier run of the whole table with ``PARALLEL=2`` on the shared
+machine, at a load average of 20 to 30, took 4,245 s, with rows m05 (1,077
+s) and m19 (963 s) stopped by the cycle watchdog of ``unit-geom``.
 
 A fault that no test can show may be proved equivalent instead.
 ``dv/mutants/hbf_geom.eqy`` compares the original and a faulty ``hbf_geom``
