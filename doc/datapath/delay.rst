@@ -590,19 +590,19 @@ are ready before the job of line ``l`` ends.
      - ``scale``, the transmit sine and cosine, ``ap_half_step``,
        ``entry_step``, the scaled source ``(Sx, Sz)``, ``Cz`` and pitch, and
        the base item, which is sent into the even seed pipeline
-     - starts with ``prep_start`` (cycle 0): ``scale`` at cycle 26, the scaled
-       points at 29, the base item at 30, every event constant at 33
+     - starts with ``prep_start`` (cycle 0): ``scale`` at cycle 27, the
+       scaled source at 31, the base item at 32, every event constant at 43
    * - ray
      - element index and fraction, two element reads, the origin, for a
        convex probe the vectoring, the rotation, ``S2`` and ``N2``
-     - line 0 starts at cycle 29, then one line every 19 cycles (linear,
-       phased) or 42 cycles (convex), and it waits while the hand-over
+     - line 0 starts at cycle 31, then one line every 20 cycles (linear,
+       phased) or 45 cycles (convex), and it waits while the hand-over
        register to the next stage is full
    * - focal
      - ``focal_sample``, ``ap_center0`` and ``ap_center_step`` from two
        divisions that run side by side, then the write into the line RAM
-     - 43 cycles for a line with a focal division, 31 with the aperture
-       division only, 5 with neither (a phased line that is not focused
+     - 44 cycles for a line with a focal division, 34 with the aperture
+       division only, 7 with neither (a phased line that is not focused
        inward). Two line writes are at least 24 cycles apart.
    * - seed jobs
      - block 0 of each line: table reads, items, rows, setup and done
@@ -618,34 +618,80 @@ writes exists because the configuration checker runs its own copy of
 ``hbf_geom_line`` and starts a 34-bit division (19 cycles) at every line
 write.
 
-The CORDIC is unrolled into 14 stages of two iterations each. It accepts one
-rotation or vectoring per cycle and returns it 15 cycles later, and it is
-shared by the event constants (in cycle 0 only) and the ray stage. Every
-division is restoring with two quotient bits per cycle, and takes
-``ceil(W / 2) + 2`` cycles from start to quotient for a ``W``-bit numerator.
+The line constants are formed once per line, at the pace of the seed jobs,
+so each arithmetic unit of the line setup serves several steps in turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Unit
+     - Steps served
+     - Use
+   * - ray multiplier (36 by 34 bits, two stages)
+     - the two products of ``ap_half_step`` and the four scaled points of
+       the event, then the four element positions, the two interpolation
+       products and the two squares of ``N2`` of each line
+     - one product per cycle, in cycles 0, 2 and 27 to 30, then in the ray
+       stage
+   * - focal multiplier (36 by 34 bits, two stages)
+     - the two products of the focal sum, then the numerator and the
+       denominator of the aperture division
+     - four products per line in four cycles (three on a convex probe,
+       whose denominator is the pitch)
+   * - narrow divider (50-bit numerator)
+     - ``scale``, then the aperture division of every line
+     - from cycle 0 to 27, then from the sixth cycle of each line in the
+       focal stage
+   * - wide divider (72-bit numerator)
+     - ``ap_half_step``, then ``focal_sample`` of every line
+     - from cycle 4 to 42, then from the fifth cycle of each line in the
+       focal stage
+   * - CORDIC (one stage of two iterations)
+     - the transmit angle, then the vectoring and the rotation of each line
+     - one operation at a time, from cycle 0 to 15, then in the ray stage
+
+The event's divisions and products end before the ray stage and the focal
+stage first need their unit, because the ray stage starts line 0 only after
+the last scaled point has entered the multiplier, and the focal stage starts
+its first division in cycle 55 at the earliest. A new ``prep_start`` restarts
+every unit and clears every stage.
+
+The CORDIC holds one stage of two iterations and runs it 14 times, with the
+shifts and arctangents of each pair chosen by a step count. It returns a
+rotation or vectoring 15 cycles after its start and takes the next one in the
+cycle of that result. Every division is restoring with two quotient bits per
+cycle, and takes ``ceil(W / 2) + 2`` cycles from start to quotient on a
+divider of ``W`` numerator bits. A numerator narrower than its divider is
+extended with zeros, which leaves the quotient unchanged.
 
 .. list-table::
    :header-rows: 1
 
    * - Division
      - Numerator bits
+     - Divider
      - Cycles
    * - ``scale``
      - 48
-     - 26
+     - narrow
+     - 27
    * - ``ap_half_step``
      - 52
-     - 28
+     - wide
+     - 38
    * - aperture (``ap_center_step`` or the convex center offset)
      - 50
+     - narrow
      - 27
    * - ``focal_sample``
      - 72
+     - wide
      - 38
 
 The ray stage reads the two elements through the even element table port in
-the second and third cycle of a line (cycles 30 and 31 for line 0), and the
-seed jobs lose those cycles. The event constants take the port in cycle 29,
+the second and third cycle of a line (cycles 32 and 33 for line 0), and the
+seed jobs lose those cycles. The event constants take the port in cycle 31,
 the cycle before the base item, so that the item finds a free slot in the
 pipeline. The two never take the port in the same cycle. As an example, the
 first line of a focused linear event whose first line crosses the focus
@@ -659,24 +705,24 @@ passes these cycles. The bounds below are the rule.
    * - 0
      - ``prep_start``; division of ``scale``, rotation of ``tx_angle`` and
        the first product of ``ap_half_step`` start
-   * - 29
-     - scaled points ready, ray stage starts line 0
-   * - 44
+   * - 31
+     - scaled source ready, ray stage starts line 0
+   * - 46
      - direction of line 0 out of the CORDIC
-   * - 48
+   * - 51
      - focal stage takes line 0
-   * - 90
+   * - 94
      - line 0 written into the line RAM
-   * - 91
+   * - 95
      - seed job of line 0 reads the line RAM
-   * - 160
+   * - 164
      - transmit item of line 0 enters the even seed pipeline
-   * - 205, 206
+   * - 209, 210
      - ``setup_valid`` and ``done_valid`` of line 0
-   * - 207
+   * - 211
      - ``prep_done`` (one line)
 
-A convex line spends 23 cycles more in the ray stage, for the vectoring.
+A convex line spends 25 cycles more in the ray stage, for the vectoring.
 
 For every probe kind and transmit mode, ``setup_valid`` of line ``l`` follows
 ``prep_start`` by at most ``250 + 71 (l + R)`` cycles, and for an event of
@@ -712,7 +758,7 @@ A reset clears every status flag of ``hbf_dly`` (``setup_valid``,
 ``seed_valid``) and sets every ``loaded_block`` to ``{1, 127}``. It stops the
 preparation and the re-seeds of ``hbf_geom``, clears the valid bit of every
 preparation stage (event constants, ray stage, hand-over register, focal
-stage, CORDIC stages, dividers, seed pipelines and job queue) and returns its
+stage, CORDIC, dividers, seed pipelines and job queue) and returns its
 probe table to
 kind linear, 2 elements, pitch 1 and radius 0, so the probe table must be
 written again after a reset. The element table, the tracker state and the
@@ -737,11 +783,11 @@ Latency and throughput
      - two lanes per cycle, so a block of a line takes ``8 * GROUPS + 2``
        cycles, and the first seed leaves about 45 cycles after its item
    * - event constants
-     - 33 cycles from ``prep_start``, the scaled points after 29
+     - 43 cycles from ``prep_start``, the scaled source after 31
    * - line constants
-     - 19 cycles per line (linear, phased) or 42 (convex) in the ray stage,
-       at most 43 in the focal stage, line 0 written at most 90 cycles
-       (113 convex) after ``prep_start``
+     - 20 cycles per line (linear, phased) or 45 (convex) in the ray stage,
+       at most 44 in the focal stage, line 0 written at most 94 cycles
+       (119 convex) after ``prep_start``
    * - first seeds of an event
      - at most ``250 + 71 * (L - 1 + R)`` cycles from ``prep_start`` to
        ``prep_done`` (see `Preparation`_)
