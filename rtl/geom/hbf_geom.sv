@@ -25,17 +25,17 @@ module hbf_geom (
   logic [TABLE_ADDR_W-1:0] table_odd_addr;
   pos_t table_x;
   pos_t table_z;
-  logic signed [15:0] table_nx;
-  logic signed [15:0] table_nz;
+  logic signed [NORMAL_W-1:0] table_nx;
+  logic signed [NORMAL_W-1:0] table_nz;
   pos_t table_odd_x;
   pos_t table_odd_z;
-  logic signed [15:0] table_odd_nx;
-  logic signed [15:0] table_odd_nz;
+  logic signed [NORMAL_W-1:0] table_odd_nx;
+  logic signed [NORMAL_W-1:0] table_odd_nz;
   line_cfg_t line_cfg;
   probe_kind_e probe_kind;
-  logic [7:0] probe_count;
-  logic [23:0] probe_pitch;
-  logic [23:0] probe_radius;
+  logic [ELEMENT_COUNT_W-1:0] probe_count;
+  logic [PROBE_LENGTH_W-1:0] probe_pitch;
+  logic [PROBE_LENGTH_W-1:0] probe_radius;
 
   hbf_geom_tables u_tables (
       .clk      (clk),
@@ -67,14 +67,14 @@ module hbf_geom (
   logic active[2];
   ctx_t event_ctx[2];
   probe_kind_e event_kind[2];
-  logic [7:0] event_count[2];
-  logic [23:0] event_pitch[2];
-  logic [23:0] event_radius[2];
+  logic [ELEMENT_COUNT_W-1:0] event_count[2];
+  logic [PROBE_LENGTH_W-1:0] event_pitch[2];
+  logic [PROBE_LENGTH_W-1:0] event_radius[2];
   logic [SCALE_W-1:0] event_scale[2];
   logic signed [DIR_W-1:0] event_sine[2];
   logic signed [DIR_W-1:0] event_cosine[2];
-  logic [23:0] event_half[2];
-  logic [7:0] event_entry[2];
+  logic [HALF_STEP_W-1:0] event_half[2];
+  logic [ENTRY_STEP_W-1:0] event_entry[2];
   logic [LINE_W:0] event_lines[2];
   logic [BLOCK_NUM_W-1:0] event_last_block[2];
   logic [LAP_W-1:0] event_lap[2];
@@ -107,7 +107,7 @@ module hbf_geom (
   logic [LINE_W:0] first_done;
   logic first_done_pulse;
   logic port_take;
-  logic [8:0] port_addr;
+  logic [TABLE_ADDR_W-1:0] port_addr;
   logic base_inject;
   seed_item_t base_item;
   logic line_write;
@@ -249,8 +249,8 @@ module hbf_geom (
   logic [SCALE_W-1:0] line_scale;
   logic signed [DIR_W-1:0] line_sine;
   logic signed [DIR_W-1:0] line_cosine;
-  logic [23:0] line_half;
-  logic [7:0] line_entry;
+  logic [HALF_STEP_W-1:0] line_half;
+  logic [ENTRY_STEP_W-1:0] line_entry;
 
   always_ff @(posedge clk) begin
     if (prep_begin) begin

@@ -28,3 +28,21 @@ bind hbf_geom_collect hbf_geom_collect_chk u_collect_chk (
     .job_pop         (job_pop),
     .result_odd_valid(result_odd_valid)
 );
+
+bind hbf_geom_line hbf_geom_line_chk u_line_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .start         (start),
+    .event_multiply(event_multiply),
+    .ray_multiply  (ray_multiply),
+    .base_take     (base_take),
+    .ray_port_take (ray_state == R_READ_FIRST || ray_state == R_READ_SECOND),
+    .cordic_start  (cordic_start),
+    .cordic_busy   (u_cordic.busy),
+    .scale_pending (scale_pending),
+    .half_pending  (half_pending),
+    .half_start    (half_start),
+    .focal_start   (focal_start),
+    .focal_pending (u_focal.focal_pending),
+    .aperture_start(aperture_start)
+);

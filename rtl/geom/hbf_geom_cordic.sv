@@ -1,27 +1,30 @@
 module hbf_geom_cordic (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               start,
-    input  logic               vectoring,
-    input  logic signed [31:0] angle,
-    input  logic signed [51:0] vector_x,
-    input  logic signed [51:0] vector_y,
-    output logic               done,
-    output logic signed [31:0] angle_out,
-    output logic signed [25:0] sine,
-    output logic signed [25:0] cosine
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           start,
+    input  logic                                           vectoring,
+    input  logic signed [hbf_geom_pkg::CORDIC_ANGLE_W-1:0] angle,
+    input  logic signed [      hbf_geom_pkg::CORDIC_W-1:0] vector_x,
+    input  logic signed [      hbf_geom_pkg::CORDIC_W-1:0] vector_y,
+    output logic                                           done,
+    output logic signed [hbf_geom_pkg::CORDIC_ANGLE_W-1:0] angle_out,
+    output logic signed [         hbf_geom_pkg::DIR_W-1:0] sine,
+    output logic signed [         hbf_geom_pkg::DIR_W-1:0] cosine
 );
 
-  localparam int unsigned ITERATIONS = 28;
-  localparam int unsigned PER_STAGE = 2;
-  localparam int unsigned STAGES = ITERATIONS / PER_STAGE;
-  localparam int unsigned WIDTH = 52;
-  localparam int unsigned OUT_SHIFT = 6;
-  localparam logic signed [31:0] PI = 32'sd1686629713;
-  localparam logic signed [31:0] HALF_PI = 32'sd843314857;
-  localparam logic signed [WIDTH-1:0] GAIN_INVERSE = 52'sd652032874;
+  import hbf_geom_pkg::*;
 
-  localparam logic signed [31:0] ATAN[ITERATIONS] = '{
+  localparam int unsigned ITERATIONS = 28;
+  localparam int unsigned PER_STEP = 2;
+  localparam int unsigned STEPS = ITERATIONS / PER_STEP;
+  localparam int unsigned STEP_W = $clog2(STEPS);
+  localparam int unsigned ITERATION_W = $clog2(ITERATIONS);
+  localparam int unsigned OUT_SHIFT = 6;
+  localparam logic signed [CORDIC_ANGLE_W-1:0] PI = 32'sd1686629713;
+  localparam logic signed [CORDIC_ANGLE_W-1:0] HALF_PI = 32'sd843314857;
+  localparam logic signed [CORDIC_W-1:0] GAIN_INVERSE = 52'sd652032874;
+
+  localparam logic signed [CORDIC_ANGLE_W-1:0] ATAN[ITERATIONS] = '{
       32'sd421657428,
       32'sd248918915,
       32'sd131521918,
@@ -55,12 +58,12 @@ module hbf_geom_cordic (
   typedef struct packed {
     logic vectoring;
     logic flip;
-    logic signed [WIDTH-1:0] x;
-    logic signed [WIDTH-1:0] y;
-    logic signed [31:0] z;
+    logic signed [CORDIC_W-1:0] x;
+    logic signed [CORDIC_W-1:0] y;
+    logic signed [CORDIC_ANGLE_W-1:0] z;
   } point_t;
 
-  function automatic point_t micro_rotation(input point_t point, input int unsigned i);
+  function automatic point_t micro_rotation(input point_t point, input logic [ITERATION_W-1:0] i);
     point_t next;
     logic   turn_up;
     next = point;
@@ -77,56 +80,63 @@ module hbf_geom_cordic (
     return next;
   endfunction
 
-  point_t stage[STAGES+1];
-  logic   valid[STAGES+1];
+  point_t point;
+  logic busy;
+  logic [STEP_W-1:0] step;
 
-  // quadrant fold on entry
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid[0] <= 1'b0;
+      busy <= 1'b0;
+      done <= 1'b0;
+      step <= '0;
     end else begin
-      valid[0] <= start;
-    end
-    stage[0].vectoring <= vectoring;
-    stage[0].flip <= 1'b0;
-    if (vectoring) begin
-      stage[0].x <= vector_x;
-      stage[0].y <= vector_y;
-      stage[0].z <= '0;
-    end else begin
-      stage[0].x <= GAIN_INVERSE;
-      stage[0].y <= '0;
-      stage[0].z <= angle;
-      if (angle > HALF_PI) begin
-        stage[0].z <= angle - PI;
-        stage[0].flip <= 1'b1;
-      end else if (angle < -HALF_PI) begin
-        stage[0].z <= angle + PI;
-        stage[0].flip <= 1'b1;
+      done <= 1'b0;
+      if (start) begin
+        busy <= 1'b1;
+        step <= '0;
+      end else if (busy) begin
+        step <= step + 1'b1;
+        if (step == STEP_W'(STEPS - 1)) begin
+          busy <= 1'b0;
+          done <= 1'b1;
+        end
       end
     end
   end
 
-  // two micro-rotations per stage, with fixed shifts
-  for (genvar s = 0; s < STAGES; s++) begin : g_stage
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        valid[s+1] <= 1'b0;
+  // quadrant fold on entry, then two micro-rotations per cycle
+  always_ff @(posedge clk) begin
+    if (start) begin
+      point.vectoring <= vectoring;
+      point.flip <= 1'b0;
+      if (vectoring) begin
+        point.x <= vector_x;
+        point.y <= vector_y;
+        point.z <= '0;
       end else begin
-        valid[s+1] <= valid[s];
+        point.x <= GAIN_INVERSE;
+        point.y <= '0;
+        point.z <= angle;
+        if (angle > HALF_PI) begin
+          point.z <= angle - PI;
+          point.flip <= 1'b1;
+        end else if (angle < -HALF_PI) begin
+          point.z <= angle + PI;
+          point.flip <= 1'b1;
+        end
       end
-      stage[s+1] <= micro_rotation(micro_rotation(stage[s], PER_STAGE * s), PER_STAGE * s + 1);
+    end else if (busy) begin
+      point <= micro_rotation(micro_rotation(point, {step, 1'b0}), {step, 1'b1});
     end
   end
 
-  logic signed [WIDTH-1:0] x_final;
-  logic signed [WIDTH-1:0] y_final;
+  logic signed [CORDIC_W-1:0] x_final;
+  logic signed [CORDIC_W-1:0] y_final;
 
-  assign x_final = stage[STAGES].flip ? -stage[STAGES].x : stage[STAGES].x;
-  assign y_final = stage[STAGES].flip ? -stage[STAGES].y : stage[STAGES].y;
-  assign sine = 26'((y_final + (1 <<< (OUT_SHIFT - 1))) >>> OUT_SHIFT);
-  assign cosine = 26'((x_final + (1 <<< (OUT_SHIFT - 1))) >>> OUT_SHIFT);
-  assign angle_out = stage[STAGES].z;
-  assign done = valid[STAGES];
+  assign x_final = point.flip ? -point.x : point.x;
+  assign y_final = point.flip ? -point.y : point.y;
+  assign sine = DIR_W'((y_final + (1 <<< (OUT_SHIFT - 1))) >>> OUT_SHIFT);
+  assign cosine = DIR_W'((x_final + (1 <<< (OUT_SHIFT - 1))) >>> OUT_SHIFT);
+  assign angle_out = point.z;
 
 endmodule

@@ -8,7 +8,7 @@ module hbf_geom_issue #(
     input logic [hbf_geom_pkg::BLOCK_W-1:0] loaded_block[hbf_pkg::ENGINES][hbf_pkg::SLOTS],
     input logic active[2],
     input hbf_pkg::ctx_t event_ctx[2],
-    input logic [7:0] event_count[2],
+    input logic [hbf_geom_pkg::ELEMENT_COUNT_W-1:0] event_count[2],
     input logic [hbf_geom_pkg::SCALE_W-1:0] event_scale[2],
     input logic signed [hbf_geom_pkg::DIR_W-1:0] event_sine[2],
     input logic signed [hbf_geom_pkg::DIR_W-1:0] event_cosine[2],
@@ -18,19 +18,19 @@ module hbf_geom_issue #(
     input logic prep_buffer,
     input logic [hbf_pkg::LINE_W:0] lines_ready,
     input logic port_take,
-    input logic [8:0] port_addr,
+    input logic [TABLE_ADDR_W-1:0] port_addr,
     output logic table_read,
     output logic [TABLE_ADDR_W-1:0] table_read_addr,
     output logic table_odd_read,
     output logic [TABLE_ADDR_W-1:0] table_odd_addr,
     input hbf_pkg::pos_t table_x,
     input hbf_pkg::pos_t table_z,
-    input logic signed [15:0] table_nx,
-    input logic signed [15:0] table_nz,
+    input logic signed [hbf_geom_pkg::NORMAL_W-1:0] table_nx,
+    input logic signed [hbf_geom_pkg::NORMAL_W-1:0] table_nz,
     input hbf_pkg::pos_t table_odd_x,
     input hbf_pkg::pos_t table_odd_z,
-    input logic signed [15:0] table_odd_nx,
-    input logic signed [15:0] table_odd_nz,
+    input logic signed [hbf_geom_pkg::NORMAL_W-1:0] table_odd_nx,
+    input logic signed [hbf_geom_pkg::NORMAL_W-1:0] table_odd_nz,
     input logic line_write,
     input logic [hbf_pkg::LINE_W-1:0] line_index,
     input hbf_geom_pkg::line_const_t line_const,
@@ -55,6 +55,7 @@ module hbf_geom_issue #(
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned JOB_PTR_W = $clog2(JOB_DEPTH);
   localparam int unsigned ENGINE_BITS = $clog2(ENGINES);
+  localparam int unsigned OFFSET_W = AP_CENTER_W + 2;
 
   // line constants of both buffers
   logic [$clog2(LINE_WORDS)-1:0] line_read_addr;
@@ -148,9 +149,9 @@ module hbf_geom_issue #(
   logic [LINE_W-1:0] job_line;
   logic [BLOCK_NUM_W-1:0] job_block;
   line_const_t job_const;
-  logic [47:0] job_aperture_unused;
-  logic signed [23:0] job_center;
-  logic [7:0] job_limit;
+  logic [2*AP_CENTER_W-1:0] job_aperture_unused;
+  logic signed [AP_CENTER_W-1:0] job_center;
+  logic [ELEMENT_COUNT_W-1:0] job_limit;
   logic [ITEM_W-1:0] job_item;
   logic job_focal;
 
@@ -221,10 +222,11 @@ module hbf_geom_issue #(
   // aperture centre clamped to them
   always_ff @(posedge clk) begin
     if (job_state == J_START) begin
-      logic [7:0] limit;
-      logic signed [23:0] last;
-      limit = (event_count[job_buffer] > 8'(CHANNELS)) ? 8'(CHANNELS) : event_count[job_buffer];
-      last  = 24'({1'b0, limit} - 9'd1) <<< CENTER_FRAC_W;
+      logic [ELEMENT_COUNT_W-1:0] limit;
+      logic signed [AP_CENTER_W-1:0] last;
+      limit = (event_count[job_buffer] > ELEMENT_COUNT_W'(CHANNELS)) ? ELEMENT_COUNT_W'(CHANNELS) :
+          event_count[job_buffer];
+      last = AP_CENTER_W'({1'b0, limit} - 1'b1) <<< CENTER_FRAC_W;
       job_limit <= limit;
       if (line_read_data.ap_center0 < 0) begin
         job_center <= '0;
@@ -236,7 +238,7 @@ module hbf_geom_issue #(
     end
   end
 
-  logic [1:0] job_probe;
+  logic [PROBE_W-1:0] job_probe;
   depth_t job_samples;
   tx_mode_e job_tx_mode;
   pos_t job_origin_x;
@@ -291,7 +293,7 @@ module hbf_geom_issue #(
   end
 
   always_comb begin
-    logic signed [25:0] offset;
+    logic signed [OFFSET_W-1:0] offset;
     item = '0;
     item.kind = issue_kind;
     item.tag.engine = ENGINE_W'(job_line % ENGINES);
@@ -300,9 +302,9 @@ module hbf_geom_issue #(
     item.tag.group = GROUP_W'(issue_element >> LANE_W);
     item.tag.lane = issue_element[LANE_W-1:0];
     item.tag.block = job_block;
-    offset = (26'(issue_element) <<< CENTER_FRAC_W) - 26'(job_center);
-    item.tag.in_aperture = (8'(issue_element) < job_limit) &&
-        (offset <= 26'(FIRST_BOUND_REACH)) && (offset >= -26'(FIRST_BOUND_REACH));
+    offset = (OFFSET_W'(issue_element) <<< CENTER_FRAC_W) - OFFSET_W'(job_center);
+    item.tag.in_aperture = (ELEMENT_COUNT_W'(issue_element) < job_limit) &&
+        (offset <= OFFSET_W'(FIRST_BOUND_REACH)) && (offset >= -OFFSET_W'(FIRST_BOUND_REACH));
     item.depth = depth_t'(job_block) << $clog2(SEED_BLOCK);
     item.origin_x = job_const.origin_x;
     item.origin_z = job_const.origin_z;
@@ -334,9 +336,9 @@ module hbf_geom_issue #(
 
     item_odd = item;
     item_odd.tag.lane = issue_element[LANE_W-1:0] | LANE_W'(1);
-    offset = offset + (26'sd1 <<< CENTER_FRAC_W);
-    item_odd.tag.in_aperture = (8'(issue_element) + 8'd1 < job_limit) &&
-        (offset <= 26'(FIRST_BOUND_REACH)) && (offset >= -26'(FIRST_BOUND_REACH));
+    offset = offset + (OFFSET_W'(1) <<< CENTER_FRAC_W);
+    item_odd.tag.in_aperture = (ELEMENT_COUNT_W'(issue_element) + 1'b1 < job_limit) &&
+        (offset <= OFFSET_W'(FIRST_BOUND_REACH)) && (offset >= -OFFSET_W'(FIRST_BOUND_REACH));
     item_odd.point_x = table_odd_x;
     item_odd.point_z = table_odd_z;
     item_odd.normal_x = DIR_W'(table_odd_nx);

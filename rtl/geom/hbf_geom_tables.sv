@@ -1,32 +1,33 @@
 module hbf_geom_tables #(
     localparam int unsigned ADDR_W = $clog2(hbf_pkg::PROBES * hbf_pkg::MAX_ELEMENTS)
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              tbl_valid,
-    input  hbf_pkg::table_e                   tbl_id,
-    input  logic                 [ADDR_W+1:0] tbl_index,
-    input  logic                 [      23:0] tbl_data,
-    input  logic                              even_read,
-    input  logic                 [ADDR_W-1:0] even_addr,
-    output hbf_pkg::pos_t                     even_x,
-    output hbf_pkg::pos_t                     even_z,
-    output logic signed          [      15:0] even_nx,
-    output logic signed          [      15:0] even_nz,
-    input  logic                              odd_read,
-    input  logic                 [ADDR_W-1:0] odd_addr,
-    output hbf_pkg::pos_t                     odd_x,
-    output hbf_pkg::pos_t                     odd_z,
-    output logic signed          [      15:0] odd_nx,
-    output logic signed          [      15:0] odd_nz,
-    input  logic                 [       1:0] probe,
-    output hbf_pkg::probe_kind_e              kind,
-    output logic                 [       7:0] count,
-    output logic                 [      23:0] pitch,
-    output logic                 [      23:0] radius
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic                                                     tbl_valid,
+    input  hbf_pkg::table_e                                          tbl_id,
+    input  logic                 [                       ADDR_W+1:0] tbl_index,
+    input  logic                 [                             23:0] tbl_data,
+    input  logic                                                     even_read,
+    input  logic                 [                       ADDR_W-1:0] even_addr,
+    output hbf_pkg::pos_t                                            even_x,
+    output hbf_pkg::pos_t                                            even_z,
+    output logic signed          [       hbf_geom_pkg::NORMAL_W-1:0] even_nx,
+    output logic signed          [       hbf_geom_pkg::NORMAL_W-1:0] even_nz,
+    input  logic                                                     odd_read,
+    input  logic                 [                       ADDR_W-1:0] odd_addr,
+    output hbf_pkg::pos_t                                            odd_x,
+    output hbf_pkg::pos_t                                            odd_z,
+    output logic signed          [       hbf_geom_pkg::NORMAL_W-1:0] odd_nx,
+    output logic signed          [       hbf_geom_pkg::NORMAL_W-1:0] odd_nz,
+    input  logic                 [        hbf_geom_pkg::PROBE_W-1:0] probe,
+    output hbf_pkg::probe_kind_e                                     kind,
+    output logic                 [hbf_geom_pkg::ELEMENT_COUNT_W-1:0] count,
+    output logic                 [ hbf_geom_pkg::PROBE_LENGTH_W-1:0] pitch,
+    output logic                 [ hbf_geom_pkg::PROBE_LENGTH_W-1:0] radius
 );
 
   import hbf_pkg::*;
+  import hbf_geom_pkg::*;
 
   localparam int unsigned WORDS = PROBES * MAX_ELEMENTS;
   localparam int unsigned COPIES = 2;
@@ -39,8 +40,8 @@ module hbf_geom_tables #(
   logic [ADDR_W-1:0] copy_addr[COPIES];
   pos_t copy_x[COPIES];
   pos_t copy_z[COPIES];
-  logic signed [15:0] copy_nx[COPIES];
-  logic signed [15:0] copy_nz[COPIES];
+  logic signed [NORMAL_W-1:0] copy_nx[COPIES];
+  logic signed [NORMAL_W-1:0] copy_nz[COPIES];
 
   assign element_write = tbl_valid && tbl_id == TBL_ELEMENT;
   assign write_addr = tbl_index[ADDR_W+1:2];
@@ -78,7 +79,7 @@ module hbf_geom_tables #(
 
     hbf_ram_1r1w #(
         .WORDS(WORDS),
-        .WIDTH(16)
+        .WIDTH(NORMAL_W)
     ) u_nx (
         .clk  (clk),
         .re   (copy_read[c]),
@@ -86,12 +87,12 @@ module hbf_geom_tables #(
         .rdata(copy_nx[c]),
         .we   (element_write && tbl_index[1:0] == 2'd2),
         .waddr(write_addr),
-        .wdata(tbl_data[15:0])
+        .wdata(tbl_data[NORMAL_W-1:0])
     );
 
     hbf_ram_1r1w #(
         .WORDS(WORDS),
-        .WIDTH(16)
+        .WIDTH(NORMAL_W)
     ) u_nz (
         .clk  (clk),
         .re   (copy_read[c]),
@@ -99,7 +100,7 @@ module hbf_geom_tables #(
         .rdata(copy_nz[c]),
         .we   (element_write && tbl_index[1:0] == 2'd3),
         .waddr(write_addr),
-        .wdata(tbl_data[15:0])
+        .wdata(tbl_data[NORMAL_W-1:0])
     );
   end
 

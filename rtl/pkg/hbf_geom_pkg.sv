@@ -35,6 +35,17 @@ package hbf_geom_pkg;
   localparam int unsigned DIR_W = 26;
   localparam int unsigned NORMAL_W = 16;
 
+  // probe table, aperture and CORDIC fields
+  localparam int unsigned PROBE_W = $clog2(PROBES);
+  localparam int unsigned PROBE_LENGTH_W = POS_W;
+  localparam int unsigned ELEMENT_COUNT_W = $clog2(MAX_ELEMENTS + 1);
+  localparam int unsigned ELEMENT_W = $clog2(MAX_ELEMENTS);
+  localparam int unsigned AP_CENTER_W = 24;
+  localparam int unsigned HALF_STEP_W = 24;
+  localparam int unsigned ENTRY_STEP_W = 8;
+  localparam int unsigned CORDIC_ANGLE_W = 32;
+  localparam int unsigned CORDIC_W = 52;
+
   // fixed-point shifts of the delay computation
   localparam int unsigned POS_FRAC_W = 8;
   localparam int unsigned STEER_FRAC_W = 14;
