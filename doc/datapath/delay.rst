@@ -588,21 +588,22 @@ are ready before the job of line ``l`` ends.
      - Cycles
    * - event constants
      - ``scale``, the transmit sine and cosine, ``ap_half_step``,
-       ``entry_step``, the scaled source ``(Sx, Sz)``, ``Cz`` and pitch, and
-       the base item, which is sent into the even seed pipeline
+       ``entry_step``, the scaled source ``(Sx, Sz)`` and pitch, the
+       product of pitch and ``fs_khz``, and the base item, which is sent
+       into the even seed pipeline
      - starts with ``prep_start`` (cycle 0): ``scale`` at cycle 27, the
        scaled source at 31, the base item at 32, every event constant at 43
    * - ray
-     - element index and fraction, two element reads, the origin, for a
-       convex probe the vectoring, the rotation, ``S2`` and ``N2``
-     - line 0 starts at cycle 31, then one line every 20 cycles (linear,
+     - element index and fraction, two element reads, ``Cz``, the origin,
+       for a convex probe the vectoring, the rotation, ``S2`` and ``N2``
+     - line 0 starts at cycle 28, then one line every 20 cycles (linear,
        phased) or 45 cycles (convex), and it waits while the hand-over
        register to the next stage is full
    * - focal
      - ``focal_sample``, ``ap_center0`` and ``ap_center_step`` from two
        divisions that run side by side, then the write into the line RAM
-     - 44 cycles for a line with a focal division, 34 with the aperture
-       division only, 7 with neither (a phased line that is not focused
+     - 44 cycles for a line with a focal division, 33 with the aperture
+       division only, 6 with neither (a phased line that is not focused
        inward). Two line writes are at least 24 cycles apart.
    * - seed jobs
      - block 0 of each line: table reads, items, rows, setup and done
@@ -629,19 +630,19 @@ so each arithmetic unit of the line setup serves several steps in turn.
      - Steps served
      - Use
    * - ray multiplier (36 by 34 bits, two stages)
-     - the two products of ``ap_half_step`` and the four scaled points of
-       the event, then the four element positions, the two interpolation
-       products and the two squares of ``N2`` of each line
-     - one product per cycle, in cycles 0, 2 and 27 to 30, then in the ray
-       stage
+     - the two products of ``ap_half_step``, pitch times ``fs_khz`` and the
+       three scaled points of the event, then the four element positions,
+       ``Cz``, the two interpolation products and the two squares of ``N2``
+       of each line
+     - one product per cycle, in cycles 0 to 2 and 27 to 29, then nine in
+       the ray stage of each line
    * - focal multiplier (36 by 34 bits, two stages)
-     - the two products of the focal sum, then the numerator and the
-       denominator of the aperture division
-     - four products per line in four cycles (three on a convex probe,
-       whose denominator is the pitch)
+     - the two products of the focal sum, then the numerator of the
+       aperture division
+     - three products per line in three cycles
    * - narrow divider (50-bit numerator)
      - ``scale``, then the aperture division of every line
-     - from cycle 0 to 27, then from the sixth cycle of each line in the
+     - from cycle 0 to 27, then from the fifth cycle of each line in the
        focal stage
    * - wide divider (72-bit numerator)
      - ``ap_half_step``, then ``focal_sample`` of every line
@@ -652,10 +653,13 @@ so each arithmetic unit of the line setup serves several steps in turn.
      - one operation at a time, from cycle 0 to 15, then in the ray stage
 
 The event's divisions and products end before the ray stage and the focal
-stage first need their unit, because the ray stage starts line 0 only after
-the last scaled point has entered the multiplier, and the focal stage starts
-its first division in cycle 55 at the earliest. A new ``prep_start`` restarts
-every unit and clears every stage.
+stage first need their unit. The ray stage starts line 0 in the cycle after
+``scale``, and its first product (cycle 30) follows the last scaled point
+(cycle 29). The focal stage starts its first division in cycle 52 at the
+earliest. The aperture divisor of a linear or phased line (pitch times
+``fs_khz``) is an event constant, and ``Cz`` is formed again in a free cycle
+of the ray stage of every line, so the event needs only three scaled
+points. A new ``prep_start`` restarts every unit and clears every stage.
 
 The CORDIC holds one stage of two iterations and runs it 14 times, with the
 shifts and arctangents of each pair chosen by a step count. It returns a
@@ -690,7 +694,7 @@ extended with zeros, which leaves the quotient unchanged.
      - 38
 
 The ray stage reads the two elements through the even element table port in
-the second and third cycle of a line (cycles 32 and 33 for line 0), and the
+the second and third cycle of a line (cycles 29 and 30 for line 0), and the
 seed jobs lose those cycles. The event constants take the port in cycle 31,
 the cycle before the base item, so that the item finds a free slot in the
 pipeline. The two never take the port in the same cycle. As an example, the
@@ -705,21 +709,23 @@ passes these cycles. The bounds below are the rule.
    * - 0
      - ``prep_start``; division of ``scale``, rotation of ``tx_angle`` and
        the first product of ``ap_half_step`` start
-   * - 31
-     - scaled source ready, ray stage starts line 0
-   * - 46
+   * - 27
+     - ``scale`` out of its division
+   * - 28
+     - ray stage starts line 0
+   * - 43
      - direction of line 0 out of the CORDIC
-   * - 51
+   * - 48
      - focal stage takes line 0
-   * - 94
+   * - 91
      - line 0 written into the line RAM
-   * - 95
+   * - 92
      - seed job of line 0 reads the line RAM
-   * - 164
+   * - 161
      - transmit item of line 0 enters the even seed pipeline
-   * - 209, 210
+   * - 206, 207
      - ``setup_valid`` and ``done_valid`` of line 0
-   * - 211
+   * - 208
      - ``prep_done`` (one line)
 
 A convex line spends 25 cycles more in the ray stage, for the vectoring.
@@ -786,8 +792,8 @@ Latency and throughput
      - 43 cycles from ``prep_start``, the scaled source after 31
    * - line constants
      - 20 cycles per line (linear, phased) or 45 (convex) in the ray stage,
-       at most 44 in the focal stage, line 0 written at most 94 cycles
-       (119 convex) after ``prep_start``
+       at most 44 in the focal stage, line 0 written at most 91 cycles
+       (116 convex) after ``prep_start``
    * - first seeds of an event
      - at most ``250 + 71 * (L - 1 + R)`` cycles from ``prep_start`` to
        ``prep_done`` (see `Preparation`_)
@@ -906,8 +912,8 @@ seed 1.
        elements).
      - 2,904 seed rows, 293 line setups, 363 transmit seeds and 2,616,112
        lane delays bit-exact. All 24 preparations within their bound. 1, 8
-       and 32 lines take 207, 700 and 2,394 cycles (linear and phased) and
-       217, 711 and 2,413 cycles (convex) from ``prep_start`` to
+       and 32 lines take 208, 701 and 2,403 cycles (linear and phased) and
+       221, 715 and 2,419 cycles (convex) from ``prep_start`` to
        ``prep_done``.
    * - ``make unit-seed_load``
      - ``hbf_geom`` with all eight ``hbf_dly`` over seven events of 8, 32, 4,
@@ -920,7 +926,7 @@ seed 1.
        bit-exact, 32 rows of the skipped event after the release of engine 0
        and no setup or done sent to an engine after it left. No frame waited
        for re-seeds. All 7 preparations within their bound. The 32-line
-       events took 2,372 cycles without re-seeds and 3,351 cycles beside 16
+       events took 2,371 cycles without re-seeds and 3,349 cycles beside 16
        re-seed jobs (bound 3,587).
 
 The sweep runs with ``./hbf_tb_dly +sweep`` in ``build/unit/dly`` after

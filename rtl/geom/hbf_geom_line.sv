@@ -353,8 +353,9 @@ module hbf_geom_line #(
     end
   end
 
-  // one product per cycle; the event's products come before the ray
-  // stage starts, and the ray stage holds the last square while it waits
+  // one product per cycle; the ray stage of line 0 starts before the last
+  // scaled point but multiplies only after it, and it holds the last square
+  // while it waits for the hand-over register
   always_comb begin
     ray_a = '0;
     ray_b = '0;

@@ -118,7 +118,7 @@ RTL of the commit named.
 | lane idle cycles per event change beyond the sample-period slack, 64-event mixed sequence | 63 changes measured, worst 15, mean 4.9, no trigger skipped, image bit-exact, 757 compounded blocks compared | 64 | `make top-mixed64` |
 | readiness bound against the largest weighted window end, convex entry case | 495 frames, never short, lead at most 38 rows | never short | `make unit-engine` |
 | delay-span and engine-lag rules of the register manual, as prototyped in C, against the exact span and lag of every weighted lane at every depth, 1,709 events at both sizes (96 geometry-sweep events, 800 random at each size, the quoted and review cases) | never below; span at most 21 rows above over the sweep and 88 (full) and 85 (reduced) over the random events, lag at most 12, 66 and 348 rows above; no event accepted whose exact windows are overwritten. The RTL applies both rules, and `make unit-ctl` and `make unit-ctl_reduced` find its verdicts and `CHECK_SPAN` equal to the prototype's | never below | `make -C dv/model span` |
-| first seeds of an event, `prep_start` to `prep_done`, 1, 8 and 32 lines | 207, 700 and 2,394 cycles (linear, phased), 217, 711 and 2,413 (convex); checked against 250 + 71 (L - 1 + R) | none stated | `make unit-geom` |
+| first seeds of an event, `prep_start` to `prep_done`, 1, 8 and 32 lines | 208, 701 and 2,403 cycles (linear, phased), 221, 715 and 2,419 (convex); checked against 250 + 71 (L - 1 + R) | none stated | `make unit-geom` |
 | compounding protocol, message model and pipeline model | no error; 684,592, 501,828 and 643,221 states, and 95,612 with three angles; seven planted protocol faults each caught | no error | `make model` |
 | formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; sum credits and the five context allocator proofs in full, the others bounded at 28, 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
 | RTL lines and branches covered, unit tests and 32 reduced-size top-level tests | 99.7% and 99.5% after exclusions; 56 of 57 cover points hit, `c_mix_below` listed as unreachable | 90%, every cover point | `make coverage` |
@@ -129,7 +129,7 @@ RTL of the commit named.
 | `hbf_sum` alone, RTL of 27ccf46 | 60,000 cells, 9,101 um2, +464.3 ps, 16.1 min | no negative slack | `make synth-unit-hbf_sum` |
 | `hbf_out` alone, RTL of 94d58c9 | 43,895 cells, 12,298 um2, 28 macros, +491.7 ps | no negative slack | `make synth-unit-hbf_out` |
 | `hbf_xbar` alone, RTL of 27ccf46 | 158,864 cells, 20,770 um2, +502.0 ps, 15.2 min | no negative slack | `make synth-unit-hbf_xbar` |
-| `hbf_geom` alone, RTL of 27ccf46 | 359,454 cells, 57,209 um2, 48 macros, +499.7 ps (worst path into logic +597.1 ps, 52 cells to a ray product), 121 min at 1.3 GB | no negative slack | `make synth` |
+| `hbf_geom` alone, RTL of 27ccf46 (changed since) | 359,454 cells, 57,209 um2, 48 macros, +499.7 ps (worst path into logic +597.1 ps, 52 cells to a ray product), 121 min at 1.3 GB | no negative slack | `make synth` |
 | the top at full size with its units as 41 black boxes, RTL of 27ccf46 | 345,536 cells, 57,748 um2 without the black boxes; +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; engines' own logic +721.0 ps; 75 min at 1.5 GB | no negative slack | `make synth` (`make synth-top`) |
 | `hbf_dly` alone, RTL of 9013a8f (unchanged) | 264,084 cells, 53,222 um2, 112 macros, +478.0 ps | no negative slack | `make synth-unit-hbf_dly` |
 | `hbf_iq` alone, RTL of 9013a8f (unchanged) | 344,692 cells, 48,991 um2, 64 macros, +500.7 ps | no negative slack | `make synth-unit-hbf_iq` |
