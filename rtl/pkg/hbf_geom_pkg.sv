@@ -38,12 +38,17 @@ package hbf_geom_pkg;
   // probe table of four fields a probe, element count and element table
   localparam int unsigned PROBE_FIELDS = 4;
   localparam int unsigned PROBE_INDEX_W = $clog2(PROBES * PROBE_FIELDS);
-  localparam int unsigned ELEMENT_COUNT_W = 8;
+  localparam int unsigned PROBE_LENGTH_W = POS_W;
+  localparam int unsigned ELEMENT_COUNT_W = $clog2(MAX_ELEMENTS + 1);
+  localparam int unsigned ELEMENT_W = $clog2(MAX_ELEMENTS);
   localparam int unsigned ELEMENT_ADDR_W = $clog2(PROBES * MAX_ELEMENTS);
 
-  // aperture half-width step and window growth of a line setup
+  // aperture and CORDIC fields of a line setup
+  localparam int unsigned AP_CENTER_W = 24;
   localparam int unsigned HALF_STEP_W = 24;
   localparam int unsigned ENTRY_STEP_W = 8;
+  localparam int unsigned CORDIC_ANGLE_W = 32;
+  localparam int unsigned CORDIC_W = 52;
 
   // fixed-point shifts of the delay computation
   localparam int unsigned POS_FRAC_W = 8;
