@@ -18,6 +18,7 @@ module hbf_tb_prep_monitor (
   // checked are cleared by it at the start of the run
   int buffer;
   int other_jobs;
+  int worst_slack;
   int over;
   int checked;
 
@@ -36,6 +37,7 @@ module hbf_tb_prep_monitor (
       window <= 1'b1;
       start_cycle <= int'(cycle);
       other_jobs <= 0;
+      worst_slack <= FIXED;
       last_row_key <= -1;
     end else if (window) begin
       if (seed.setup_valid && int'(seed.setup_buf) == buffer) begin
@@ -43,6 +45,9 @@ module hbf_tb_prep_monitor (
         int bound;
         line  = int'(seed.setup_slot) * ENGINES + int'(seed.setup_engine);
         bound = FIXED + PER_JOB * (line + other_jobs);
+        if (bound - (int'(cycle) - start_cycle) < worst_slack) begin
+          worst_slack <= bound - (int'(cycle) - start_cycle);
+        end
         if (int'(cycle) - start_cycle > bound) begin
           $display("ERROR: setup of line %0d %0d cycles after prep_start, over its bound of %0d",
                    line, int'(cycle) - start_cycle, bound);
@@ -64,8 +69,9 @@ module hbf_tb_prep_monitor (
     int bound;
     bound = FIXED + PER_JOB * (lines - 1 + other_jobs);
     checked++;
-    $display("%s: %0d lines prepared in %0d cycles, %0d other jobs, bound %0d", name, lines,
-             cycles, other_jobs, bound);
+    $display(
+        "%s: %0d lines prepared in %0d cycles, %0d other jobs, bound %0d, worst line slack %0d",
+        name, lines, cycles, other_jobs, bound, worst_slack);
     if (cycles > bound) begin
       $display("ERROR: %s: preparation of %0d lines took %0d cycles, over its bound of %0d", name,
                lines, cycles, bound);

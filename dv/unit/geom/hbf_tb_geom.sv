@@ -414,8 +414,8 @@ module hbf_tb_geom;
     // lines left of element 0 extrapolate from the first two elements
     run_event(3, TX_PLANE, 4, 300, 20000, -2 * 256 - 40, 200, 0, 0, 0, 0, 0, 0, 0, 32, 0);
 
-    // preparation time of 1, 8 and 32 focused lines on each probe kind, every
-    // line crossing a focus 5 mm deep
+    // preparation time of 1, 8 and 32 focused lines on each probe kind, with a
+    // focus 5 mm deep that every linear and phased line crosses
     load_probe(PROBE_LINEAR, 128, 2400, 0);
     foreach (timed_lines[i]) begin
       run_event(i % CONTEXTS, TX_FOCUSED, timed_lines[i], 300, 10000, 20 * 256, 3 * 256, 0, 0, 0, 0,
@@ -426,10 +426,18 @@ module hbf_tb_geom;
       run_event((i + 1) % CONTEXTS, TX_FOCUSED, timed_lines[i], 300, 10000, 31 * 256 + 128, 0,
                 -8000, 500, 0, 0, 40000, 0, 0, 32, 0);
     end
+    // the convex lines are steered outward, so line 0 misses the focus
     load_probe(PROBE_CONVEX, 128, 3600, 480000);
     foreach (timed_lines[i]) begin
       run_event((i + 2) % CONTEXTS, TX_FOCUSED, timed_lines[i], 300, 10000, 10 * 256 + 40, 3 * 256,
                 -600, 40, 0, 0, 40000, 0, 0, 32, 0);
+    end
+
+    // unsteered convex lines that all cross a focus 20 mm deep, the slowest
+    // line setup
+    foreach (timed_lines[i]) begin
+      run_event((i + 3) % CONTEXTS, TX_FOCUSED, timed_lines[i], 600, 10000, 48 * 256, 256, 0, 0, 0,
+                0, 160000, 0, 0, 32, 0);
     end
 
     // core resets 60 and 100 cycles into a preparation, with lines in the
