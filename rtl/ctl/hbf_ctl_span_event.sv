@@ -139,6 +139,7 @@ module hbf_ctl_span_event
       .port_addr  (port_addr),
       .port_x     (element_x),
       .port_z     (element_z),
+      .job_read   (1'b1),
       .base_inject(base_inject),
       .base_item  (base_item),
       .const_valid(const_valid),

@@ -108,6 +108,7 @@ module hbf_geom (
   logic first_done_pulse;
   logic port_take;
   logic [TABLE_ADDR_W-1:0] port_addr;
+  logic line_read;
   logic base_inject;
   seed_item_t base_item;
   logic line_write;
@@ -275,6 +276,7 @@ module hbf_geom (
       .port_addr  (port_addr),
       .port_x     (table_x),
       .port_z     (table_z),
+      .job_read   (line_read),
       .base_inject(base_inject),
       .base_item  (base_item),
       .const_valid(const_valid),
@@ -292,7 +294,6 @@ module hbf_geom (
   // seed jobs
   logic job_pop;
   job_t job_head;
-  logic line_read;
   logic select_buffer;
   logic item_valid;
   seed_item_t item;

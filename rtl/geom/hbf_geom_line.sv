@@ -13,6 +13,7 @@ module hbf_geom_line #(
     output logic                      [                 TABLE_ADDR_W-1:0] port_addr,
     input  hbf_pkg::pos_t                                                 port_x,
     input  hbf_pkg::pos_t                                                 port_z,
+    input  logic                                                          job_read,
     output logic                                                          base_inject,
     output hbf_geom_pkg::seed_item_t                                      base_item,
     output logic                                                          const_valid,
@@ -41,6 +42,7 @@ module hbf_geom_line #(
   localparam int unsigned SOUND_SCALED_W = 28;
   localparam int unsigned HALF_DELAY = 4;
   localparam int unsigned POINT_STEPS = 5;
+  localparam int unsigned FREE_LINES = 2;
 
   function automatic logic signed [COORD_W-1:0] round_position(
       input logic signed [PRODUCT_W-1:0] value);
@@ -298,6 +300,8 @@ module hbf_geom_line #(
   logic signed [DIR_W-1:0] dir_z;
   logic signed [PRODUCT_W-1:0] square_x;
   logic signed [PRODUCT_W-1:0] norm;
+  logic read_token;
+  logic read_ready;
 
   // hand-over register to the focal stage
   logic hand_valid;
@@ -317,6 +321,7 @@ module hbf_geom_line #(
   assign port_addr = {cfg.probe, element};
   assign norm = square_x + product;
   assign hand_give = (ray_state == R_NORM) && !hand_valid;
+  assign read_ready = (ray_line < (LINE_W + 1)'(FREE_LINES)) || read_token;
   assign ray_multiply = (ray_state == R_READ_SECOND) || (ray_state == R_FIRST_Z) ||
       (ray_state == R_SECOND_X) || (ray_state == R_SECOND_Z) || (ray_state == R_ROUND) ||
       (ray_state == R_INTERP_X) || (ray_state == R_INTERP_Z) || (ray_state == R_NORM_X) ||
@@ -334,7 +339,7 @@ module hbf_geom_line #(
     end else begin
       case (ray_state)
         R_INDEX: begin
-          cordic_start = (kind != PROBE_CONVEX);
+          cordic_start = (kind != PROBE_CONVEX) && read_ready;
           cordic_angle = CORDIC_ANGLE_W'(steer) <<< ANGLE_SHIFT;
         end
         R_ORIGIN_Z: begin
@@ -433,7 +438,7 @@ module hbf_geom_line #(
         R_IDLE: begin
           if ((scale_ready || scale_done) && ray_line != line_count) ray_state <= R_INDEX;
         end
-        R_INDEX: ray_state <= R_READ_FIRST;
+        R_INDEX: if (read_ready) ray_state <= R_READ_FIRST;
         R_READ_FIRST: ray_state <= R_READ_SECOND;
         R_READ_SECOND: ray_state <= R_FIRST_Z;
         R_FIRST_Z: ray_state <= R_SECOND_X;
@@ -457,6 +462,21 @@ module hbf_geom_line #(
         end
         default: ray_state <= R_IDLE;
       endcase
+    end
+  end
+
+  // from line 2 on, the ray stage reads the element port only with a token
+  // from a seed job's line read, so that at most one pair of its reads stalls
+  // each job. Lines 0 and 1 read before the first job of the event.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_token <= 1'b0;
+    end else if (start) begin
+      read_token <= 1'b0;
+    end else if (job_read) begin
+      read_token <= 1'b1;
+    end else if (ray_state == R_INDEX && ray_line >= (LINE_W + 1)'(FREE_LINES)) begin
+      read_token <= 1'b0;
     end
   end
 
