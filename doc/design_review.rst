@@ -816,3 +816,47 @@ The coverage argument of the readiness bound, phased lines steered 45
 degrees at 16,384 samples in all three transmit modes, the flags of a line
 disturbed by a fast trigger, and the rounding figure at fs/8 were worked
 through with no fault.
+
+Shared line setup
+-----------------
+
+The line setup of ``hbf_geom`` was changed to share one iterated CORDIC
+stage, two multipliers and two dividers among the steps of every line. The
+change was worked through against the preparation bound and the synthesis
+figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - The per-line bound ``250 + 71 (l + R)`` is broken by one cycle at
+       lines 16 to 18 of a convex focused event whose lines all cross the
+       focus (128 elements, pitch 3,600, radius 480,000, source
+       ``(0, 160000)``, 32 lines from ``line_pos0`` 48 x 256 in steps of
+       256, 600 samples at 10 MS/s, ``fnum`` 32). The ray stage runs at 45
+       cycles a line and lands about three element reads in each 69-cycle
+       job, where the bound allows two.
+     - high
+     - From line 2 on, the ray stage reads the element port only with a
+       token that every line read of a seed job sets, so at most one pair
+       of its reads falls in a job. The line constants still lead the jobs
+       (Preparation). The worst line is now 18 cycles inside its bound, and
+       every result is unchanged.
+     - ``make unit-geom``
+   * - L2
+     - The timed convex events are steered outward, and their line 0 does
+       not cross the focus, so the slowest line setup was never timed.
+     - medium
+     - The case of L1 is timed at 1, 8 and 32 lines.
+     - ``make unit-geom``
+   * - L3
+     - The synthesis page describes the unrolled CORDIC as current.
+     - low
+     - The page gives the figures of the iterated stage.
+     - specification

@@ -350,14 +350,22 @@ the 600 ps left by the neighbour. The worst paths into logic are:
      - +597.1 ps
      - an element position register of ``u_line`` to the first ray product
        (52 cells)
-   * - ``hbf_geom``
-     - +834.5 ps
-     - one stage of ``u_line/u_cordic`` to the next, two micro-rotations of
-       52 bits (44 cells)
+   * - ``hbf_geom_line``
+     - +427.4 ps
+     - the step register of ``u_cordic``, which drives more than 100 shift
+       selects, through one pair of iterations (2.56 ns, RTL of 4e94ab1)
    * - ``hbf_top``
      - +721.0 ps
      - the slot selection of each engine, from ``u_dly/dly.setup`` to
        ``u_apod/in_half_step`` (6 cells)
+
+The CORDIC of ``hbf_geom_line`` is now one stage of two iterations, run 14
+times. Its row comes from a synthesis of ``hbf_geom_cordic`` and
+``hbf_geom_line`` alone with the stock flow at the slow corner before
+layout, on the RTL of commit 4e94ab1. ``hbf_geom_cordic`` alone meets the
+period at 2.46 ns (+518.5 ps). Inside ``hbf_geom_line`` the same path takes
+2.56 ns (+427.4 ps) and is the worst internal path of the module. The
+``hbf_geom`` row is from the whole unit on the RTL of 27ccf46.
 
 In ``make synth-top`` every direct wire between two units has a slack of
 exactly zero, because the two budgets fill the period. The per-block list of
@@ -376,11 +384,11 @@ black boxes included, and 14,046.7 um2 without them, and met 3,000 ps with
 
 ``hbf_geom`` spent 120 minutes in the flow's synthesis step, at 42% of one
 core (50 minutes of CPU time). Its hierarchy is kept, so ABC maps 59 modules
-one at a time. The largest is ``hbf_geom_cordic``, 79,244 generic gates
-(14 stages of two 52-bit rotations with their 32-bit angle update), which
-took about 20 minutes of this. The other modules are mostly its 34
-two-stage multipliers (``hbf_geom_mul``, two or three minutes each) and four
-dividers. No module is flattened into its parent, and the time is that of
+one at a time. The largest was the CORDIC of that RTL, 79,244 generic gates
+(14 unrolled stages of two 52-bit rotations with their 32-bit angle update),
+which took about 20 minutes of this. It has since been replaced by the
+iterated stage. The other modules are mostly its 34 two-stage multipliers
+(``hbf_geom_mul``, two or three minutes each) and four dividers. No module is flattened into its parent, and the time is that of
 the load on the machine, not of one step that stalls.
 
 Figures of earlier single-unit runs, for the units whose run had not

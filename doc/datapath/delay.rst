@@ -596,9 +596,10 @@ are ready before the job of line ``l`` ends.
    * - ray
      - element index and fraction, two element reads, ``Cz``, the origin,
        for a convex probe the vectoring, the rotation, ``S2`` and ``N2``
-     - line 0 starts at cycle 28, then one line every 20 cycles (linear,
-       phased) or 45 cycles (convex), and it waits while the hand-over
-       register to the next stage is full
+     - 20 cycles per line (linear, phased) or 45 cycles (convex), line 0
+       from cycle 28. From line 2 on, a line waits for a read token before
+       its element reads, and every line waits while the hand-over register
+       to the next stage is full.
    * - focal
      - ``focal_sample``, ``ap_center0`` and ``ap_center_step`` from two
        divisions that run side by side, then the write into the line RAM
@@ -612,12 +613,21 @@ are ready before the job of line ``l`` ends.
        and for the base item that falls in the job
 
 The hand-over register holds one line between the ray and focal stages, and
-the line RAM holds every line of the event, so no stage waits for the seed
-jobs. The event constants and the ray stage sit in ``hbf_geom_line``, which
-holds the focal stage as ``hbf_geom_focal``. The minimum spacing of line
+the line RAM holds every line of the event. From line 2 on, the ray stage
+leaves ``R_INDEX`` for its element reads only with a read token, which is set
+when a seed job of either buffer reads the line RAM and is taken as the ray
+stage leaves ``R_INDEX``. At most one pair of ray reads therefore falls in
+each job. Lines 0 and 1 read before the first job of the event. Because the
+ray stage is faster than the jobs, line ``l + 2`` is already waiting for the
+token when job ``l`` reads the line RAM. It is written at most 89 cycles
+after that read, and job ``l + 1`` ends at least 136 cycles after it, so the
+line constants still lead the jobs.
+
+The event constants and the ray stage sit in ``hbf_geom_line``, which holds
+the focal stage as ``hbf_geom_focal``. The minimum spacing of line
 writes exists because the configuration checker runs its own copy of
 ``hbf_geom_line`` and starts a 34-bit division (19 cycles) at every line
-write.
+write. That copy has no seed jobs and keeps its read token set.
 
 The line constants are formed once per line, at the pace of the seed jobs,
 so each arithmetic unit of the line setup serves several steps in turn.
@@ -741,8 +751,10 @@ For every probe kind and transmit mode, ``setup_valid`` of line ``l`` follows
 cycles. ``R`` is the number of seed jobs of the other buffer that write at
 least one row between ``prep_start`` and that point. Those are re-seeds of
 the running event, which have priority. The bound allows 71 cycles per
-further line, a job of 69 cycles and the ray stage's two table reads. At 32
-lines and no re-seed it is 2,451 cycles.
+further line, which is a job of 69 cycles and the one pair of ray reads that
+its read token lets in. Without the token the ray stage would run at its own
+pace of 45 cycles a line (convex) and land about three reads in a job. At 32
+lines and no re-seed the bound is 2,451 cycles.
 
 An event that every engine has left before its ``prep_start`` (a skipped
 event) is not prepared. ``hbf_geom`` pulses ``prep_done`` in the cycle after
@@ -791,8 +803,9 @@ Latency and throughput
    * - event constants
      - 43 cycles from ``prep_start``, the scaled source after 31
    * - line constants
-     - 20 cycles per line (linear, phased) or 45 (convex) in the ray stage,
-       at most 44 in the focal stage, line 0 written at most 91 cycles
+     - 20 cycles per line (linear, phased) or 45 (convex) in the ray stage
+       and from line 2 on at most one line per seed job, at most 44 in the
+       focal stage, line 0 written at most 91 cycles
        (116 convex) after ``prep_start``
    * - first seeds of an event
      - at most ``250 + 71 * (L - 1 + R)`` cycles from ``prep_start`` to
@@ -903,17 +916,20 @@ seed 1.
        diverging), phased and convex events, with re-seeds, 32 lines at
        10 MS/s, a focal crossing inside a line and a reset in the middle of
        an event with a table write in the first cycle after it. Focused
-       events of 1, 8 and 32 lines on each probe kind, and core resets 60
+       events of 1, 8 and 32 lines on each probe kind, again on a convex
+       probe with every line crossing the focus, and core resets 60
        and 100 cycles into a preparation, each followed by a new event. The
        setup time of every line and the preparation time of every event
        are checked against the bounds of `Preparation`_. Then lines whose
        aperture center lies off the array (convex lines steered outward at
        both ends, a linear line past the last element, a probe of 64
        elements).
-     - 2,904 seed rows, 293 line setups, 363 transmit seeds and 2,616,112
-       lane delays bit-exact. All 24 preparations within their bound. 1, 8
-       and 32 lines take 208, 701 and 2,403 cycles (linear and phased) and
-       221, 715 and 2,419 cycles (convex) from ``prep_start`` to
+     - 3,328 seed rows, 334 line setups, 416 transmit seeds and 3,076,912
+       lane delays bit-exact. All 27 preparations within their bound, every
+       line setup at least 18 cycles inside it. 1, 8 and 32 lines take 208,
+       697 and 2,377 cycles (linear and phased), 221, 710 and 2,390 cycles
+       (convex, steered outward) and 233, 722 and 2,402 cycles (convex,
+       every line crossing the focus) from ``prep_start`` to
        ``prep_done``.
    * - ``make unit-seed_load``
      - ``hbf_geom`` with all eight ``hbf_dly`` over seven events of 8, 32, 4,
@@ -926,7 +942,7 @@ seed 1.
        bit-exact, 32 rows of the skipped event after the release of engine 0
        and no setup or done sent to an engine after it left. No frame waited
        for re-seeds. All 7 preparations within their bound. The 32-line
-       events took 2,371 cycles without re-seeds and 3,349 cycles beside 16
+       events took 2,345 cycles without re-seeds and 3,322 cycles beside 16
        re-seed jobs (bound 3,587).
 
 The sweep runs with ``./hbf_tb_dly +sweep`` in ``build/unit/dly`` after

@@ -118,7 +118,7 @@ RTL of the commit named.
 | lane idle cycles per event change beyond the sample-period slack, 64-event mixed sequence | 63 changes measured, worst 15, mean 4.9, no trigger skipped, image bit-exact, 757 compounded blocks compared | 64 | `make top-mixed64` |
 | readiness bound against the largest weighted window end, convex entry case | 495 frames, never short, lead at most 38 rows | never short | `make unit-engine` |
 | delay-span and engine-lag rules of the register manual, as prototyped in C, against the exact span and lag of every weighted lane at every depth, 1,709 events at both sizes (96 geometry-sweep events, 800 random at each size, the quoted and review cases) | never below; span at most 21 rows above over the sweep and 88 (full) and 85 (reduced) over the random events, lag at most 12, 66 and 348 rows above; no event accepted whose exact windows are overwritten. The RTL applies both rules, and `make unit-ctl` and `make unit-ctl_reduced` find its verdicts and `CHECK_SPAN` equal to the prototype's | never below | `make -C dv/model span` |
-| first seeds of an event, `prep_start` to `prep_done`, 1, 8 and 32 lines | 208, 701 and 2,403 cycles (linear, phased), 221, 715 and 2,419 (convex); checked against 250 + 71 (L - 1 + R) | none stated | `make unit-geom` |
+| first seeds of an event, `prep_start` to `prep_done`, 1, 8 and 32 lines | 208, 697 and 2,377 cycles (linear, phased), 221, 710 and 2,390 (convex), 233, 722 and 2,402 (convex, every line crossing the focus); every line setup at least 18 cycles inside 250 + 71 (l + R) | none stated | `make unit-geom` |
 | compounding protocol, message model and pipeline model | no error; 684,592, 501,828 and 643,221 states, and 95,612 with three angles; seven planted protocol faults each caught | no error | `make model` |
 | formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; sum credits and the five context allocator proofs in full, the others bounded at 28, 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
 | RTL lines and branches covered, unit tests and 32 reduced-size top-level tests | 99.7% and 99.5% after exclusions; 56 of 57 cover points hit, `c_mix_below` listed as unreachable | 90%, every cover point | `make coverage` |
