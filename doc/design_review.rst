@@ -821,9 +821,10 @@ Shared line setup
 -----------------
 
 The line setup of ``hbf_geom`` was changed to share one iterated CORDIC
-stage, two multipliers and two dividers among the steps of every line. The
-change was worked through against the preparation bound and the synthesis
-figures.
+stage, two multipliers and two dividers among the steps of every line,
+because the line setup runs once per line and its unrolled units were idle
+most of the time. The change was given with the requirements to one reviewer
+who had no part in it. L1 was already present in the unrolled design.
 
 .. list-table::
    :header-rows: 1
@@ -860,3 +861,10 @@ figures.
      - low
      - The page gives the figures of the iterated stage.
      - specification
+
+The event constants cycle by cycle, later lines of linear, phased and convex
+probes, an event and a line division in the same cycle, a new rotation asked
+of the CORDIC while it iterates, resets in the middle of a preparation,
+results against the unrolled units over 11 events of every probe kind and
+transmit mode, and the timing of the iterated CORDIC stage at 3.0 ns were
+worked through with no fault.
