@@ -36,6 +36,11 @@
 #define HBF_FRAME_COUNT            0x008Cu
 #define HBF_CTX_STATE              0x0090u
 #define HBF_ENGINE_STATE           0x0094u
+#define HBF_HOLD_DELAY             0x0098u
+#define HBF_FIGURE_INDEX           0x009Cu
+#define HBF_FIGURE_ENGINE          0x00C0u
+#define HBF_FIGURE_HEADROOM        0x00C4u
+#define HBF_FIGURE_TERMS           0x00C8u
 #define HBF_CHAN_MASK(n)           (0x00A0u + 4u * (uint32_t)(n))
 #define HBF_PATTERN_CHAN(n)        (0x00B0u + 4u * (uint32_t)(n))
 #define HBF_CHAN_WORDS             4u
@@ -152,6 +157,19 @@
 
 /* trigger spacing: sample periods added to the engine time for the event change */
 #define HBF_EVENT_CHANGE_PERIODS   16u
+
+/* trigger hold-off: figures in core cycles */
+#define HBF_CORE_KHZ               333333u
+#define HBF_FIGURE_MAX             0x00FFFFFFu
+#define HBF_HOLD_DELAY_MASK        0x00FFFFFFu
+#define HBF_FIGURE_INDEX_ENTRY_SHIFT 0
+#define HBF_FIGURE_INDEX_ENTRY_MASK  0x0000003Fu
+#define HBF_FIGURE_INDEX_SHADOW    0x00000100u
+#define HBF_FIGURE_PREP_SHIFT      0
+#define HBF_FIGURE_PREP_MASK       0x00000FFFu
+#define HBF_FIGURE_CHANGE_SHIFT    16
+#define HBF_FIGURE_CHANGE_MASK     0x03FF0000u
+#define HBF_FIGURE_LOAD_CYCLES     4u
 
 /* CTX_STATE: four bits per context, then the sequencer pointers */
 #define HBF_CTX_ST_ALLOCATED(c)    (0x1u << (4u * (c)))
@@ -463,17 +481,78 @@ static inline uint32_t hbf_event_check(const hbf_event_t *ev, uint32_t engines, 
   return HBF_REASON_NONE;
 }
 
-/*
- * Least spacing in sample periods from the trigger of this event to the next
- * that its engine time allows. The next trigger must also wait for the rows
- * that the event reads, which depend on its geometry.
- */
-static inline uint32_t hbf_event_engine_spacing(const hbf_event_t *ev, uint32_t engines)
-{
-  uint64_t frames = (uint64_t)((ev->lines + engines - 1u) / engines) * ev->samples;
+/* hold-off figures of one entry, read from FIGURE_ENGINE, FIGURE_HEADROOM
+   and FIGURE_TERMS */
+typedef struct {
+  uint32_t engine;
+  uint32_t headroom;
+  uint32_t prep;
+  uint32_t change;
+} hbf_figures_t;
 
-  return (uint32_t)((frames * ev->fs_khz + HBF_RATE_LIMIT_KHZ - 1u) / HBF_RATE_LIMIT_KHZ) +
-         HBF_EVENT_CHANGE_PERIODS;
+static inline void hbf_figures_unpack(uint32_t engine_word, uint32_t headroom_word,
+                                      uint32_t terms_word, hbf_figures_t *fig)
+{
+  fig->engine = engine_word & HBF_FIGURE_MAX;
+  fig->headroom = headroom_word & HBF_FIGURE_MAX;
+  fig->prep = hbf_get(terms_word, HBF_FIGURE_PREP_SHIFT, HBF_FIGURE_PREP_MASK);
+  fig->change = hbf_get(terms_word, HBF_FIGURE_CHANGE_SHIFT, HBF_FIGURE_CHANGE_MASK);
+}
+
+/*
+ * Timeline of a trigger sequence that keeps the hold-off's predicted start
+ * delay at zero, in core cycles after the last trigger: when the engines are
+ * free of the last event and of the one before, and when the seeds of the
+ * last event are ready.
+ */
+typedef struct {
+  int64_t free_last;
+  int64_t free_before;
+  int64_t prep_done;
+} hbf_spacing_t;
+
+static inline void hbf_spacing_reset(hbf_spacing_t *timeline)
+{
+  timeline->free_last = 0;
+  timeline->free_before = 0;
+  timeline->prep_done = 0;
+}
+
+/*
+ * Least spacing in core cycles from the last trigger to the trigger of the
+ * event with figures next, under the engine rule and the preparation rule of
+ * the register manual (Trigger spacing), with one cycle for the trigger
+ * synchronizer. A trigger at this spacing or later is never skipped by the
+ * hold-off. The trigger must also wait for the rows that the last event
+ * reads, which depend on its geometry.
+ */
+static inline uint32_t hbf_event_engine_spacing(const hbf_spacing_t *timeline,
+                                                const hbf_figures_t *next)
+{
+  int64_t ready = timeline->free_before > timeline->prep_done ? timeline->free_before
+                                                              : timeline->prep_done;
+  int64_t least = timeline->free_last;
+
+  ready += next->prep;
+  if (ready > least) {
+    least = ready;
+  }
+  if (least < 0) {
+    least = 0;
+  }
+  return (uint32_t)least + 1u;
+}
+
+/* move the timeline to a trigger fired spacing cycles after the last one */
+static inline void hbf_spacing_fire(hbf_spacing_t *timeline, const hbf_figures_t *next,
+                                    uint32_t spacing)
+{
+  int64_t ready = timeline->free_before > timeline->prep_done ? timeline->free_before
+                                                              : timeline->prep_done;
+
+  timeline->free_before = timeline->free_last - spacing;
+  timeline->prep_done = ready + next->prep - spacing;
+  timeline->free_last = next->engine;
 }
 
 #endif

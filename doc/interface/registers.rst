@@ -161,6 +161,27 @@ zero). Unlisted bits read as zero and ignore writes.
      - ``ENGINE_STATE``
      - RO
      - engine progress
+   * - 0x0098
+     - ``HOLD_DELAY``
+     - RO
+     - predicted start delay of the newest bound event, core cycles, bits
+       23:0 (`Trigger hold-off`_)
+   * - 0x009C
+     - ``FIGURE_INDEX``
+     - RW
+     - entry and copy whose hold-off figures ``FIGURE_*`` show
+   * - 0x00C0
+     - ``FIGURE_ENGINE``
+     - RO
+     - engine time of the selected entry, core cycles, bits 23:0
+   * - 0x00C4
+     - ``FIGURE_HEADROOM``
+     - RO
+     - headroom of the selected entry, core cycles, bits 23:0
+   * - 0x00C8
+     - ``FIGURE_TERMS``
+     - RO
+     - preparation term and change time of the selected entry
    * - 0x00A0 + 4n
      - ``CHAN_MASK[n]``
      - RW
@@ -332,6 +353,26 @@ Fields
      - 0
      - bits 1:0 ``eng_ctx``, bit 2 started the newest context, bit 3
        ``eng_busy``
+   * - ``FIGURE_INDEX``
+     - ``entry``
+     - 5:0
+     - 0
+     - entry of the table
+   * -
+     - ``shadow``
+     - 8
+     - 0
+     - 1 selects the shadow copy, 0 the active copy
+   * - ``FIGURE_TERMS``
+     - ``prep``
+     - 11:0
+     - 0
+     - preparation term ``Q``, core cycles
+   * -
+     - ``change``
+     - 25:16
+     - 0
+     - change time ``W``, core cycles
 
 A write to ``CTRL`` sets ``enable`` from bit 0, so a swap request must be
 written together with the current enable value. Every other read-write register
@@ -1107,6 +1148,72 @@ interval that breaks the lag rule it goes on through the entry, because a
 later span break gives the lower code, but ``CHECK_SPAN`` keeps the value it
 had at that interval.
 
+Hold-off figures
+~~~~~~~~~~~~~~~~
+
+For every entry that the second walk completes without a break, the checker
+stores four figures in the figure table of the shadow bank, at the entry's
+index. The trigger hold-off (`Trigger hold-off`_) uses them. All four are in
+core cycles and are formed exactly, with integer arithmetic, from the entry's
+fields and from figures of the engine-lag rule, with the constants below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Constant
+     - Value
+     - Meaning
+   * - ``CORE_KHZ``
+     - 333333
+     - core clock in kHz (3.0 ns), used to turn sample periods into cycles
+   * - ``R``
+     - 40984 * 2^14
+     - one row of the scaled engine schedule
+   * - ``FIGURE_MAX``
+     - 2^24 - 1
+     - saturation value of the engine time and the headroom
+
+The engine-lag rule of the entry gives ``g0``, the value of ``g`` before the
+first interval, ``g_end``, its value after the last interval, and the
+largest ``lag(n)`` over every end of the walk that has a weighted line. That
+largest lag is written ``lag_max``, and it is taken as 9 when it is below 9
+or when no end has a weighted line.
+
+.. code-block:: text
+
+   F      = 17 + ceil((g_end - g0) / R)
+   E      = min(FIGURE_MAX, ceil((F + 16) * CORE_KHZ / fs_khz))
+   W      = ceil(16 * CORE_KHZ / fs_khz)
+   Q      = 283 + 71 * (lines - 1)
+   rows_h = RING_DEPTH - 24 - entry_step - lag_max
+   H      = min(FIGURE_MAX, floor(rows_h * CORE_KHZ / fs_khz))
+
+``F`` is the figure of `Trigger spacing`_, because ``g0 = 40984 * (16 * 2^14 -
+delay_offset * 2^10)``, so the larger term of that figure is the one formed. ``E`` is the engine
+time, the engines' time on the event plus the 16 sample periods of the change
+to the next event, rounded up. ``W`` is the change time alone, rounded up,
+and at most 534. ``Q`` is the preparation term, the guard before a
+preparation starts and the preparation bound of ``hbf_geom`` for the entry's
+line count without re-seeds (Delay datapath, Preparation), at most 2,484. ``H`` is the headroom,
+the number of rows by which every window of the event stays inside the ring
+beyond the engine-lag rule's own schedule, rounded down to whole cycles.
+``rows_h`` is at least zero for every accepted entry, because the entry
+passed the engine-lag rule, and ``entry_step`` is that of the line setup.
+
+The figures are formed beside the walk of the next entry, and those of the
+last entry add at most 400 cycles to the walk before ``SWAP_STATUS`` shows
+the result. The figures of the shadow bank are valid only after an accepted
+request, and the figure table is undefined after reset, like the RAM banks.
+
+``FIGURE_ENGINE``, ``FIGURE_HEADROOM`` and ``FIGURE_TERMS`` show the figures
+of entry ``FIGURE_INDEX.entry`` of the copy that ``FIGURE_INDEX.shadow``
+selects. The figures are loaded when ``FIGURE_INDEX`` is written, from the
+bank that holds that copy at that moment, and they are not loaded again when
+a swap takes effect or the checker writes the table. A read accepted 4 or
+more cycles after the clock edge at which the write takes effect returns the
+loaded figures. The three registers reset to zero.
+
 Margin
 ~~~~~~
 
@@ -1235,6 +1342,8 @@ started completes from the table it started with. When no table is active yet
 
 At the moment the swap takes effect the banks change roles, ``pending`` clears,
 the new length becomes the active length and ``SEQ_STATUS.valid`` sets. The
+hold-off figures of every entry (`Hold-off figures`_) are kept per bank, so
+they change roles with the table. The
 shadow copy then holds the old table, so software must rewrite every entry it
 wants changed before the next swap. When the first event from the new table is
 bound to a trigger, ``STATUS.SWAP_DONE`` is set and ``SWAP_TRIGGER`` holds that
@@ -1300,11 +1409,16 @@ An engine has started a context when it shows it in ``eng_ctx`` with
 ``eng_busy`` set, or when its ``eng_ctx`` moves from that context to another.
 What an engine shows in one cycle counts for triggers from the next cycle on,
 so a trigger in the same cycle still finds the context not started by it.
-At most one triggered event is pending, so a trigger that arrives while the
-newest triggered context is allocated and not yet started by every engine is
-skipped. The waiting context is then bound as above, with ``skipped`` also set,
-so that it passes through the pipeline with no lines and the sequence stays in
-step with the transmit sequence.
+A trigger is skipped by the hold-off (`Trigger hold-off`_) when binding it
+would take the predicted start delay past the headroom of its entry, or when
+it comes before the predicted start of the newest bound event. At most one
+triggered event is pending, so a trigger that arrives while the newest
+triggered context is allocated and not yet started by every engine is skipped
+as well. This check stays as a backstop for DRAM slower than its specified
+latency, and at a spacing that the hold-off accepts it finds the newest event
+started. In either case the context is bound as above, with ``skipped`` also
+set, so that it passes through the pipeline with no lines and the sequence
+stays in step with the transmit sequence.
 
 When a trigger finds no context waiting and none can be allocated, it is
 skipped as well, and the event that would have been allocated next is consumed.
@@ -1319,7 +1433,7 @@ Trigger spacing
 
 An engine forms one line-sample per frame and is given 64 of every 65 frames,
 which is the rate limit of the checker. An event of ``L`` lines, ``N``
-samples and rate ``fs_khz`` therefore keeps every engine busy for
+samples and rate ``fs_khz`` therefore keeps every engine busy for at least
 
 .. code-block:: text
 
@@ -1336,42 +1450,169 @@ engine-lag rule the engines leave event ``k`` by
    F = max(P, ceil((g / 40984 + delay_offset * 2^10) / 2^14) + 1)
 
 sample periods after its trigger, where ``g`` is the figure of that rule
-after its last interval. ``g`` includes the readiness bound of lines without
-a counted lane, so a line that never reaches the array keeps ``F`` at least
-``first_bound + N - 5``. Software must therefore fire the trigger of event
-``k + 1`` at least ``max(R_k, F_k + 16)`` sample periods after that of event
-``k``, where ``R_k`` is the number of rows from the base row to the end of
-the event's furthest window, so that no line meets the data end. The 16
-sample periods cover the change of event in the engines, so every engine
-starts event ``k + 1`` within 16 sample periods of its trigger, which the
-engine-lag rule assumes.
+after its last interval. Because that schedule starts 16 sample periods after
+the trigger, the second term is never below ``P + 16``. ``g`` includes the
+readiness bound of lines without a counted lane, so a line that never reaches
+the array keeps ``F`` at least ``first_bound + N - 5``.
 
-The seeds of event ``k + 1`` are prepared only after every engine has left
-event ``k - 1`` (Delay datapath, Preparation), so a run of short events also
-needs
+Software must fire the trigger of event ``k + 1`` at least ``R_k`` sample
+periods after that of event ``k``, where ``R_k`` is the number of rows from
+the base row to the end of the event's furthest window, so that no line meets
+the data end. With the figures of `Hold-off figures`_, the triggers must also
+keep, in core cycles,
 
 .. code-block:: text
 
-   T(k + 1) - T(k - 1) >= F(k - 1) + ceil((33 + 250 + 71 * (L(k + 1) - 1)) / C)
+   T(k + 1) >= T(k) + E(k)
+   T(k + 1) >= max(T(k - 1) + E(k - 1), Y(k)) + Q(k + 1)
+   Y(k)      = max(T(k - 2) + E(k - 2), Y(k - 1)) + Q(k)
 
-sample periods between the triggers of events ``k - 1`` and ``k + 1``, where
-``C`` is the number of core cycles in a sample period (8.33 at 40 MS/s) and
-the cycle term is the 32-cycle guard and the preparation bound without
-re-seeds. At a spacing that meets both rules the delay from a trigger to the
-start of its event does not grow from one event to the next. The second rule
-matters only for short events. With 8 lines at 40 MS/s and ``N = 48``, for
-example, ``F`` is ``P`` (47) when the engines never wait, and the first rule
-allows 63 sample periods, while the
-second needs 141 over two events, so such a run must be spaced by 71 periods
-or the lag grows until a trigger is skipped.
+where ``T`` is the time of a trigger as defined under `Trigger hold-off`_ and
+``Y(k)`` is the time at which the seeds of event ``k`` are ready. The first
+is the engine rule. ``E(k)`` holds the 16 sample periods of the change of
+event in the engines, so every engine starts event ``k + 1`` within 16 sample
+periods of its trigger, which the engine-lag rule assumes. The second is the
+preparation rule. ``hbf_geom`` prepares one event at a time, and it starts the
+seeds of event ``k + 1`` only after every engine has left event ``k - 1``
+(Delay datapath, Preparation), so a run of short events needs the preparation
+term of the event being bound on top of the engine time of the event before
+the last. At a spacing that keeps both rules the predicted start delay stays
+at zero and no trigger is skipped by the hold-off. The spacing is measured between trigger times, which the
+synchronizer quantizes to whole core cycles, so software should allow one
+cycle more. ``hbf_event_engine_spacing()`` of the register header returns the
+least spacing in core cycles from both rules, with that cycle included, and
+``hbf_spacing_fire()`` moves its timeline on to the next trigger.
 
-Triggers that come sooner are handled by the trigger rule, and the block
-never stops for them. Each trigger spaced closer than ``F_k + 16`` adds the
-shortfall to the lag of the engines, until a trigger comes while the engines
-have not yet started the newest event. That trigger is skipped, so the
-delay from a trigger to the start of its event never exceeds the time the
-engines took for the event before it. Software sees every such trigger as a
-skip:
+The second rule matters only for short events. With 8 lines at 40 MS/s and
+``N = 48``, for example, ``F`` is 63 when the engines never wait, so ``E`` is
+659 cycles, while ``Q`` is 780 cycles. Because the preparations run one
+after another, a run of such events must be spaced by 780 cycles (93.6
+sample periods), where the first rule alone would allow 659.
+
+Trigger hold-off
+~~~~~~~~~~~~~~~~
+
+Triggers that come sooner than the rules allow are handled by the hold-off.
+``hbf_ctl`` keeps, in core cycles, the start delay ``D`` that the figures
+predict for the newest bound event, beyond the 16 sample periods that the
+engine-lag rule allows. A trigger that would take ``D`` past the headroom of
+its entry is skipped, so a trigger rate slightly too fast costs an occasional
+event and never a window. A run of triggers 1% too fast, for example, binds
+every trigger until ``D`` has grown to the headroom or to the time the
+engines spend on an event, and from then on skips one trigger now and then,
+after which ``D`` falls by about one engine time.
+
+Trigger time
+^^^^^^^^^^^^
+
+The time of a trigger is the core cycle in which ``evt.core_trigger`` is
+high for it. ``tx_trigger`` passes a 2-stage ``hbf_sync`` (AFE ports and
+trigger, Marked sample), so when the first rising edge of ``clk`` that
+samples ``tx_trigger`` high after it was low is edge ``c``, the trigger's
+time is the cycle between edges ``c + 1`` and ``c + 2``. A testbench that
+changes ``tx_trigger`` at the same instant as a rising edge of ``clk`` must
+count that edge as sampling the old level. Only differences of trigger times
+are used, so the offset of two cycles drops out. A trigger's time is that of
+the last ``evt.core_trigger`` pulse before its ``evt.start``, and pulses of
+triggers that the block ignores, while ``CTRL.enable`` is clear, are counted
+the same way.
+
+Figures of a trigger
+^^^^^^^^^^^^^^^^^^^^
+
+A trigger that finds a context waiting, or that allocates one in the same
+cycle, is tested against the figures ``E'``, ``Q'``, ``H'`` and ``W'`` of
+that context's entry. The figures are read from the figure table when the
+entry is staged, from the bank that it is staged from, and travel with the
+entry to its context. An entry staged from the new table when a swap takes
+effect therefore brings the new table's figures, and the figures of the
+event bound last stay in ``hbf_ctl`` whatever table is active.
+
+State
+^^^^^
+
+The hold-off keeps the values below. Apart from ``D`` they are times in core
+cycles after the time of the last bound trigger, and the newest event is the
+newest triggered context, bound or skipped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 60 28
+
+   * - Value
+     - Meaning
+     - After reset
+   * - ``D``
+     - predicted start delay of the newest bound event
+     - 0
+   * - ``X1``
+     - the engines are free of the newest event, its change included
+     - 0
+   * - ``X2``
+     - the engines are free of the event before the newest
+     - 0
+   * - ``Y``
+     - the preparation of the newest event is done
+     - 0
+   * - ``V``
+     - latest start of the newest event
+     - 0
+
+``g`` is the number of core cycles from the time of the last bound trigger
+to the time of the trigger under test. It saturates at 2^26 - 1, and it is
+2^26 - 1 until the first trigger after reset has been bound. ``Y`` saturates
+at 2^27 - 1. Neither saturation changes an outcome. A swap, a refused or
+accepted request, a disable of the block and a data end leave the state
+unchanged.
+
+Test and update
+^^^^^^^^^^^^^^^
+
+With exact signed arithmetic, the trigger under test forms
+
+.. code-block:: text
+
+   a  = X1 - g
+   b  = max(X2, Y) + Q' - g
+   D' = max(0, a, b)
+
+``a`` is the engine rule. ``b`` is the preparation rule, because
+``hbf_geom`` prepares one event at a time and starts the preparation of an
+event only after every engine has left the event two before it. The trigger
+is skipped by the hold-off when either of these holds:
+
+* ``D' > H'``, because the delay would pass the headroom. A delay equal to
+  the headroom is bound.
+* ``g < V``, because the trigger comes before the latest start of the newest
+  event, and binding it would leave two events pending.
+
+A trigger that is bound sets
+
+.. code-block:: text
+
+   D  = D'
+   X1 = D' + E'
+   X2 = a
+   Y  = b
+   V  = D' + W'
+
+and becomes the last bound trigger, so ``g`` restarts from its time. ``D``
+never exceeds ``FIGURE_MAX``, and it is shown in ``HOLD_DELAY``.
+
+A trigger that binds a context with ``skipped`` set, by the hold-off or by
+the backstop, leaves ``D`` and the last bound trigger unchanged. Its context
+still passes through the engines and through the preparation, so it sets,
+from the values before the trigger,
+
+.. code-block:: text
+
+   X2 = X1
+   X1 = max(X1, g + W')
+   Y  = max(X2, Y) + Q'
+   V  = max(X1, g + W')
+
+A skip by the hold-off is the same as one by the backstop, and a trigger that
+meets both is one skip:
 
 * ``SKIP_COUNT`` counts it and ``STATUS.SKIPPED`` is set, which raises
   ``irq`` when bit 3 of ``IRQ_MASK`` is set.
@@ -1382,16 +1623,41 @@ skip:
   frames).
 
 A skipped event consumes its entry of the sequence, so the following events
-stay in step with the transmit sequence. An event that is bound runs in full
-however late it starts. Whether the ring still holds its windows depends on
-the events and on how far the lag has grown. A window that the ring has
-overwritten before it is read gives its line the ``overrun`` flag, in the
-line header and in the frame descriptor's count of invalid lines, and its
-samples are undefined. The engines never wait for an
-overwritten window, so the event ends and the next one starts. Once the
-triggers keep the spacing again, the lag no longer grows. It falls by the
-amount by which each spacing exceeds ``F_k + 16``, and a trigger is skipped
-only when the lag of the newest event is longer than the spacing to it.
+stay in step with the transmit sequence. A trigger that finds no context
+waiting and none that can be allocated is skipped as before, without a test,
+and leaves the hold-off state unchanged, because no context runs for it.
+
+Order and timing
+^^^^^^^^^^^^^^^^
+
+The test is made in the cycle of ``evt.start``, from values formed in the
+cycles before it, and the state is updated within 4 cycles after it. The
+outcome is as specified when the trigger's ``evt.core_trigger`` comes at
+least 4 cycles after the ``evt.start`` of the trigger before it and at least
+2 cycles before its own ``evt.start``. The event start path and the spacing
+of 32 sample periods of the AFE interface give both, apart from a fallback
+start (Front end, Fallback start) that comes after the next trigger's
+``evt.core_trigger``, whose outcome is not specified.
+
+When a trigger meets other events in the same cycle:
+
+* A data end still sets the end row of the newest event, and the newest
+  event keeps its full engine time in ``X1``. A trigger that comes before
+  event ``k``'s last window row cuts event ``k`` at the data end with its
+  lines flagged, as without the hold-off.
+* A swap that takes effect at the allocation that the trigger binds gives
+  the entry of the new table, with its figures.
+* A swap request does not interact with the trigger (`Swap`_).
+* A backstop skip and a hold-off skip are one skip.
+
+An event that is bound runs in full however late it starts. While the
+triggers follow the prediction, every event starts within ``D + 16`` sample
+periods of its trigger and no window is overwritten before it is read. A
+window can still be overwritten when the DRAM is slower than its specified
+latency or when a frame clock is lost. Such a window gives its line the
+``overrun`` flag, in the line header and in the frame descriptor's count of
+invalid lines, and its samples are undefined. The engines never wait for an
+overwritten window, so the event ends and the next one starts.
 
 Data end and loss
 ~~~~~~~~~~~~~~~~~
@@ -1412,7 +1678,9 @@ Reset
 
 A core reset returns every register to its reset value, frees every context,
 clears the staging register and the swap state, and marks the active table as
-not valid, so nothing is allocated until a swap has been accepted. The RAM
+not valid, so nothing is allocated until a swap has been accepted. It sets
+the hold-off state to the values of `Trigger hold-off`_, so the first trigger
+bound after reset has ``D = 0``. The RAM
 contents of both banks are undefined after reset and must be written again.
 The ``frame_first`` bit of every entry counts as clear until the entry is
 written, because the sequencer keeps its own copy of those bits and clears it
