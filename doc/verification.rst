@@ -84,6 +84,19 @@ random event in eight. It runs outside CI. The register-level checker of
 the model applies both rules by calling the same prototype, so the top-level
 tests expect their verdicts. The RTL applies both rules.
 
+For every entry of an accepted request the register-level checker also forms
+the hold-off figures of the register manual (Registers and event sequencing,
+Hold-off figures) from the same walk: the engine time, the preparation term,
+the change time and the headroom. It keeps them per bank, so they change
+roles with the table, and they travel with an entry to the trigger that
+binds it. The model runs the trigger hold-off of the register manual on them.
+It takes the cycle of every trigger from the testbench and predicts which
+triggers the hold-off skips, the predicted start delay (``HOLD_DELAY``), and
+for the next trigger the first cycle at which it is bound with no delay and
+the last cycle before which it is skipped. Skips of the backstop and
+triggers that find no context cannot be predicted without timing, so the
+testbench gives the model those outcomes as it sees them.
+
 Unless a test sets its own scene, every top-level test runs on the point grid
 of the model (points every 5 mm from 5 to 150 mm deep, 2,000 codes peak) with
 noise of 3 codes rms, seeded by the test's seed, so that no image is all
@@ -135,8 +148,14 @@ Top-level testbench
    * - context probe
      - bound into ``hbf_ctl_if`` for any number of contexts; keeps the
        context and engine state of the last 64 cycles, judges every trigger
-       against the trigger rule (see "Skipped triggers") and tells the model
-       whether it was bound, skipped with a context or skipped with none
+       against the trigger rule and the model's hold-off prediction (see
+       "Skipped triggers") and tells the model whether it was bound, skipped
+       with a context or skipped with none
+   * - trigger cycle
+     - the core clock edge that first samples ``tx_trigger`` high, found from
+       the time at which the testbench raises it and the period of ``clk``,
+       with an edge at the same instant taken as sampling the old level; it
+       is given to the model as the trigger rises
 
 Top-level tests
 ---------------
@@ -303,6 +322,27 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
        spacing; fails unless a trigger is skipped while the engines are
        outpaced, if any of the last four is skipped, or unless
        ``STATUS.SKIPPED`` and ``irq`` are set and clear again
+   * - ``fast_trigger``
+     - triggers faster than the engines, skipped by the hold-off (below): a
+       table of a compound set of eight plane-wave angles at 40 MS/s and a
+       frame of events at 10, 40 and 20 MS/s and of one longer than the ring
+       (1,264 samples at the reduced size), then a table of four short
+       1-line events swapped for a table of four short 8-line events. The
+       first 24 triggers come 1% short of the engine time of the event
+       before. Then follow, each drawn from the model's state, the cycle at
+       which the trigger is bound with no delay, the last cycle at which it
+       is bound and the cycle before it, triggers at 80% of the engine time
+       in a row after a skip, a trigger 40 sample periods after the last, a
+       trigger 64 rows before the last window row of the long event, a
+       trigger one cycle before its no-delay cycle at the first 8-line event
+       after the swap, a stop of every frame clock for 40,000 cycles, and 12
+       triggers at the normal spacing. The ADC clock is stretched by at most a
+       quarter period per sample so that each drawn trigger lands on its
+       cycle, and the test fails if a drawn cycle is missed. Each trigger is
+       compared with the model's prediction, ``HOLD_DELAY`` is read after
+       each drawn trigger, and the test fails on a skip of the backstop, on
+       a line header with ``overrun``, unless ``STATUS.SKIPPED`` and ``irq``
+       are set and clear again, or if any image word differs
    * - ``zero_entry``
      - two triggers of a reduced-size event of two lines at 30 MS/s and
        16,384 samples on a linear probe of 128 elements of 0.5 mm under a
@@ -371,15 +411,22 @@ not been started by every engine. It must find no context when none waits
 and none can be allocated. The probe also checks that the bound context holds
 the trigger's count and its marked row.
 
+A skip by the trigger hold-off is allowed only where the model predicts it,
+and a trigger that the model predicts skipped must not be bound. A skip that
+the model does not predict comes from the backstop, and it is an error
+except in ``skip``, which runs the DRAM slower than its specified latency.
 The testbench gives the model every skip it saw, with or without a context,
 so that the model consumes the same entries, applies the frame rules to the
-same events and predicts the descriptors and the image exactly. Only ``skip``
-and ``engine_lag`` expect skipped triggers. Every other test spaces its
-triggers so that none should be skipped, and a skip there is an error, but
-the model still runs it, so that the rest of the image is compared as usual.
-Unless a test sets its own spacing, a trigger follows the one before by the
-rows of that event plus 48, or by the least spacing of the trigger rule
-(Registers and event sequencing, Trigger spacing) where that is longer.
+same events and predicts the descriptors and the image exactly. Only
+``skip``, ``engine_lag`` and ``fast_trigger`` expect skipped triggers. Every
+other test spaces its triggers so that none should be skipped, and a skip
+there is an error, but the model still runs it, so that the rest of the image
+is compared as usual. Unless a test sets its own spacing, a trigger follows
+the one before by the rows of that event plus 48, or by ``F + 16`` sample
+periods of the trigger rule (Registers and event sequencing, Trigger spacing)
+where that is longer, and never before the cycle at which the model's
+hold-off binds it with no delay, which keeps the engine and preparation
+rules.
 
 Random tests
 ~~~~~~~~~~~~
@@ -451,6 +498,20 @@ read from their logs. Each is hit by the named test on its fixed seed.
    * - delay span equal to the ring's delay span, and one row above the
        checker's limit
      - ``ring_span``, ``span_limit``, ``span_moving``
+   * - trigger at the last cycle that the hold-off binds, and one cycle
+       before it
+     - ``fast_trigger``
+   * - a run of triggers 1% short of the engine time, several short
+       triggers in a row, and short triggers after a skip
+     - ``fast_trigger``
+   * - a trigger before the last window row of an event longer than the ring
+     - ``fast_trigger``
+   * - the first event after a swap from 1-line to 8-line entries bound one
+       cycle before its no-delay cycle
+     - ``fast_trigger``
+   * - every frame clock stopped for longer than any engine time between two
+       triggers
+     - ``fast_trigger``, ``all_stop``
 
 Register comparison
 ~~~~~~~~~~~~~~~~~~~
@@ -508,12 +569,14 @@ Unit testbenches
      - an image model of the DRAM page
    * - ``ctl``, ``ctl_reduced``
      - register access, SLVERR, write-one-to-clear against a hardware set,
-       tables, checker and its delay-span and engine-lag rules, swap,
-       contexts, skipped triggers, at full size and at two groups and
-       engines with rings of 1,008 rows
+       tables, checker and its delay-span and engine-lag rules, the hold-off
+       figures of every entry of every accepted table read through
+       ``FIGURE_INDEX`` while the block is disabled, swap, contexts, skipped
+       triggers, at full size and at two groups and engines with rings of
+       1,008 rows
      - a register model of the testbench, and the model's C prototype of the
-       span and lag rules with its exact figures on the tables the testbench
-       writes (``dv/unit/ctl/hbf_span_ref.c``)
+       span and lag rules and of the hold-off figures, with its exact figures
+       on the tables the testbench writes (``dv/unit/ctl/hbf_span_ref.c``)
    * - ``ctl_cone``
      - the directivity range of every line at every checkpoint of 3 events
        of the design review (S7 on a linear and a convex probe, S10) and of

@@ -517,6 +517,7 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
 
   /* the engine starts at most LAG_START_ROWS rows after the trigger */
   engine = (int64_t)RATE_LIMIT_KHZ * (LAG_START_ROWS * ROW - fixed->delay_offset * 1024);
+  result->engine_start = engine;
 
   for (k = 0; k < (count > 1 ? count - 1 : 1); k++) {
     int last = count > 1 ? k + 1 : k;
@@ -578,6 +579,8 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
 
   result->lead = ring_lead(fixed);
   result->ring_depth = 16 * (hbf.bank_words - 1);
+
+  result->engine_end = engine;
 
   if (result->span > (int64_t)HBF_SPAN_LIMIT)
     result->reason = HBF_REASON_SPAN;
@@ -799,4 +802,24 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
   free(counted_high);
   free(idle_high);
   free(fixed);
+}
+
+/* hold-off figures of the register manual, exact in integers */
+void hbf_check_figures(const hbf_event_t *event, const struct hbf_check_result *result, struct hbf_figures *out)
+{
+  int64_t fs_khz = event->fs_khz > 0 ? event->fs_khz : 1;
+  int64_t lag = result->lag > 9 ? result->lag : 9;
+  int64_t rows = result->ring_depth - result->lead - lag;
+
+  out->spacing_periods = 17 + hbf_ceil_divide(result->engine_end - result->engine_start, (int64_t)RATE_LIMIT_KHZ * ROW);
+  out->engine = hbf_ceil_divide((out->spacing_periods + 16) * HBF_CORE_KHZ, fs_khz);
+  if (out->engine > HBF_FIGURE_MAX)
+    out->engine = HBF_FIGURE_MAX;
+  out->change = hbf_ceil_divide(16 * (int64_t)HBF_CORE_KHZ, fs_khz);
+  out->prep = 283 + 71 * ((int64_t)event->lines - 1);
+  out->headroom = rows * (int64_t)HBF_CORE_KHZ / fs_khz;
+  if (rows < 0)
+    out->headroom = -hbf_ceil_divide(-rows * (int64_t)HBF_CORE_KHZ, fs_khz);
+  if (out->headroom > HBF_FIGURE_MAX)
+    out->headroom = HBF_FIGURE_MAX;
 }

@@ -309,16 +309,6 @@ void hbf_check_walk(const hbf_event_t *event, struct hbf_check_result *full, str
   *stop_depth = points[low];
 }
 
-/* sample periods that every engine spends on the event, one line-sample per
-   frame at the rate limit, and the event change */
-int hbf_control_engine_time(const hbf_event_t *event)
-{
-  int64_t per_engine = (event->lines + hbf.engines - 1) / hbf.engines;
-  int64_t frames = per_engine * event->samples;
-
-  return (int)((frames * event->fs_khz + rate_limit_khz - 1) / rate_limit_khz) + 16;
-}
-
 /* checker rules in order of precedence */
 static uint32_t check_event(const hbf_event_t *event)
 {
@@ -370,6 +360,7 @@ static void try_allocate(void)
     return;
 
   hbf_event_decode(hbf.event_bank[hbf.active_bank][hbf.pointer], &hbf.waiting_event);
+  hbf.waiting_figures = hbf.figures[hbf.active_bank][hbf.pointer];
   hbf.waiting_seq_index = (int)hbf.pointer;
   hbf.waiting_new_table = new_table;
   hbf.waiting = 1;
@@ -425,7 +416,17 @@ static void request_swap(void)
         hbf.swap_index = entry;
         break;
       }
+      hbf_check_figures(&event, &full, &hbf.figures[hbf.active_bank ^ 1][entry]);
     }
+  }
+
+  /* the figures of a refused request are not relied on */
+  if (hbf.swap_reason != HBF_REASON_NONE) {
+    for (entry = 0; entry < HBF_EVENTS; entry++)
+      hbf.figures_valid[hbf.active_bank ^ 1][entry] = 0;
+  } else {
+    for (entry = 0; entry < length; entry++)
+      hbf.figures_valid[hbf.active_bank ^ 1][entry] = 1;
   }
 
   if (hbf.swap_reason != HBF_REASON_NONE) {
@@ -488,6 +489,17 @@ void hbf_control_reset(void)
   hbf.trigger_count = 0;
   hbf.skip_count = 0;
 
+  /* the figure table is undefined after reset, and triggers so far leave
+   * the hold-off */
+  memset(hbf.figures_valid, 0, sizeof(hbf.figures_valid));
+  hbf.figure_index = 0;
+  hbf.figure_engine = 0;
+  hbf.figure_headroom = 0;
+  hbf.figure_terms = 0;
+  hbf.figure_known = 1;
+  memset(&hbf.holdoff, 0, sizeof(hbf.holdoff));
+  hbf.holdoff_reported = hbf.last_started;
+
   hbf.desc_write_index = 0;
   hbf.frame_number = 0;
   hbf.drop_count = 0;
@@ -521,6 +533,7 @@ void hbf_control_start(struct hbf_trigger *trigger)
 
   trigger->has_event = 1;
   trigger->event = hbf.waiting_event;
+  trigger->figures = hbf.waiting_figures;
   trigger->seq_index = hbf.waiting_seq_index;
   trigger->new_table = hbf.waiting_new_table;
   hbf.waiting = 0;
@@ -543,6 +556,254 @@ void hbf_model_trigger_start(int trigger_number)
     hbf_control_start(trigger_create(number));
   if (trigger_number > hbf.last_started)
     hbf.last_started = trigger_number;
+}
+
+/* figures of the selected entry and copy, from the bank that holds it now */
+static void figure_load(void)
+{
+  int bank = hbf.active_bank ^ ((hbf.figure_index & HBF_FIGURE_INDEX_SHADOW) ? 1 : 0);
+  int entry = (int)(hbf.figure_index & HBF_FIGURE_INDEX_ENTRY_MASK);
+  const struct hbf_figures *figures = &hbf.figures[bank][entry];
+
+  hbf.figure_known = hbf.figures_valid[bank][entry];
+  hbf.figure_engine = (uint32_t)figures->engine & HBF_FIGURE_MAX;
+  hbf.figure_headroom = (uint32_t)figures->headroom & HBF_FIGURE_MAX;
+  hbf.figure_terms = ((uint32_t)figures->prep << HBF_FIGURE_PREP_SHIFT & HBF_FIGURE_PREP_MASK) |
+                     ((uint32_t)figures->change << HBF_FIGURE_CHANGE_SHIFT & HBF_FIGURE_CHANGE_MASK);
+}
+
+/* trigger hold-off */
+
+#define HOLDOFF_GAP_MAX (((int64_t)1 << 26) - 1)
+#define HOLDOFF_PREP_MAX (((int64_t)1 << 27) - 1)
+
+enum holdoff_class { HOLDOFF_NONE, HOLDOFF_BOUND, HOLDOFF_SKIPPED };
+
+static int64_t later(int64_t a, int64_t b)
+{
+  return a > b ? a : b;
+}
+
+static int64_t holdoff_gap(const struct hbf_holdoff *state, const struct hbf_trigger *trigger)
+{
+  int64_t gap;
+
+  if (!state->bound || !trigger->time_known)
+    return HOLDOFF_GAP_MAX;
+  gap = trigger->time - state->last_time;
+  return gap > HOLDOFF_GAP_MAX ? HOLDOFF_GAP_MAX : gap;
+}
+
+/* the test of a trigger that binds a context: 1 if it is skipped, with the
+ * delay that binding it would give */
+static int holdoff_test(const struct hbf_holdoff *state, const struct hbf_trigger *trigger, int64_t *delay)
+{
+  int64_t gap = holdoff_gap(state, trigger);
+  int64_t engine_rule = state->free_last - gap;
+  int64_t prep_rule = later(state->free_before, state->prep_done) + trigger->figures.prep - gap;
+
+  *delay = later(0, later(engine_rule, prep_rule));
+  return *delay > trigger->figures.headroom || gap < state->latest_start;
+}
+
+static void holdoff_apply(struct hbf_holdoff *state, const struct hbf_trigger *trigger, enum holdoff_class kind)
+{
+  int64_t gap = holdoff_gap(state, trigger);
+  const struct hbf_figures *figures = &trigger->figures;
+  struct hbf_holdoff before = *state;
+  int64_t delay;
+
+  /* a trigger without a cycle, as in the model's own checks, starts the
+   * hold-off afresh */
+  if (kind != HOLDOFF_NONE && !trigger->time_known) {
+    memset(state, 0, sizeof(*state));
+    return;
+  }
+  if (kind == HOLDOFF_BOUND) {
+    holdoff_test(&before, trigger, &delay);
+    state->delay = delay;
+    state->free_last = delay + figures->engine;
+    state->free_before = before.free_last - gap;
+    state->prep_done = later(before.free_before, before.prep_done) + figures->prep - gap;
+    state->latest_start = delay + figures->change;
+    state->bound = 1;
+    state->last_time = trigger->time;
+  } else if (kind == HOLDOFF_SKIPPED) {
+    state->free_before = before.free_last;
+    state->free_last = later(before.free_last, gap + figures->change);
+    state->prep_done = later(before.free_before, before.prep_done) + figures->prep;
+    if (state->prep_done > HOLDOFF_PREP_MAX)
+      state->prep_done = HOLDOFF_PREP_MAX;
+    state->latest_start = state->free_last;
+  }
+}
+
+/* how a trigger leaves the hold-off: no context runs for it, or its context
+ * is bound or skipped. the design's outcome, where known, decides a skip
+ * that the hold-off does not predict */
+static enum holdoff_class holdoff_class_of(const struct hbf_holdoff *state, struct hbf_trigger *trigger)
+{
+  int64_t delay;
+
+  if (!trigger->has_event)
+    return HOLDOFF_NONE;
+  trigger->holdoff_skip = trigger->time_known && holdoff_test(state, trigger, &delay);
+  if (!trigger->time_known)
+    delay = 0;
+  trigger->holdoff_delay = trigger->holdoff_skip ? -1 : delay;
+  if (trigger->seen && (trigger->seen_flags & HBF_TRIG_NO_CONTEXT))
+    return HOLDOFF_NONE;
+  if (trigger->holdoff_skip || (trigger->seen && (trigger->seen_flags & HBF_TRIG_SKIPPED)))
+    return HOLDOFF_SKIPPED;
+  return HOLDOFF_BOUND;
+}
+
+/* state before trigger_number, from the reported state through the
+ * triggers after it; 0 if a trigger in between has no time yet */
+static int holdoff_before(int trigger_number, struct hbf_holdoff *state)
+{
+  int number;
+
+  *state = hbf.holdoff;
+  for (number = hbf.holdoff_reported + 1; number < trigger_number; number++) {
+    struct hbf_trigger *trigger = hbf_trigger_find(number);
+
+    if (!trigger || !trigger->started || !trigger->time_known)
+      return 0;
+    holdoff_apply(state, trigger, holdoff_class_of(state, trigger));
+  }
+  return 1;
+}
+
+/* predicted skip of a trigger whose time is known: 1 skipped by the
+ * hold-off, 0 bound, -1 if it binds no context or is not yet known */
+static int holdoff_predict(int trigger_number)
+{
+  struct hbf_trigger *trigger = hbf_trigger_find(trigger_number);
+  struct hbf_holdoff state;
+
+  if (trigger_number <= hbf.holdoff_reported)
+    return trigger && trigger->has_event ? trigger->holdoff_skip : -1;
+  if (!trigger || !trigger->started || !trigger->has_event || !trigger->time_known ||
+      !holdoff_before(trigger_number, &state))
+    return -1;
+  holdoff_class_of(&state, trigger);
+  return trigger->holdoff_skip;
+}
+
+/* fold a reported trigger, and any before it, into the reported state */
+void hbf_holdoff_report(int trigger_number)
+{
+  int number;
+
+  for (number = hbf.holdoff_reported + 1; number <= trigger_number; number++) {
+    struct hbf_trigger *trigger = hbf_trigger_find(number);
+
+    if (trigger && trigger->started)
+      holdoff_apply(&hbf.holdoff, trigger, holdoff_class_of(&hbf.holdoff, trigger));
+    hbf.holdoff_reported = number;
+  }
+}
+
+/* D after every trigger whose time is known */
+int64_t hbf_holdoff_delay(void)
+{
+  struct hbf_holdoff state = hbf.holdoff;
+  int number;
+
+  for (number = hbf.holdoff_reported + 1; number <= hbf.last_started; number++) {
+    struct hbf_trigger *trigger = hbf_trigger_find(number);
+
+    if (!trigger || !trigger->started || !trigger->time_known)
+      break;
+    holdoff_apply(&state, trigger, holdoff_class_of(&state, trigger));
+  }
+  return state.delay;
+}
+
+int hbf_model_trigger_time(int trigger_number, long long cycle)
+{
+  struct hbf_trigger *trigger;
+
+  hbf_model_trigger_start(trigger_number);
+  trigger = hbf_trigger_find(trigger_number);
+  if (!trigger || trigger_number <= hbf.holdoff_reported)
+    return -1;
+  trigger->time = cycle;
+  trigger->time_known = 1;
+  return holdoff_predict(trigger_number);
+}
+
+int hbf_model_trigger_seen(int trigger_number, unsigned flags)
+{
+  struct hbf_trigger *trigger = hbf_trigger_find(trigger_number);
+
+  if (!trigger || !trigger->started)
+    return -1;
+  if (trigger_number > hbf.holdoff_reported) {
+    trigger->seen = 1;
+    trigger->seen_flags = flags;
+  }
+  return holdoff_predict(trigger_number);
+}
+
+int hbf_model_trigger_holdoff(int trigger_number)
+{
+  return holdoff_predict(trigger_number);
+}
+
+long long hbf_model_trigger_delay(int trigger_number)
+{
+  struct hbf_trigger *trigger = hbf_trigger_find(trigger_number);
+
+  if (holdoff_predict(trigger_number) != 0)
+    return -1;
+  return trigger->holdoff_delay;
+}
+
+/* least time of a trigger that the hold-off binds, with no delay when
+ * ready is set and at its headroom otherwise, or -1 if any time will do */
+static long long holdoff_least(int trigger_number, int ready)
+{
+  struct hbf_trigger *trigger;
+  struct hbf_holdoff state;
+  int64_t rules;
+
+  hbf_model_trigger_start(trigger_number);
+  trigger = hbf_trigger_find(trigger_number);
+  if (!trigger || !trigger->has_event || !holdoff_before(trigger_number, &state) || !state.bound)
+    return -1;
+  rules = later(state.free_last, later(state.free_before, state.prep_done) + trigger->figures.prep);
+  if (ready)
+    return state.last_time + later(0, rules);
+  return state.last_time + later(state.latest_start, rules - trigger->figures.headroom);
+}
+
+long long hbf_model_trigger_ready(int trigger_number)
+{
+  return holdoff_least(trigger_number, 1);
+}
+
+long long hbf_model_trigger_limit(int trigger_number)
+{
+  return holdoff_least(trigger_number, 0);
+}
+
+int hbf_model_event_figures(int trigger_number, int *engine, int *headroom, int *prep, int *change)
+{
+  struct hbf_trigger *trigger = hbf_trigger_find(trigger_number);
+
+  *engine = 0;
+  *headroom = 0;
+  *prep = 0;
+  *change = 0;
+  if (!trigger || !trigger->started || !trigger->has_event)
+    return 0;
+  *engine = (int)trigger->figures.engine;
+  *headroom = (int)trigger->figures.headroom;
+  *prep = (int)trigger->figures.prep;
+  *change = (int)trigger->figures.change;
+  return 1;
 }
 
 /* register map */
@@ -590,6 +851,8 @@ static int register_mapped(unsigned addr)
   case HBF_DESC_WRITE_INDEX: case HBF_SEQ_LEN: case HBF_SEQ_STATUS: case HBF_SWAP_STATUS:
   case HBF_SWAP_TRIGGER: case HBF_TRIGGER_COUNT: case HBF_SKIP_COUNT: case HBF_DROP_COUNT:
   case HBF_FRAME_COUNT: case HBF_CTX_STATE: case HBF_ENGINE_STATE: case HBF_CHECK_SPAN:
+  case HBF_HOLD_DELAY: case HBF_FIGURE_INDEX: case HBF_FIGURE_ENGINE: case HBF_FIGURE_HEADROOM:
+  case HBF_FIGURE_TERMS:
     return 1;
   default:
     break;
@@ -714,6 +977,10 @@ void hbf_model_reg_write(unsigned addr, unsigned data)
     break;
   case HBF_SEQ_LEN:
     hbf.seq_len = data & HBF_SEQ_LEN_MASK;
+    break;
+  case HBF_FIGURE_INDEX:
+    hbf.figure_index = data & (HBF_FIGURE_INDEX_ENTRY_MASK | HBF_FIGURE_INDEX_SHADOW);
+    figure_load();
     break;
   default:
     break;
@@ -840,6 +1107,27 @@ void hbf_model_reg_read(unsigned addr, unsigned *data, unsigned *mask)
     break;
   case HBF_FRAME_COUNT:
     *data = hbf.frame_count;
+    break;
+  case HBF_HOLD_DELAY:
+    *data = (uint32_t)hbf_holdoff_delay() & HBF_HOLD_DELAY_MASK;
+    break;
+  case HBF_FIGURE_INDEX:
+    *data = hbf.figure_index;
+    break;
+  case HBF_FIGURE_ENGINE:
+    *data = hbf.figure_engine;
+    if (!hbf.figure_known)
+      *mask = 0;
+    break;
+  case HBF_FIGURE_HEADROOM:
+    *data = hbf.figure_headroom;
+    if (!hbf.figure_known)
+      *mask = 0;
+    break;
+  case HBF_FIGURE_TERMS:
+    *data = hbf.figure_terms;
+    if (!hbf.figure_known)
+      *mask = 0;
     break;
   default:
     *mask = 0;

@@ -133,7 +133,7 @@ int hbf_model_event_spacing(int trigger_number)
   if (!trigger || !trigger->has_event)
     return 0;
   rows = hbf_event_rows(trigger);
-  engine = hbf_control_engine_time(&trigger->event);
+  engine = (int)trigger->figures.spacing_periods + HBF_EVENT_CHANGE_PERIODS;
   return rows > engine ? rows : engine;
 }
 
@@ -197,7 +197,13 @@ void hbf_model_trigger(int trigger_number, int data_end_rows, unsigned missing_p
   trigger->reported = 1;
   trigger->data_end = data_end_rows;
   trigger->missing_ports = missing_ports;
-  trigger->flags = flags;
+
+  /* the hold-off decides its own skips, the design's outcome the others */
+  trigger->seen = 1;
+  trigger->seen_flags = flags;
+  hbf_holdoff_report(trigger_number);
+  if (trigger->has_event && trigger->holdoff_skip && !(flags & HBF_TRIG_NO_CONTEXT))
+    flags |= HBF_TRIG_SKIPPED;
 
   /* status causes of the trigger */
   if (flags & HBF_TRIG_NO_CONTEXT)

@@ -129,9 +129,17 @@ int hbf_model_event_rows(int trigger_number);
 int hbf_model_event_lines(int trigger_number);
 int hbf_model_event_elements(int trigger_number);
 
-/* the least spacing from this trigger to the next that the register manual
- * allows (Trigger spacing): the rows the event reads and its engine time */
+/* the spacing in sample periods of the event from this trigger to the next
+ * that the register manual gives (Trigger spacing): the rows the event
+ * reads, R, and its engine time F + 16, whichever is larger. the triggers
+ * must also keep the engine and preparation rules in core cycles, which
+ * hbf_model_trigger_ready gives */
 int hbf_model_event_spacing(int trigger_number);
+
+/* hold-off figures of the entry that runs at a trigger, in core cycles:
+ * engine time E, headroom H, preparation term Q and change time W. returns
+ * 0 if the trigger has no event */
+int hbf_model_event_figures(int trigger_number, int *engine, int *headroom, int *prep, int *change);
 
 /* events */
 
@@ -159,6 +167,35 @@ void hbf_model_port_lost(int trigger_number, int port, int row);
 void hbf_model_axi_error(int trigger_number, int is_write, unsigned long long addr);
 void hbf_model_axi_error_clear(void);
 
+/* trigger hold-off. a trigger's time is the core cycle in which the block
+ * takes it, counted by the testbench from its own clocks: the index of the
+ * first rising clk edge that samples tx_trigger high, an edge at the same
+ * instant as the change sampling the old level. only differences are used.
+ * give every trigger its time in trigger order, before its report. returns
+ * the prediction: 1 skipped by the hold-off, 0 bound, -1 if no context of
+ * an event is bound to it or an earlier trigger has no time */
+int hbf_model_trigger_time(int trigger_number, long long cycle);
+
+/* the outcome that the testbench saw, before the report (HBF_TRIG_SKIPPED
+ * for a skip that the hold-off does not predict, NO_CONTEXT), so that the
+ * predictions of later triggers follow it. returns the prediction as above */
+int hbf_model_trigger_seen(int trigger_number, unsigned flags);
+
+/* the prediction as above, once the trigger's time is known */
+int hbf_model_trigger_holdoff(int trigger_number);
+
+/* predicted start delay D that binding the trigger gives, in core cycles,
+ * or -1 if it is not bound */
+long long hbf_model_trigger_delay(int trigger_number);
+
+/* least time of a trigger at which the hold-off binds it with no delay
+ * (ready, both rules of Trigger spacing kept), and at which it binds it at
+ * all (limit; one cycle earlier is a skip). -1 while no trigger has been
+ * bound since reset, when any time will do. the state follows every earlier
+ * trigger, so their times must be known */
+long long hbf_model_trigger_ready(int trigger_number);
+long long hbf_model_trigger_limit(int trigger_number);
+
 /* the outcome of a trigger as seen at the pins, reported in trigger order.
  * data_end_rows is the number of rows from this trigger's marked row to the
  * next trigger's marked row, or to the row at which every port was lost.
@@ -168,7 +205,8 @@ void hbf_model_axi_error_clear(void);
  * of the compare. missing_ports are the ports absent from the marked row,
  * whose channels read zero for the whole event. flags are HBF_TRIG_*:
  * SKIPPED for a trigger skipped because the previous event had not been
- * started by every engine (its event passes the stream with no lines),
+ * started by every engine (its event passes the stream with no lines), which
+ * the model adds itself where the hold-off skips the trigger,
  * NO_CONTEXT with SKIPPED for one that found no context waiting and none
  * free (its event is consumed and never reaches the output), REALIGNED when
  * a port was realigned (the event's sample words are left out of the

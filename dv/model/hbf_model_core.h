@@ -231,6 +231,28 @@ int hbf_memory_expect_count(void);
 void hbf_memory_expect_get(int index, uint64_t *addr, uint32_t *data, uint32_t *mask);
 void hbf_memory_expect_clear(void);
 
+/* hold-off figures of an accepted entry, in core cycles, and the engine
+ * time F of the trigger spacing in sample periods */
+struct hbf_figures {
+  int64_t spacing_periods;
+  int64_t engine;
+  int64_t change;
+  int64_t prep;
+  int64_t headroom;
+};
+
+/* predicted start delay and the times of the trigger hold-off, in core
+ * cycles after the last bound trigger */
+struct hbf_holdoff {
+  int bound;
+  int64_t last_time;
+  int64_t delay;
+  int64_t free_last;
+  int64_t free_before;
+  int64_t prep_done;
+  int64_t latest_start;
+};
+
 /* one trigger: its event, what the pins showed and the results */
 #define HBF_TRIGGER_HISTORY 64
 #define HBF_TRIGGER_KEEP 16
@@ -247,6 +269,13 @@ struct hbf_trigger {
   int seq_index;
   int new_table;
   hbf_event_t event;
+  struct hbf_figures figures;
+  int64_t time;
+  int time_known;
+  unsigned seen_flags;
+  int seen;
+  int holdoff_skip;
+  int64_t holdoff_delay;
   uint32_t read_index;
   uint32_t chan_mask[4];
 
@@ -333,6 +362,7 @@ struct hbf_state {
   int waiting_seq_index;
   int waiting_new_table;
   hbf_event_t waiting_event;
+  struct hbf_figures waiting_figures;
   int pending;
   uint32_t pending_len;
   int swap_result;
@@ -345,6 +375,18 @@ struct hbf_state {
   uint32_t trigger_count;
   uint32_t skip_count;
   int last_started;
+
+  /* hold-off: figures per bank and entry, and the state after the last
+   * reported trigger */
+  struct hbf_figures figures[2][HBF_EVENTS];
+  int figures_valid[2][HBF_EVENTS];
+  uint32_t figure_index;
+  uint32_t figure_engine;
+  uint32_t figure_headroom;
+  uint32_t figure_terms;
+  int figure_known;
+  struct hbf_holdoff holdoff;
+  int holdoff_reported;
 
   /* output */
   uint32_t desc_write_index;
@@ -384,7 +426,8 @@ struct hbf_trigger *hbf_trigger_find(int number);
 void hbf_control_reset(void);
 void hbf_event_decode(const uint32_t *word, hbf_event_t *event);
 void hbf_control_start(struct hbf_trigger *trigger);
-int hbf_control_engine_time(const hbf_event_t *event);
+void hbf_holdoff_report(int trigger_number);
+int64_t hbf_holdoff_delay(void);
 void hbf_output_event(struct hbf_trigger *trigger);
 void hbf_event_prepare(struct hbf_trigger *trigger);
 void hbf_event_run(struct hbf_trigger *trigger);
@@ -406,6 +449,8 @@ struct hbf_check_result {
   int64_t lead;
   int64_t ring_depth;
   int64_t overwritten;
+  int64_t engine_start;
+  int64_t engine_end;
   int checkpoints;
   unsigned reason;
 };
@@ -452,6 +497,9 @@ struct hbf_check_interval {
 };
 
 void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result);
+
+
+void hbf_check_figures(const hbf_event_t *event, const struct hbf_check_result *result, struct hbf_figures *out);
 void hbf_check_station(const hbf_event_t *event, int line, int64_t n, struct hbf_check_station *out);
 int hbf_check_points(const hbf_event_t *event, int64_t *points);
 void hbf_check_interval(const hbf_event_t *event, int64_t n0, int64_t n1, struct hbf_check_interval *out);

@@ -19,6 +19,9 @@ module hbf_tb_adc
   longint edge_count;
   longint port_edge[PORTS];
 
+  // time at which tx_trigger last rose
+  realtime rise_time;
+
   // sample clock
   initial begin
     period_ns = 25.0;
@@ -95,6 +98,8 @@ module hbf_tb_adc
     hbf_tb_pkg::trigger_mark.push_back(mark_edge);
     @(negedge adc_clk);
     tx_trigger = 1'b1;
+    rise_time  = $realtime;
+    hbf_tb_pkg::note_rise(rise_time);
     repeat (hold_samples) @(negedge adc_clk);
     tx_trigger = 1'b0;
   endtask

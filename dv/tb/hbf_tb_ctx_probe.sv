@@ -177,6 +177,7 @@ module hbf_tb_ctx_probe
     verdict_e bindable;
     hbf_tb_pkg::outcome_e outcome;
     bit allowed;
+    bit held;
     string state;
 
     ahead = at(stamp, found_ahead);
@@ -192,18 +193,20 @@ module hbf_tb_ctx_probe
     else outcome = hbf_tb_pkg::OUTCOME_BOUND;
     hbf_tb_pkg::note_outcome(number, outcome);
 
+    // a hold-off skip is predicted by the model from the trigger cycles
+    held = hbf_tb_pkg::hbf_model_trigger_holdoff(number) == 1;
     bindable = (ahead.waiting >= 0) ? YES : ahead.allocatable;
     case (outcome)
-      hbf_tb_pkg::OUTCOME_BOUND: allowed = bindable != NO && !ahead.pending;
-      hbf_tb_pkg::OUTCOME_SKIPPED: allowed = bindable != NO && ahead.pending;
+      hbf_tb_pkg::OUTCOME_BOUND: allowed = bindable != NO && !ahead.pending && !held;
+      hbf_tb_pkg::OUTCOME_SKIPPED: allowed = bindable != NO && (ahead.pending || held);
       default: allowed = bindable != YES;
     endcase
     if (bindable == OPEN) hbf_tb_pkg::rule_open++;
 
     state = $sformatf(
-        "waiting %0d, newest %0d pending %0b started 0x%0h, next %0d free %0b prepared %s staged %s",
+        "waiting %0d, newest %0d pending %0b started 0x%0h, next %0d free %0b prepared %s staged %s, hold-off %0b",
         ahead.waiting, ahead.newest, ahead.pending, ahead.started, ahead.next,
-        ahead.next_free, ahead.prepared.name(), ahead.staged.name());
+        ahead.next_free, ahead.prepared.name(), ahead.staged.name(), held);
     hbf_tb_pkg::check(allowed, $sformatf("trigger %0d: %s, which the trigger rule forbids (%s)", number,
                                          outcome.name(), state));
     if (next_state.bound >= 0) begin

@@ -180,6 +180,7 @@
     if (!trigger_outcome.exists(number)) fail($sformatf("trigger %0d: its start was never seen", number));
     else if (trigger_outcome[number] == OUTCOME_SKIPPED) flags |= TRIG_SKIPPED;
     else if (trigger_outcome[number] == OUTCOME_NO_CONTEXT) flags |= TRIG_NO_CONTEXT;
+    compare_holdoff(number);
 `endif
 
     // The spacing to the next trigger is passed even past the event's last
@@ -194,6 +195,28 @@
     hbf_model_trigger(number, data_end, triggers[number].missing, flags);
     triggers[number].reported = 1'b1;
   endtask
+
+  // The hold-off skips that the model predicts from the trigger cycles must
+  // be exactly the block's, and a skip that it does not predict is one of the
+  // backstop.
+  int holdoff_skips;
+  int backstop_skips;
+
+  function automatic void compare_holdoff(int number);
+    int predicted = hbf_model_trigger_holdoff(number);
+    if (!trigger_outcome.exists(number) || predicted < 0) return;
+    if (predicted == 1) begin
+      holdoff_skips++;
+      check(trigger_outcome[number] != OUTCOME_BOUND, $sformatf(
+            "trigger %0d at cycle %0d: bound, the model's hold-off skips it", number,
+            trigger_cycle[number]));
+    end else if (trigger_outcome[number] == OUTCOME_SKIPPED) begin
+      backstop_skips++;
+      check(backstop_allowed, $sformatf(
+            "trigger %0d at cycle %0d: skipped, the model's hold-off binds it with delay %0d", number,
+            trigger_cycle[number], hbf_model_trigger_delay(number)));
+    end
+  endfunction
 
   // every ADC edge of the event has passed and the port has been quiet
   task automatic drain(int quiet_cycles = 4000);
@@ -335,6 +358,8 @@
 `else
     $display("triggers: %0d, %0d skipped, %0d met a state the rule leaves open by a cycle",
              trigger_outcome.size(), skips_seen, rule_open);
+    $display("hold-off: %0d skips predicted, %0d skips of the backstop", holdoff_skips,
+             backstop_skips);
 `endif
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);

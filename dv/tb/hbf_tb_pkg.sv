@@ -50,6 +50,25 @@ package hbf_tb_pkg;
   import "DPI-C" function int hbf_model_event_rows(int trigger_number);
   import "DPI-C" function int hbf_model_event_lines(int trigger_number);
   import "DPI-C" function int hbf_model_event_spacing(int trigger_number);
+  import "DPI-C" function int hbf_model_event_figures(
+    int trigger_number,
+    output int engine,
+    output int headroom,
+    output int prep,
+    output int change
+  );
+  import "DPI-C" function int hbf_model_trigger_time(
+    int trigger_number,
+    longint cycle
+  );
+  import "DPI-C" function int hbf_model_trigger_seen(
+    int trigger_number,
+    int unsigned flags
+  );
+  import "DPI-C" function int hbf_model_trigger_holdoff(int trigger_number);
+  import "DPI-C" function longint hbf_model_trigger_delay(int trigger_number);
+  import "DPI-C" function longint hbf_model_trigger_ready(int trigger_number);
+  import "DPI-C" function longint hbf_model_trigger_limit(int trigger_number);
   import "DPI-C" function void hbf_model_port_lost(
     int trigger_number,
     int port,
@@ -169,6 +188,33 @@ package hbf_tb_pkg;
   int skips_seen;
   int rule_open;
 
+  // Skips of the backstop, which the hold-off does not predict, are an
+  // error unless a test runs the DRAM slower than specified or outpaces the
+  // contexts on purpose.
+  bit backstop_allowed;
+
+  // Core cycle of every trigger by trigger number, the edge that first
+  // samples tx_trigger high. The block takes the trigger two cycles later
+  // through its synchronizer, which drops out of every difference. The model
+  // gets the cycle as the trigger rises, before the block has taken it.
+  longint trigger_cycle[$];
+
+  // core clock edge that first samples a level change at a given time; an
+  // edge at the same instant samples the old level
+  function automatic longint clk_edge_after(realtime stamp);
+    longint stamp_ps = longint'(stamp * 1000.0);
+    longint first_ps = longint'(CLK_PERIOD_NS * 500.0);
+    longint period_ps = longint'(CLK_PERIOD_NS * 1000.0);
+    if (stamp_ps < first_ps) return 0;
+    return (stamp_ps - first_ps) / period_ps + 1;
+  endfunction
+
+  function automatic void note_rise(realtime stamp);
+    longint clk_edge = clk_edge_after(stamp);
+    trigger_cycle.push_back(clk_edge);
+    void'(hbf_model_trigger_time(trigger_cycle.size() - 1, clk_edge));
+  endfunction
+
   // checks
   int errors;
   int checks;
@@ -193,9 +239,12 @@ package hbf_tb_pkg;
     context_trigger[context_index] = trigger_base + int'(trigger_count);
   endfunction
 
+  // the model's predictions of later triggers follow the outcome at once
   function automatic void note_outcome(int number, outcome_e outcome);
     trigger_outcome[number] = outcome;
     if (outcome != OUTCOME_BOUND) skips_seen++;
+    void'(hbf_model_trigger_seen(number, (outcome == OUTCOME_SKIPPED) ? TRIG_SKIPPED :
+                                 (outcome == OUTCOME_NO_CONTEXT) ? TRIG_NO_CONTEXT : 0));
   endfunction
 
   function automatic int latest_trigger(longint adc_edge);

@@ -378,6 +378,11 @@ unsigned hbf_tb_sw_addr(const char *name)
       {"SKIP_COUNT", HBF_SKIP_COUNT},
       {"DROP_COUNT", HBF_DROP_COUNT},
       {"FRAME_COUNT", HBF_FRAME_COUNT},
+      {"HOLD_DELAY", HBF_HOLD_DELAY},
+      {"FIGURE_INDEX", HBF_FIGURE_INDEX},
+      {"FIGURE_ENGINE", HBF_FIGURE_ENGINE},
+      {"FIGURE_HEADROOM", HBF_FIGURE_HEADROOM},
+      {"FIGURE_TERMS", HBF_FIGURE_TERMS},
   };
   size_t i;
 

@@ -127,8 +127,10 @@
 
   // Fire the next trigger once the previous event has every row it reads
   // and its engine time has passed, at the sample rate of the event it will
-  // run.
-  task automatic fire(int unsigned missing = 0, int spacing = -1);
+  // run. Unless outpaced is set, the trigger also waits for the cycle at
+  // which the model's hold-off binds it with no delay, which keeps both
+  // rules of the trigger spacing.
+  task automatic fire(int unsigned missing = 0, int spacing = -1, bit outpaced = 1'b0);
     int number = triggers.size();
     int fs_khz = hbf_model_event_fs_khz(number);
     if (number > 0) begin
@@ -145,6 +147,10 @@
     if (fs_khz > 0 && u_adc.period_ns != 1.0e6 / real'(fs_khz)) begin
       u_adc.set_rate(fs_khz);
       repeat (34) @(posedge adc_clk);
+    end
+    if (!outpaced) begin
+      longint ready = hbf_model_trigger_ready(number);
+      while (clk_edge_after($realtime) < ready) @(posedge clk);
     end
     trigger(2, missing);
   endtask
@@ -885,6 +891,7 @@
 
   `include "hbf_tb_tests_geom.svh"
   `include "hbf_tb_tests_seq.svh"
+  `include "hbf_tb_tests_holdoff.svh"
 
   initial begin
     bit found;
@@ -919,6 +926,7 @@
       "iq_full": test_iq_full();
       "geometry_sweep": test_geometry_sweep();
       "zero_entry": test_zero_entry();
+      "fast_trigger": test_fast_trigger();
       default: begin
         run_seq_test(test_name, found);
         if (!found) $fatal(1, "unknown test %s", test_name);

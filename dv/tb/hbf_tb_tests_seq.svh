@@ -141,7 +141,7 @@
       spacing = hbf_model_event_rows(number - 1) + margin;
       if (!outpaced && spacing < hbf_model_event_spacing(number - 1))
         spacing = hbf_model_event_spacing(number - 1);
-      fire(0, spacing);
+      fire(0, spacing, outpaced);
     end
   endtask
 
@@ -1105,6 +1105,7 @@
     int outcomes[3] = '{0, 0, 0};
     watchdog_cycles = 4_000_000;
     skips_expected = 1'b1;
+    backstop_allowed = 1'b1;
     prepare(40);
     skip_table(plans);
     for (int entry = 0; entry < SKIP_ENTRIES; entry++) begin
@@ -1170,7 +1171,7 @@
     for (int phase = 0; phase < 2; phase++) begin
       for (int i = 0; i < (phase ? NORMAL : FAST); i++) begin
         int number = triggers.size();
-        if (phase == 0) fire(0, rows + 4);
+        if (phase == 0) fire(0, rows + 4, 1'b1);
         else fire();
         if (trigger_outcome[number-1] == OUTCOME_BOUND) expect_lines(number - 1, 1);
       end

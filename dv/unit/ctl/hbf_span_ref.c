@@ -90,6 +90,23 @@ void hbf_ctl_ref_exact(int w0, int w1, int w2, int w3, int w4, int w5, int w6, i
   *overwritten = (int)exact.overwritten;
 }
 
+// hold-off figures of an accepted entry in core cycles, as the register
+// manual forms them from the engine-lag rule
+void hbf_ctl_ref_figures(int w0, int w1, int w2, int w3, int w4, int w5, int w6, int w7, int w8, int w9,
+                         int *engine, int *headroom, int *prep, int *change) {
+  hbf_event_t event;
+  struct hbf_check_result result;
+  struct hbf_figures figures;
+
+  decode(w0, w1, w2, w3, w4, w5, w6, w7, w8, w9, &event);
+  hbf_check_event(&event, &result);
+  hbf_check_figures(&event, &result, &figures);
+  *engine = (int)figures.engine;
+  *headroom = (int)figures.headroom;
+  *prep = (int)figures.prep;
+  *change = (int)figures.change;
+}
+
 // the span of the former rule, which evaluated every channel inside the
 // aperture at fewer checkpoints and had no lag rule, kept by the model as
 // hbf_span_rule; the cases use it only to show that they tell the rules apart

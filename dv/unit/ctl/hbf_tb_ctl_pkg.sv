@@ -53,6 +53,23 @@ package hbf_tb_ctl_pkg;
     output int overwritten
   );
 
+  import "DPI-C" function void hbf_ctl_ref_figures(
+    input int w0,
+    input int w1,
+    input int w2,
+    input int w3,
+    input int w4,
+    input int w5,
+    input int w6,
+    input int w7,
+    input int w8,
+    input int w9,
+    output int engine,
+    output int headroom,
+    output int prep,
+    output int change
+  );
+
   import "DPI-C" function int hbf_ctl_ref_former(
     input int w0,
     input int w1,
@@ -99,6 +116,20 @@ package hbf_tb_ctl_pkg;
     hbf_ctl_ref_exact(w[0], w[1], w[2], w[3], w[4], w[5], w[6], w[7], w[8], w[9], r.span, r.lag,
                       r.room, r.overwritten);
     return r;
+  endfunction
+
+  typedef struct {
+    int engine;
+    int headroom;
+    int prep;
+    int change;
+  } figures_t;
+
+  function automatic figures_t figures_ref(input logic [31:0] w[16]);
+    figures_t f;
+    hbf_ctl_ref_figures(w[0], w[1], w[2], w[3], w[4], w[5], w[6], w[7], w[8], w[9], f.engine,
+                        f.headroom, f.prep, f.change);
+    return f;
   endfunction
 
   function automatic int former_ref(input logic [31:0] w[16]);

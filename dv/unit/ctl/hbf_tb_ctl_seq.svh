@@ -397,6 +397,9 @@ endtask
 // Checker verdicts that differ from the reference are listed with the case
 // that met them and fail the run at its end, so that one run reports every
 // case. Tests that need an accepted table still stop at a refusal.
+localparam int unsigned FIGURE_CYCLES = 400;
+localparam int unsigned FIGURE_LOAD_CYCLES = 4;
+
 string case_name = "";
 string verdict_misses[$];
 logic [31:0] last_swap;
@@ -463,6 +466,7 @@ task automatic expect_check(input int unsigned length, output bit accepted);
       break;
     end
   end
+  if (span_entries > 0) bound += FIGURE_CYCLES;
   wait_swap_idle(swap);
   last_swap = swap;
 
@@ -487,6 +491,39 @@ task automatic expect_check(input int unsigned length, output bit accepted);
   expect_verdict("CHECK_SPAN entry", 64'(span_reg[21:16]), 64'(best_entry));
   span_checks++;
 
+  if (accepted && swap[5:4] == 2'd1) check_figures(length);
+
   // the testbench goes on with the design's verdict
   accepted = (swap[5:4] == 2'd1);
+endtask
+
+// The hold-off figures of every entry of an accepted table, read from the
+// shadow copy while the swap is pending. With the block enabled the swap can
+// take effect between the select and the reads, so the figures are compared
+// only while it is disabled.
+int unsigned figure_checks;
+int unsigned figure_skips;
+
+task automatic check_figures(input int unsigned length);
+  if (mirror[CTRL][0]) begin
+    figure_skips += length;
+    return;
+  end
+  for (int j = 0; j < int'(length); j++) begin
+    figures_t want;
+    logic [31:0] engine;
+    logic [31:0] headroom;
+    logic [31:0] terms;
+    want = figures_ref(bank_words[tb_shadow][j]);
+    write_ok(FIGURE_INDEX, FIGURE_SHADOW | 32'(j));
+    repeat (FIGURE_LOAD_CYCLES) @(negedge clk);
+    read_reg(FIGURE_ENGINE, engine);
+    read_reg(FIGURE_HEADROOM, headroom);
+    read_reg(FIGURE_TERMS, terms);
+    expect_verdict($sformatf("entry %0d engine time", j), 64'(engine), 64'(want.engine));
+    expect_verdict($sformatf("entry %0d headroom", j), 64'(headroom), 64'(want.headroom));
+    expect_verdict($sformatf("entry %0d preparation term", j), 64'(terms[11:0]), 64'(want.prep));
+    expect_verdict($sformatf("entry %0d change time", j), 64'(terms[25:16]), 64'(want.change));
+    figure_checks++;
+  end
 endtask

@@ -61,7 +61,7 @@ task automatic test_access_after_reset();
 endtask
 
 task automatic test_reset_values();
-  logic [15:0] zero_regs[11] = '{
+  logic [15:0] zero_regs[15] = '{
       STATUS,
       DESC_WRITE_INDEX,
       SEQ_STATUS,
@@ -72,7 +72,11 @@ task automatic test_reset_values();
       DROP_COUNT,
       FRAME_COUNT,
       CTX_STATE,
-      16'h0094
+      16'h0094,
+      HOLD_DELAY,
+      FIGURE_ENGINE,
+      FIGURE_HEADROOM,
+      FIGURE_TERMS
   };
   read_expect(ID, 32'h4842_4600);
   read_expect(VERSION, 32'h0001_0000);
@@ -104,7 +108,11 @@ task automatic test_rw_registers();
       DROP_COUNT,
       FRAME_COUNT,
       CTX_STATE,
-      16'h0094
+      16'h0094,
+      HOLD_DELAY,
+      FIGURE_ENGINE,
+      FIGURE_HEADROOM,
+      FIGURE_TERMS
   };
   for (int i = 0; i < 400; i++) begin
     int unsigned pick;
@@ -184,8 +192,8 @@ task automatic test_unmapped();
       16'h0054,
       16'h0068,
       16'h007C,
-      16'h0098,
-      16'h00C0,
+      16'h00CC,
+      16'h00D0,
       16'h0FFC,
       16'h1220,
       16'h2400,
