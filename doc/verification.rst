@@ -338,9 +338,10 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
        after the swap, a stop of every frame clock for 40,000 cycles, and 12
        triggers at the normal spacing. The ADC clock is stretched by at most a
        quarter period per sample so that each drawn trigger lands on its
-       cycle, and the test fails if a drawn cycle is missed. Each trigger is
-       compared with the model's prediction, ``HOLD_DELAY`` is read after
-       each drawn trigger, and the test fails on a skip of the backstop, on
+       cycle, and the test fails if a drawn cycle is missed. The figures of
+       every entry of the first table are read through ``FIGURE_INDEX``,
+       each trigger is compared with the model's prediction, ``HOLD_DELAY``
+       is read after each drawn trigger, and the test fails on a skip of the backstop, on
        a line header with ``overrun``, unless ``STATUS.SKIPPED`` and ``irq``
        are set and clear again, or if any image word differs
    * - ``zero_entry``
@@ -526,7 +527,11 @@ request. After a refusal by the span or lag rule it holds the largest
 ``span(n)`` up to and including the first interval that breaks either rule,
 which the model finds by bisection over the entry's checkpoints, because the
 intervals up to a checkpoint ``n`` are exactly those of the entry cut to
-``n + 1`` samples.
+``n + 1`` samples. ``HOLD_DELAY`` is compared with the model's predicted
+start delay after every trigger whose cycle the model has, and the
+``FIGURE_*`` registers with the figures of the selected entry, which the
+model leaves out of the comparison after reset and after a refused request,
+where the register manual does not promise them.
 
 Unit testbenches
 ----------------

@@ -223,6 +223,18 @@
     end
   endtask
 
+  // the hold-off figures of every entry of the active table
+  task automatic check_active_figures(int length);
+    int unsigned value;
+    for (int entry = 0; entry < length; entry++) begin
+      reg_write(addr_of("FIGURE_INDEX"), entry);
+      repeat (4) @(posedge clk);
+      reg_read(addr_of("FIGURE_ENGINE"), value);
+      reg_read(addr_of("FIGURE_HEADROOM"), value);
+      reg_read(addr_of("FIGURE_TERMS"), value);
+    end
+  endtask
+
   // Word 3 of every line header written, against the overrun flag.
   function automatic int overrun_lines();
     int lines = 0;
@@ -283,13 +295,11 @@
     prepare(40);
     holdoff_mixed_table();
     start(HOLD_TABLE_LENGTH);
+    check_active_figures(HOLD_TABLE_LENGTH);
     fire();
 
     // a long run 1% short of the engine time, over both frames twice
-    for (int i = 0; i < 2 * HOLD_TABLE_LENGTH; i++) begin
-      holdoff_fire(SPACE_FAST, met);
-      if (i % 6 == 5) consume();
-    end
+    for (int i = 0; i < 2 * HOLD_TABLE_LENGTH; i++) holdoff_fire(SPACE_FAST, met);
 
     // the drawn cases; a boundary that the AFE spacing does not allow yet
     // is tried again after a short trigger has raised the delay
@@ -303,9 +313,7 @@
       deferred = mode;
       if (!met) i--;
       if (triggers.size() > 400) $fatal(1, "fast_trigger: no boundary reached");
-      if (i % 6 == 5) consume();
     end
-    consume();
 
     // short events of one line, then a swap to short events of eight lines,
     // with the first trigger of the new table one cycle behind its ready
@@ -318,7 +326,6 @@
     holdoff_short_table(8);
     swap_sequence(4);
     for (int i = 0; i < 8; i++) holdoff_fire((i % 2 == 0) ? SPACE_BEHIND : SPACE_READY, met);
-    consume();
 
     // every frame clock stops once the last event has its rows and its
     // output, for far longer than any engine time
@@ -336,10 +343,7 @@
     holdoff_fire(SPACE_READY, met);
 
     // the normal spacing
-    for (int i = 0; i < 12; i++) begin
-      fire();
-      if (i % 6 == 5) consume();
-    end
+    for (int i = 0; i < 12; i++) fire();
     settle();
 
     reg_read(addr_of("HOLD_DELAY"), value);
