@@ -36,11 +36,11 @@
 #define HBF_FRAME_COUNT            0x008Cu
 #define HBF_CTX_STATE              0x0090u
 #define HBF_ENGINE_STATE           0x0094u
-#define HBF_HOLD_DELAY             0x0098u
-#define HBF_FIGURE_INDEX           0x009Cu
-#define HBF_FIGURE_ENGINE          0x00C0u
-#define HBF_FIGURE_HEADROOM        0x00C4u
-#define HBF_FIGURE_TERMS           0x00C8u
+#define HBF_HOLD_DELAY             0x00D0u
+#define HBF_FIGURE_INDEX           0x00D4u
+#define HBF_FIGURE_ENGINE          0x00D8u
+#define HBF_FIGURE_HEADROOM        0x00DCu
+#define HBF_FIGURE_TERMS           0x00E0u
 #define HBF_CHAN_MASK(n)           (0x00A0u + 4u * (uint32_t)(n))
 #define HBF_PATTERN_CHAN(n)        (0x00B0u + 4u * (uint32_t)(n))
 #define HBF_CHAN_WORDS             4u

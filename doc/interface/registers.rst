@@ -161,27 +161,6 @@ zero). Unlisted bits read as zero and ignore writes.
      - ``ENGINE_STATE``
      - RO
      - engine progress
-   * - 0x0098
-     - ``HOLD_DELAY``
-     - RO
-     - predicted start delay of the newest bound event, core cycles, bits
-       23:0 (`Trigger hold-off`_)
-   * - 0x009C
-     - ``FIGURE_INDEX``
-     - RW
-     - entry and copy whose hold-off figures ``FIGURE_*`` show
-   * - 0x00C0
-     - ``FIGURE_ENGINE``
-     - RO
-     - engine time of the selected entry, core cycles, bits 23:0
-   * - 0x00C4
-     - ``FIGURE_HEADROOM``
-     - RO
-     - headroom of the selected entry, core cycles, bits 23:0
-   * - 0x00C8
-     - ``FIGURE_TERMS``
-     - RO
-     - preparation term and change time of the selected entry
    * - 0x00A0 + 4n
      - ``CHAN_MASK[n]``
      - RW
@@ -190,6 +169,27 @@ zero). Unlisted bits read as zero and ignore writes.
      - ``PATTERN_CHAN[n]``
      - W1C
      - test pattern mismatch, channel ``32n + i`` in bit ``i``, n = 0 to 3
+   * - 0x00D0
+     - ``HOLD_DELAY``
+     - RO
+     - predicted start delay of the newest bound event, core cycles, bits
+       23:0 (`Trigger hold-off`_)
+   * - 0x00D4
+     - ``FIGURE_INDEX``
+     - RW
+     - entry and copy whose hold-off figures ``FIGURE_*`` show
+   * - 0x00D8
+     - ``FIGURE_ENGINE``
+     - RO
+     - engine time of the selected entry, core cycles, bits 23:0
+   * - 0x00DC
+     - ``FIGURE_HEADROOM``
+     - RO
+     - headroom of the selected entry, core cycles, bits 23:0
+   * - 0x00E0
+     - ``FIGURE_TERMS``
+     - RO
+     - preparation term and change time of the selected entry
 
 Counters are 32 bits wide, wrap at 2^32 and are cleared only by reset. In a
 build with fewer than 128 channels, the bits of ``CHAN_MASK`` and
@@ -1560,8 +1560,10 @@ newest triggered context, bound or skipped.
 
 ``g`` is the number of core cycles from the time of the last bound trigger
 to the time of the trigger under test. It saturates at 2^26 - 1, and it is
-2^26 - 1 until the first trigger after reset has been bound. ``Y`` saturates
-at 2^27 - 1. Neither saturation changes an outcome. A swap, a refused or
+2^26 - 1 until the first trigger after reset has been bound. A skip limits
+``X1``, ``Y`` and ``V`` to 2^25 (below), which lies below the saturated
+``g``, so a skip after a long pause never holds off the triggers that follow.
+Otherwise no value reaches its limit. A swap, a refused or
 accepted request, a disable of the block and a data end leave the state
 unchanged.
 
@@ -1607,9 +1609,9 @@ from the values before the trigger,
 .. code-block:: text
 
    X2 = X1
-   X1 = max(X1, g + W')
-   Y  = max(X2, Y) + Q'
-   V  = max(X1, g + W')
+   X1 = max(X1, min(g + W', 2^25))
+   Y  = min(max(X2, Y) + Q', 2^25)
+   V  = max(X1, min(g + W', 2^25))
 
 A skip by the hold-off is the same as one by the backstop, and a trigger that
 meets both is one skip:

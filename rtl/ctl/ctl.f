@@ -13,6 +13,7 @@ rtl/ctl/hbf_ctl_span_ends.sv
 rtl/ctl/hbf_ctl_span_bound.sv
 rtl/ctl/hbf_ctl_span_walk.sv
 rtl/ctl/hbf_ctl_span.sv
+rtl/ctl/hbf_ctl_figures.sv
 rtl/ctl/hbf_ctl_check.sv
 rtl/ctl/hbf_ctl_seq.sv
 rtl/ctl/hbf_ctl.sv

@@ -60,6 +60,23 @@ module hbf_ctl
   logic [31:0] swap_status;
   logic [31:0] ctx_state;
   logic [31:0] engine_state;
+  logic [31:0] hold_delay;
+
+  // hold-off figures, one half of the table per bank
+  logic check_figure_we;
+  logic [ENTRY_W-1:0] check_figure_entry;
+  figure_t check_figure_data;
+  logic stage_figure_re;
+  logic [FIGURE_ADDR_W-1:0] stage_figure_raddr;
+  logic figure_re;
+  logic [FIGURE_ADDR_W-1:0] figure_raddr;
+  figure_t figure_rdata;
+  logic [ENTRY_W-1:0] view_index;
+  logic view_shadow;
+  logic view_load;
+  logic view_pending;
+  logic view_ret;
+  figure_t figure_view;
 
   hbf_ctl_regs u_regs (
       .clk             (clk),
@@ -99,6 +116,11 @@ module hbf_ctl
       .trigger_count   (trigger_count),
       .ctx_state       (ctx_state),
       .engine_state    (engine_state),
+      .hold_delay      (hold_delay),
+      .figure_index    (view_index),
+      .figure_shadow   (view_shadow),
+      .figure_load     (view_load),
+      .figure_view     (figure_view),
       .irq             (irq)
   );
 
@@ -122,7 +144,10 @@ module hbf_ctl
       .fail_index (check_index),
       .fail_reason(check_reason),
       .span_max   (check_span_max),
-      .span_entry (check_span_entry)
+      .span_entry (check_span_entry),
+      .figure_we  (check_figure_we),
+      .figure_entry(check_figure_entry),
+      .figure_data(check_figure_data)
   );
 
   hbf_ctl_seq u_seq (
@@ -140,6 +165,9 @@ module hbf_ctl
       .stage_bank         (stage_bank),
       .stage_raddr        (stage_raddr),
       .bank_rdata         (bank_rdata),
+      .figure_re          (stage_figure_re),
+      .figure_raddr       (stage_figure_raddr),
+      .figure_rdata       (figure_rdata),
       .check_start        (check_start),
       .check_length       (check_length),
       .check_busy         (check_busy),
@@ -154,6 +182,7 @@ module hbf_ctl
       .evt_data_end       (evt.data_end),
       .evt_data_end_row   (evt.data_end_row),
       .evt_port_lost      (evt.port_lost),
+      .evt_core_trigger   (evt.core_trigger),
       .ctx_allocated      (ctl.ctx_allocated),
       .ctx_cfg            (ctl.ctx_cfg),
       .ctx_run            (ctl.ctx_run),
@@ -178,7 +207,8 @@ module hbf_ctl
       .seq_status         (seq_status),
       .swap_status        (swap_status),
       .ctx_state          (ctx_state),
-      .engine_state       (engine_state)
+      .engine_state       (engine_state),
+      .hold_delay         (hold_delay)
   );
 
   // bank port selection
@@ -222,5 +252,42 @@ module hbf_ctl
         .wdata(evt_wdata)
     );
   end
+
+  // figure table; the checker writes the shadow half, and a view load waits
+  // for a cycle in which staging does not read
+  assign figure_re = stage_figure_re || view_pending;
+  assign figure_raddr = stage_figure_re ? stage_figure_raddr :
+      {view_shadow ? !active_bank : active_bank, view_index};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      view_pending <= 1'b0;
+      view_ret <= 1'b0;
+      figure_view <= '0;
+    end else begin
+      view_ret <= view_pending && !stage_figure_re;
+      if (view_load) begin
+        view_pending <= 1'b1;
+      end else if (!stage_figure_re) begin
+        view_pending <= 1'b0;
+      end
+      if (view_ret) begin
+        figure_view <= figure_rdata;
+      end
+    end
+  end
+
+  hbf_ram_1r1w #(
+      .WORDS(FIGURE_WORDS),
+      .WIDTH($bits(figure_t))
+  ) u_figures (
+      .clk  (clk),
+      .re   (figure_re),
+      .raddr(figure_raddr),
+      .rdata(figure_rdata),
+      .we   (check_figure_we),
+      .waddr({!active_bank, check_figure_entry}),
+      .wdata(check_figure_data)
+  );
 
 endmodule

@@ -27,7 +27,12 @@ module hbf_ctl_check
     output logic [ENTRY_W-1:0] fail_index,
     output check_reason_e fail_reason,
     output logic [15:0] span_max,
-    output logic [ENTRY_W-1:0] span_entry
+    output logic [ENTRY_W-1:0] span_entry,
+
+    // hold-off figures of the shadow entries
+    output logic figure_we,
+    output logic [ENTRY_W-1:0] figure_entry,
+    output figure_t figure_data
 );
 
   localparam int unsigned ENGINE_SHIFT = $clog2(ENGINES);
@@ -257,6 +262,17 @@ module hbf_ctl_check
   end
 
   // span walk over the entries before the first refused one
+  logic entry_valid;
+  logic [ENTRY_W-1:0] entry_index;
+  logic signed [63:0] entry_start;
+  logic signed [63:0] entry_end;
+  logic [63:0] entry_behind;
+  logic [5:0] entry_lines;
+  logic [15:0] entry_fs;
+  logic [7:0] entry_step;
+  logic figures_busy;
+  logic verdict_wait;
+
   logic span_start;
   logic [SEQ_LEN_W-1:0] span_count;
   logic span_busy;
@@ -287,16 +303,45 @@ module hbf_ctl_check
       .fail_index(span_index),
       .fail_reason(span_reason),
       .span_max  (span_max),
-      .span_entry(span_entry)
+      .span_entry(span_entry),
+      .figure_valid(entry_valid),
+      .figure_entry(entry_index),
+      .figure_start(entry_start),
+      .figure_end(entry_end),
+      .figure_behind(entry_behind),
+      .figure_lines(entry_lines),
+      .figure_fs(entry_fs),
+      .figure_entry_step(entry_step)
   );
 
-  assign busy = walk_busy || walk_done || span_busy || span_done || done;
+  // figures of each entry, formed while the walk goes on to the next
+  hbf_ctl_figures #(
+      .RATE_LIMIT_KHZ(RATE_LIMIT_KHZ)
+  ) u_figures (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (entry_valid),
+      .in_entry     (entry_index),
+      .in_start     (entry_start),
+      .in_end       (entry_end),
+      .in_behind    (entry_behind),
+      .in_lines     (entry_lines),
+      .in_fs        (entry_fs),
+      .in_entry_step(entry_step),
+      .busy         (figures_busy),
+      .we           (figure_we),
+      .waddr        (figure_entry),
+      .wdata        (figure_data)
+  );
+
+  assign busy = walk_busy || walk_done || span_busy || span_done || verdict_wait || done;
 
   // verdict
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walk_length <= '0;
       done <= 1'b0;
+      verdict_wait <= 1'b0;
       accepted <= 1'b0;
       fail_index <= '0;
       fail_reason <= REASON_NONE;
@@ -305,8 +350,15 @@ module hbf_ctl_check
       if (start && !busy) begin
         walk_length <= length;
       end
-      if (span_done) begin
+
+      // the verdict waits for the figures of the last entry
+      if ((span_done || verdict_wait) && !figures_busy && !figure_we) begin
+        verdict_wait <= 1'b0;
         done <= 1'b1;
+      end else if (span_done) begin
+        verdict_wait <= 1'b1;
+      end
+      if (span_done) begin
         if (span_fail) begin
           accepted <= 1'b0;
           fail_index <= span_index;

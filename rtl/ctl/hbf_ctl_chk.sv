@@ -36,7 +36,11 @@ module hbf_ctl_chk
     input logic prep_start,
     input logic prep_done,
     input logic release_valid,
-    input ctx_t release_ctx
+    input ctx_t release_ctx,
+
+    input logic check_figure_we,
+    input logic stage_figure_re,
+    input logic view_pending
 );
 
   // bus handshakes
@@ -87,6 +91,14 @@ module hbf_ctl_chk
 
   a_no_write_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) evt_we |-> !table_busy);
+
+  // figure table
+  a_figures_while_checking :
+  assert property (@(posedge clk) disable iff (!rst_n) check_figure_we |-> table_busy);
+
+  a_view_waits_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      view_pending && stage_figure_re |=> !stage_figure_re);
 
   // contexts
   a_prep_hold :

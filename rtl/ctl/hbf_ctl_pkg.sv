@@ -34,6 +34,11 @@ package hbf_ctl_pkg;
   localparam logic [15:0] REG_FRAME_COUNT = 16'h008C;
   localparam logic [15:0] REG_CTX_STATE = 16'h0090;
   localparam logic [15:0] REG_ENGINE_STATE = 16'h0094;
+  localparam logic [15:0] REG_HOLD_DELAY = 16'h00D0;
+  localparam logic [15:0] REG_FIGURE_INDEX = 16'h00D4;
+  localparam logic [15:0] REG_FIGURE_ENGINE = 16'h00D8;
+  localparam logic [15:0] REG_FIGURE_HEADROOM = 16'h00DC;
+  localparam logic [15:0] REG_FIGURE_TERMS = 16'h00E0;
   localparam logic [15:0] REG_CHAN_MASK = 16'h00A0;
   localparam logic [15:0] REG_PATTERN_CHAN = 16'h00B0;
   localparam int unsigned CHAN_WORDS = 4;
@@ -100,6 +105,25 @@ package hbf_ctl_pkg;
     REASON_SPAN = 4'd10,
     REASON_LAG = 4'd11
   } check_reason_e;
+
+  // hold-off figures of an entry, in core cycles
+  localparam int unsigned FIGURE_W = 24;
+  localparam int unsigned PREP_W = 12;
+  localparam int unsigned CHANGE_W = 10;
+  localparam int unsigned CORE_KHZ = 333333;
+  localparam int unsigned FIGURE_ADDR_W = ENTRY_W + 1;
+  localparam int unsigned FIGURE_WORDS = 2 * SEQ_ENTRIES;
+
+  typedef struct packed {
+    logic [FIGURE_W-1:0] engine;
+    logic [FIGURE_W-1:0] headroom;
+    logic [PREP_W-1:0]   prep;
+    logic [CHANGE_W-1:0] change;
+  } figure_t;
+
+  // hold-off state, cycles after the last bound trigger
+  localparam int unsigned GAP_W = 26;
+  localparam int unsigned HOLD_W = 29;
 
   // checker limits
   localparam int unsigned SAMPLES_MAX = 16384;

@@ -50,6 +50,13 @@ module hbf_ctl_regs
     input logic [31:0] trigger_count,
     input logic [31:0] ctx_state,
     input logic [31:0] engine_state,
+    input logic [31:0] hold_delay,
+
+    // hold-off figures of one entry
+    output logic [ENTRY_W-1:0] figure_index,
+    output logic figure_shadow,
+    output logic figure_load,
+    input figure_t figure_view,
 
     output logic irq
 );
@@ -174,6 +181,7 @@ module hbf_ctl_regs
           REG_SEQ_LEN, REG_SEQ_STATUS, REG_SWAP_STATUS, REG_SWAP_TRIGGER, REG_CHECK_SPAN,
           REG_TRIGGER_COUNT,
           REG_SKIP_COUNT, REG_DROP_COUNT, REG_FRAME_COUNT, REG_CTX_STATE, REG_ENGINE_STATE,
+          REG_HOLD_DELAY, REG_FIGURE_INDEX, REG_FIGURE_ENGINE, REG_FIGURE_HEADROOM, REG_FIGURE_TERMS,
           REG_CHAN_MASK, REG_CHAN_MASK + 16'd4, REG_CHAN_MASK + 16'd8, REG_CHAN_MASK + 16'd12,
           REG_PATTERN_CHAN, REG_PATTERN_CHAN + 16'd4, REG_PATTERN_CHAN + 16'd8,
           REG_PATTERN_CHAN + 16'd12:
@@ -290,6 +298,8 @@ module hbf_ctl_regs
       desc_base <= '0;
       desc_read_index <= '0;
       seq_len <= '0;
+      figure_index <= '0;
+      figure_shadow <= 1'b0;
       irq <= 1'b0;
     end else begin
       swap_request <= 1'b0;
@@ -346,6 +356,23 @@ module hbf_ctl_regs
       if (reg_write(wr_stage, wr_reg_ok, wr_addr, REG_SEQ_LEN) && wr_strb[0]) begin
         seq_len <= wr_data[SEQ_LEN_W-1:0];
       end
+      if (reg_write(wr_stage, wr_reg_ok, wr_addr, REG_FIGURE_INDEX)) begin
+        if (wr_strb[0]) begin
+          figure_index <= wr_data[ENTRY_W-1:0];
+        end
+        if (wr_strb[1]) begin
+          figure_shadow <= wr_data[8];
+        end
+      end
+    end
+  end
+
+  // the figures are loaded after the index has changed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      figure_load <= 1'b0;
+    end else begin
+      figure_load <= reg_write(wr_stage, wr_reg_ok, wr_addr, REG_FIGURE_INDEX);
     end
   end
 
@@ -455,6 +482,11 @@ module hbf_ctl_regs
       REG_FRAME_COUNT: rd_reg_value = frame_count;
       REG_CTX_STATE: rd_reg_value = ctx_state;
       REG_ENGINE_STATE: rd_reg_value = engine_state;
+      REG_HOLD_DELAY: rd_reg_value = hold_delay;
+      REG_FIGURE_INDEX: rd_reg_value = {23'd0, figure_shadow, 2'd0, figure_index};
+      REG_FIGURE_ENGINE: rd_reg_value = 32'(figure_view.engine);
+      REG_FIGURE_HEADROOM: rd_reg_value = 32'(figure_view.headroom);
+      REG_FIGURE_TERMS: rd_reg_value = {6'd0, figure_view.change, 4'd0, figure_view.prep};
       REG_CHAN_MASK: rd_reg_value = mask_padded[31:0];
       REG_CHAN_MASK + 16'd4: rd_reg_value = mask_padded[63:32];
       REG_CHAN_MASK + 16'd8: rd_reg_value = mask_padded[95:64];

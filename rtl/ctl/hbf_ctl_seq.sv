@@ -22,6 +22,11 @@ module hbf_ctl_seq
     output logic [EVT_ADDR_W-1:0] stage_raddr,
     input logic [31:0] bank_rdata[2],
 
+    // figure table read for the staged entry
+    output logic figure_re,
+    output logic [FIGURE_ADDR_W-1:0] figure_raddr,
+    input figure_t figure_rdata,
+
     // checker
     output logic check_start,
     output logic [SEQ_LEN_W-1:0] check_length,
@@ -39,6 +44,7 @@ module hbf_ctl_seq
     input logic evt_data_end,
     input row_t evt_data_end_row,
     input logic [PORTS-1:0] evt_port_lost,
+    input logic evt_core_trigger,
 
     // contexts
     output logic [CONTEXTS-1:0] ctx_allocated,
@@ -67,7 +73,8 @@ module hbf_ctl_seq
     output logic [31:0] seq_status,
     output logic [31:0] swap_status,
     output logic [31:0] ctx_state,
-    output logic [31:0] engine_state
+    output logic [31:0] engine_state,
+    output logic [31:0] hold_delay
 );
 
   typedef enum logic [1:0] {
@@ -134,6 +141,33 @@ module hbf_ctl_seq
   logic [ENTRY_W-1:0] ptr_after;
   logic [ENTRY_W-1:0] consume_ptr;
   logic flip_now;
+  logic bind_skip;
+
+  // hold-off figures of the staged and the waiting entry
+  typedef logic signed [HOLD_W-1:0] hold_t;
+
+  logic figure_ret;
+  figure_t staged_fig;
+  hold_t staged_margin;
+  figure_t waiting_fig;
+  hold_t waiting_margin;
+  figure_t bind_fig;
+  hold_t bind_margin;
+
+  // hold-off state, in cycles after the last bound trigger
+  logic [GAP_W-1:0] trigger_age;
+  logic [GAP_W-1:0] bound_age;
+  logic [GAP_W-1:0] gap;
+  logic [FIGURE_W-1:0] delay;
+  hold_t free_last;
+  hold_t free_before;
+  hold_t prep_ready;
+  hold_t start_latest;
+  hold_t ready_max;
+  hold_t engine_term;
+  hold_t prep_term;
+  hold_t start_term;
+  logic hold_skip;
 
   function automatic logic [ENTRY_W-1:0] wrap_next(input logic [ENTRY_W-1:0] entry,
                                                    input logic [SEQ_LEN_W-1:0] length);
@@ -161,6 +195,11 @@ module hbf_ctl_seq
   assign pending_event = newest_live && !(&eng_started);
   assign bind_fire = trigger && (waiting_valid || alloc_fire);
   assign bind_ctx = waiting_valid ? waiting_ctx : next_ctx;
+  assign bind_fig = waiting_valid ? waiting_fig : staged_fig;
+  assign bind_margin = waiting_valid ? waiting_margin : staged_margin;
+  assign hold_skip = (engine_term > hold_t'(bind_fig.headroom)) || (prep_term > bind_margin) ||
+      (start_term > 0);
+  assign bind_skip = pending_event || hold_skip;
   assign bind_new_table = waiting_valid ? swap_first[waiting_ctx] : stage_flip;
   assign consume = trigger && !bind_fire && can_stage;
   assign flip_now = (alloc_fire && stage_flip) || (consume && flip_here);
@@ -245,6 +284,24 @@ module hbf_ctl_seq
   // staging copy of the next entry
   assign stage_re = staging && !issue_done && !stage_kill;
   assign stage_raddr = {stage_entry, issue_word};
+  assign figure_re = stage_re && issue_word == '0;
+  assign figure_raddr = {stage_bank, stage_entry};
+
+  // The margin H - Q is formed while the remaining words are copied, so the
+  // skip test at the trigger compares only.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      figure_ret <= 1'b0;
+      staged_fig <= '0;
+      staged_margin <= '0;
+    end else begin
+      figure_ret <= figure_re;
+      if (figure_ret) begin
+        staged_fig <= figure_rdata;
+      end
+      staged_margin <= hold_t'(staged_fig.headroom) - hold_t'(staged_fig.prep);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -300,6 +357,8 @@ module hbf_ctl_seq
       newest_live <= 1'b0;
       waiting_valid <= 1'b0;
       waiting_ctx <= '0;
+      waiting_fig <= '0;
+      waiting_margin <= '0;
       prep_ptr <= '0;
       prep_pending <= '0;
       prep_busy <= '0;
@@ -347,6 +406,8 @@ module hbf_ctl_seq
         next_ctx <= next_ctx + 1'b1;
         waiting_valid <= 1'b1;
         waiting_ctx <= next_ctx;
+        waiting_fig <= staged_fig;
+        waiting_margin <= staged_margin;
       end
 
       // preparation handshake
@@ -374,7 +435,7 @@ module hbf_ctl_seq
       end
       if (bind_fire) begin
         ctx_run[bind_ctx].triggered <= 1'b1;
-        ctx_run[bind_ctx].skipped <= pending_event;
+        ctx_run[bind_ctx].skipped <= bind_skip;
         ctx_run[bind_ctx].base <= evt_start_row;
         ctx_run[bind_ctx].invalid <= bind_invalid;
         ctx_run[bind_ctx].trigger_count <= trigger_count[15:0];
@@ -383,7 +444,7 @@ module hbf_ctl_seq
         newest_seen <= 1'b1;
         newest_loss <= waiting_valid ? ctx_cfg[waiting_ctx].loss_cycles : staged_cfg.loss_cycles;
         waiting_valid <= 1'b0;
-        skipped <= pending_event;
+        skipped <= bind_skip;
         if (bind_new_table) begin
           swap_done <= 1'b1;
           swap_trigger <= trigger_count;
@@ -422,6 +483,111 @@ module hbf_ctl_seq
       end
     end
   end
+
+  // trigger ages, saturating
+  function automatic logic [GAP_W-1:0] age_step(input logic [GAP_W-1:0] age);
+    return (age == '1) ? age : age + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trigger_age <= '1;
+      bound_age <= '1;
+      gap <= '1;
+    end else begin
+      trigger_age <= evt_core_trigger ? GAP_W'(1) : age_step(trigger_age);
+      bound_age <= (bind_fire && !bind_skip) ? age_step(trigger_age) : age_step(bound_age);
+      if (evt_core_trigger) begin
+        gap <= bound_age;
+      end
+    end
+  end
+
+  // terms of the skip test, ready two cycles after the gap or the state moves
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_max <= '0;
+      engine_term <= '0;
+      prep_term <= '0;
+      start_term <= '0;
+    end else begin
+      ready_max <= (free_before > prep_ready) ? free_before : prep_ready;
+      engine_term <= free_last - hold_t'(gap);
+      prep_term <= ready_max - hold_t'(gap);
+      start_term <= start_latest - hold_t'(gap);
+    end
+  end
+
+  // state update, three cycles after a trigger that binds a context
+  // the limit lies below the saturated gap, so a skip after a long pause
+  // never holds off the triggers that follow
+  localparam hold_t SKIP_LIMIT = hold_t'(1 << 25);
+
+  logic [2:0] update_stage;
+  logic update_skip;
+  figure_t update_fig;
+  hold_t update_gap;
+  hold_t engine_value;
+  hold_t prep_value;
+  hold_t change_end;
+  hold_t skip_ready;
+  hold_t delay_next;
+  hold_t free_skip;
+  logic unused_headroom;
+
+  // the headroom of a bound event is read by the bound checker only
+  assign unused_headroom = ^update_fig.headroom;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      update_stage <= '0;
+    end else begin
+      update_stage <= {update_stage[1:0], bind_fire};
+    end
+    if (bind_fire) begin
+      update_skip <= bind_skip;
+      update_fig <= bind_fig;
+      update_gap <= hold_t'(gap);
+      engine_value <= engine_term;
+      prep_value <= prep_term + hold_t'(bind_fig.prep);
+    end
+    if (update_stage[0]) begin
+      change_end <= update_gap + hold_t'(update_fig.change);
+      skip_ready <= ready_max + hold_t'(update_fig.prep);
+      delay_next <= (engine_value > prep_value) ? engine_value : prep_value;
+    end
+    if (update_stage[1]) begin
+      if (free_last > change_end) free_skip <= free_last;
+      else free_skip <= (change_end > SKIP_LIMIT) ? SKIP_LIMIT : change_end;
+      if (delay_next < 0) delay_next <= '0;
+      if (skip_ready > SKIP_LIMIT) skip_ready <= SKIP_LIMIT;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delay <= '0;
+      free_last <= '0;
+      free_before <= '0;
+      prep_ready <= '0;
+      start_latest <= '0;
+    end else if (update_stage[2]) begin
+      if (update_skip) begin
+        free_before <= free_last;
+        free_last <= free_skip;
+        prep_ready <= skip_ready;
+        start_latest <= free_skip;
+      end else begin
+        delay <= FIGURE_W'(delay_next);
+        free_before <= engine_value;
+        free_last <= delay_next + hold_t'(update_fig.engine);
+        prep_ready <= prep_value;
+        start_latest <= delay_next + hold_t'(update_fig.change);
+      end
+    end
+  end
+
+  assign hold_delay = 32'(delay);
 
   // debug views
   always_comb begin

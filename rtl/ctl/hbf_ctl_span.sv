@@ -31,7 +31,17 @@ module hbf_ctl_span
     output logic [ENTRY_W-1:0] fail_index,
     output check_reason_e fail_reason,
     output logic [15:0] span_max,
-    output logic [ENTRY_W-1:0] span_entry
+    output logic [ENTRY_W-1:0] span_entry,
+
+    // engine-lag figures of every entry walked without a break
+    output logic figure_valid,
+    output logic [ENTRY_W-1:0] figure_entry,
+    output logic signed [63:0] figure_start,
+    output logic signed [63:0] figure_end,
+    output logic [63:0] figure_behind,
+    output logic [5:0] figure_lines,
+    output logic [15:0] figure_fs,
+    output logic [7:0] figure_entry_step
 );
 
   localparam int unsigned SPAN_WORDS = 10;
@@ -513,10 +523,9 @@ module hbf_ctl_span
   logic span_fail;
   logic lag_fail;
   logic signed [SCHEDULE_W-1:0] lag_behind[2];
-  logic unused_behind;
+  logic signed [SCHEDULE_W-1:0] schedule;
 
   assign per_engine = (SLOT_W + 1)'((7'(cfg.lines) + 7'(ENGINES - 1)) >> ENGINE_SHIFT);
-  assign unused_behind = ^{lag_behind[0], lag_behind[1]};
 
   hbf_ctl_span_bound #(
       .RATE_LIMIT_KHZ(RATE_LIMIT_KHZ),
@@ -546,8 +555,40 @@ module hbf_ctl_span
       .span_value       (span_value),
       .span_fail        (span_fail),
       .lag_fail         (lag_fail),
-      .lag_behind       (lag_behind)
+      .lag_behind       (lag_behind),
+      .schedule         (schedule)
   );
+
+  // largest lag of the entry and its schedule, for the hold-off figures
+  logic schedule_started;
+
+  always_ff @(posedge clk) begin
+    if (state == S_READ) begin
+      figure_behind <= '0;
+    end else if (bound_valid) begin
+      logic signed [SCHEDULE_W-1:0] largest;
+      largest = $signed(figure_behind);
+      for (int side = 0; side < 2; side++) begin
+        if (span_any[side] && lag_behind[side] > largest) largest = lag_behind[side];
+      end
+      figure_behind <= largest;
+    end
+    if (schedule_started) begin
+      figure_start <= schedule;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) schedule_started <= 1'b0;
+    else schedule_started <= walk_start;
+  end
+
+  assign figure_valid = (state == S_NEXT) && !span_found && !lag_found;
+  assign figure_entry = entry;
+  assign figure_end = schedule;
+  assign figure_lines = cfg.lines;
+  assign figure_fs = cfg.fs_khz;
+  assign figure_entry_step = entry_step;
 
   // largest span of the interval, saturated
   logic interval_any;

@@ -41,7 +41,8 @@ module hbf_ctl_span_bound
     output logic [SPAN_VALUE_W-1:0] span_value[2],
     output logic span_fail,
     output logic lag_fail,
-    output logic signed [SCHEDULE_W-1:0] lag_behind[2]
+    output logic signed [SCHEDULE_W-1:0] lag_behind[2],
+    output logic signed [SCHEDULE_W-1:0] schedule
 );
 
   localparam int unsigned ROW_SHIFT = 14;
@@ -316,6 +317,7 @@ module hbf_ctl_span_bound
   end
 
   assign result_valid = stage_valid[3];
+  assign schedule = engine;
   assign busy = end_stage != '0 || close_delay != '0 || stage_valid != '0;
 
 endmodule
