@@ -336,9 +336,11 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
        trigger 64 rows before the last window row of the long event, a
        trigger one cycle before its no-delay cycle at the first 8-line event
        after the swap, a stop of every frame clock for 40,000 cycles, and 12
-       triggers at the normal spacing. The ADC clock is stretched by at most a
-       quarter period per sample so that each drawn trigger lands on its
-       cycle, and the test fails if a drawn cycle is missed. The figures of
+       triggers at the normal spacing. The ADC clock is stretched by at most
+       6 ns per sample, which stays inside the loss timeout of a 40 MS/s
+       event while the clock already runs at 10 MS/s, so that each drawn
+       trigger lands on its cycle, and the test fails if a drawn cycle is
+       missed. The figures of
        every entry of the first table are read through ``FIGURE_INDEX``,
        each trigger is compared with the model's prediction, ``HOLD_DELAY``
        is read after each drawn trigger, and the test fails on a skip of the backstop, on
@@ -577,8 +579,10 @@ Unit testbenches
        tables, checker and its delay-span and engine-lag rules, the hold-off
        figures of every entry of every accepted table read through
        ``FIGURE_INDEX`` while the block is disabled, swap, contexts, skipped
-       triggers, at full size and at two groups and engines with rings of
-       1,008 rows
+       triggers with the hold-off of the register manual run on the
+       testbench's own cycle count of each ``evt.core_trigger`` pulse and
+       ``HOLD_DELAY`` compared, at full size and at two groups and engines
+       with rings of 1,008 rows
      - a register model of the testbench, and the model's C prototype of the
        span and lag rules and of the hold-off figures, with its exact figures
        on the tables the testbench writes (``dv/unit/ctl/hbf_span_ref.c``)

@@ -575,7 +575,7 @@ static void figure_load(void)
 /* trigger hold-off */
 
 #define HOLDOFF_GAP_MAX (((int64_t)1 << 26) - 1)
-#define HOLDOFF_PREP_MAX (((int64_t)1 << 27) - 1)
+#define HOLDOFF_SKIP_MAX ((int64_t)1 << 25)
 
 enum holdoff_class { HOLDOFF_NONE, HOLDOFF_BOUND, HOLDOFF_SKIPPED };
 
@@ -629,11 +629,16 @@ static void holdoff_apply(struct hbf_holdoff *state, const struct hbf_trigger *t
     state->bound = 1;
     state->last_time = trigger->time;
   } else if (kind == HOLDOFF_SKIPPED) {
+    int64_t start = gap + figures->change;
+
+    /* a skip after a long pause must not hold off the triggers after it */
+    if (start > HOLDOFF_SKIP_MAX)
+      start = HOLDOFF_SKIP_MAX;
     state->free_before = before.free_last;
-    state->free_last = later(before.free_last, gap + figures->change);
+    state->free_last = later(before.free_last, start);
     state->prep_done = later(before.free_before, before.prep_done) + figures->prep;
-    if (state->prep_done > HOLDOFF_PREP_MAX)
-      state->prep_done = HOLDOFF_PREP_MAX;
+    if (state->prep_done > HOLDOFF_SKIP_MAX)
+      state->prep_done = HOLDOFF_SKIP_MAX;
     state->latest_start = state->free_last;
   }
 }

@@ -4,6 +4,8 @@
   localparam int HOLD_TABLE_LENGTH = 12;
   localparam int HOLD_LONG_ENTRY = 11;
   localparam int HOLD_LEAST_PERIODS = 40;
+  localparam int HOLD_LEAD_PERIODS = 20;
+  localparam realtime HOLD_STEP_NS = 6.0;
 
   typedef enum int {
     SPACE_READY,
@@ -89,8 +91,9 @@
   // Fire the next trigger so that the core clock edge that first samples
   // tx_trigger high is edge target, or as soon as possible after it. The
   // trigger rises at a falling ADC edge, so the rising edges before it are
-  // delayed by at most a quarter period each until that edge lies half a
-  // core cycle before the target edge.
+  // delayed until that edge lies half a core cycle before the target edge.
+  // Each is delayed by at most 6 ns, because after a change from 40 to
+  // 10 MS/s a longer period would pass the loss timeout of the newest event.
   task automatic fire_at(longint target);
     realtime want = real'(target) * CLK_PERIOD_NS;
     forever begin
@@ -100,12 +103,12 @@
       @(posedge adc_clk);
       remaining = want - ($realtime + 1.5 * period);
       if (remaining < 0.0) break;
-      if (remaining <= period / 4.0) begin
+      if (remaining <= HOLD_STEP_NS) begin
         u_adc.phase_step_ns = remaining;
         break;
       end
       fraction = remaining - period * $floor(remaining / period);
-      u_adc.phase_step_ns = (fraction < period / 4.0) ? fraction : period / 4.0;
+      u_adc.phase_step_ns = (fraction < HOLD_STEP_NS) ? fraction : HOLD_STEP_NS;
     end
     trigger(2, 0);
   endtask
@@ -147,8 +150,8 @@
     ready = hbf_model_trigger_ready(number);
     limit = hbf_model_trigger_limit(number);
     least = previous + period_cycles(HOLD_LEAST_PERIODS);
-    if (clk_edge_after($realtime) + period_cycles(6) > least)
-      least = clk_edge_after($realtime) + period_cycles(6);
+    if (clk_edge_after($realtime) + period_cycles(HOLD_LEAD_PERIODS) > least)
+      least = clk_edge_after($realtime) + period_cycles(HOLD_LEAD_PERIODS);
     if ((mode == SPACE_LIMIT || mode == SPACE_SKIP || mode == SPACE_BEHIND) &&
         (ready < 0 || limit - 1 < least || ready - 1 < least)) begin
       used = SPACE_SHORT;
@@ -173,7 +176,7 @@
       if (used == SPACE_READY) begin
         // rows first, so that no line of the event before is cut
         while (u_adc.edge_count < triggers[last].mark + longint'(rows)) @(posedge adc_clk);
-        if (target < clk_edge_after($realtime) + period_cycles(6)) exact = 1'b0;
+        if (target < clk_edge_after($realtime) + period_cycles(HOLD_LEAD_PERIODS)) exact = 1'b0;
         else exact = 1'b1;
       end
       if (target < least) begin
@@ -269,7 +272,7 @@
         SPACE_READY,
         SPACE_SKIP,
         SPACE_READY,
-        SPACE_EARLY,
+        SPACE_READY,
         SPACE_READY,
         SPACE_LIMIT,
         SPACE_SHORT,
@@ -306,14 +309,18 @@
     pending_case = 1'b0;
     for (int i = 0; i < $size(cases); i++) begin
       spacing_e mode = pending_case ? deferred : cases[i];
-      if (mode == SPACE_EARLY && hbf_model_event_index(triggers.size() - 1) != HOLD_LONG_ENTRY)
-        mode = SPACE_READY;
       holdoff_fire(mode, met);
       pending_case = !met;
       deferred = mode;
       if (!met) i--;
       if (triggers.size() > 400) $fatal(1, "fast_trigger: no boundary reached");
     end
+
+    // a trigger 64 rows before the last window row of the bound long event
+    while (hbf_model_event_index(triggers.size() - 1) != HOLD_LONG_ENTRY ||
+           hbf_model_trigger_holdoff(triggers.size() - 1) != 0)
+      holdoff_fire(SPACE_READY, met);
+    holdoff_fire(SPACE_EARLY, met);
 
     // short events of one line, then a swap to short events of eight lines,
     // with the first trigger of the new table one cycle behind its ready

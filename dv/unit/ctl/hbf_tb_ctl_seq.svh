@@ -43,6 +43,45 @@ bit ref_prep_busy[CONTEXTS];
 logic [CONTEXTS-1:0] alloc_prev;
 int unsigned allocations;
 
+// trigger hold-off: figures per copy and context, and the state of the
+// register manual in cycles of the testbench
+localparam longint HOLD_GAP_MAX = (longint'(1) << 26) - 1;
+localparam longint HOLD_SKIP_MAX = longint'(1) << 25;
+figures_t bank_fig[64];
+figures_t ref_fig_active[64];
+figures_t ref_fig_new[64];
+figures_t ref_fig_of[CONTEXTS];
+bit hold_bound;
+longint hold_last;
+longint hold_delay;
+longint hold_free_last;
+longint hold_free_before;
+longint hold_prep_done;
+longint hold_latest_start;
+longint pulse_cycle;
+bit pulse_ready;
+longint last_start_cycle;
+int unsigned ref_hold_skips;
+
+function automatic void hold_reset();
+  hold_bound = 0;
+  hold_last = 0;
+  hold_delay = 0;
+  hold_free_last = 0;
+  hold_free_before = 0;
+  hold_prep_done = 0;
+  hold_latest_start = 0;
+  pulse_ready = 0;
+endfunction
+
+function automatic longint hold_max(input longint a, input longint b);
+  return (a > b) ? a : b;
+endfunction
+
+function automatic longint hold_min(input longint a, input longint b);
+  return (a < b) ? a : b;
+endfunction
+
 function automatic void ref_reset();
   ref_len = 0;
   ref_new_len = 0;
@@ -73,6 +112,7 @@ function automatic void ref_reset();
   prep_running = 0;
   for (int c = 0; c < CONTEXTS; c++) ref_prep_busy[c] = 0;
   alloc_prev = '0;
+  hold_reset();
   tb_shadow = 1;
   for (int i = 0; i < 64; i++) begin
     bank_known[0][i] = 0;
@@ -88,6 +128,7 @@ function automatic bit ref_take_next(output int unsigned entry, output bit flipp
   cfg = '0;
   if (ref_pending && (!ref_valid || ref_active[ref_ptr].frame_first)) begin
     ref_active = ref_new;
+    ref_fig_active = ref_fig_new;
     ref_len = ref_new_len;
     ref_valid = 1;
     ref_pending = 0;
@@ -145,6 +186,7 @@ always @(negedge clk) begin
         ref_flip_of[c] = flipped;
         ref_entry_of[c] = entry;
         ref_cfg_of[c] = cfg;
+        ref_fig_of[c] = ref_fig_active[entry];
         ref_waiting = 1;
         ref_waiting_ctx = c;
         ref_next_ctx = (c + 1) % CONTEXTS;
@@ -275,6 +317,23 @@ task automatic release_ctx(input int unsigned c);
   expect_eq("released run state", 64'(ctl.ctx_run[c]), 0);
 endtask
 
+// The block times a trigger by its evt.core_trigger pulse, which must come
+// at least 4 cycles after the start before and 2 cycles before its own.
+task automatic pulse_core_trigger();
+  @(negedge clk);
+  #2;
+  while (longint'(cycle) < last_start_cycle + 4) begin
+    @(negedge clk);
+    #2;
+  end
+  evt.core_trigger = 1'b1;
+  pulse_cycle = longint'(cycle);
+  pulse_ready = 1;
+  @(negedge clk);
+  #2;
+  evt.core_trigger = 1'b0;
+endtask
+
 // one trigger, checked against the reference in the cycle after it
 task automatic trigger(input row_t row, input logic [PORTS-1:0] missing,
                        input logic [PORTS-1:0] realigned, input bit aligned = 0,
@@ -290,11 +349,20 @@ task automatic trigger(input row_t row, input logic [PORTS-1:0] missing,
   int unsigned prev;
   int unsigned entry;
   event_cfg_t cfg;
+  figures_t fig;
+  longint gap;
+  longint engine_rule;
+  longint prep_rule;
+  longint delay;
+  bit held;
 
   if (!aligned) begin
+    pulse_core_trigger();
     @(negedge clk);
     #2;
   end
+  if (!pulse_ready) $fatal(1, "trigger without an evt.core_trigger pulse");
+  pulse_ready = 0;
   count = ref_triggers;
   ref_triggers++;
   prev = ref_newest;
@@ -307,15 +375,46 @@ task automatic trigger(input row_t row, input logic [PORTS-1:0] missing,
     bound = ref_waiting_ctx;
     skip = ref_newest_live && !ref_started;
     flipped = ref_flip_of[bound];
+    fig = ref_fig_of[bound];
   end else if (alloc_now) begin
     binds = 1;
     bound = ref_next_ctx;
     skip = ref_newest_live && !ref_started;
     alloc_bind_expected = 1;
+    fig = (ref_pending && (!ref_valid || ref_active[ref_ptr].frame_first)) ? ref_fig_new[0] :
+        ref_fig_active[ref_ptr];
   end else begin
     binds = 0;
     skip  = 1;
     void'(ref_take_next(entry, flipped, cfg));
+  end
+
+  // hold-off test of a trigger that binds a context
+  held = 0;
+  if (binds) begin
+    gap = hold_bound ? hold_min(pulse_cycle - hold_last, HOLD_GAP_MAX) : HOLD_GAP_MAX;
+    engine_rule = hold_free_last - gap;
+    prep_rule = hold_max(hold_free_before, hold_prep_done) + longint'(fig.prep) - gap;
+    delay = hold_max(0, hold_max(engine_rule, prep_rule));
+    held = delay > longint'(fig.headroom) || gap < hold_latest_start;
+    if (held) ref_hold_skips++;
+    skip = skip || held;
+    if (skip) begin
+      longint start_limit = hold_min(gap + longint'(fig.change), HOLD_SKIP_MAX);
+      hold_prep_done = hold_min(hold_max(hold_free_before, hold_prep_done) + longint'(fig.prep),
+                                HOLD_SKIP_MAX);
+      hold_free_before = hold_free_last;
+      hold_free_last = hold_max(hold_free_last, start_limit);
+      hold_latest_start = hold_free_last;
+    end else begin
+      hold_delay = delay;
+      hold_free_before = engine_rule;
+      hold_prep_done = prep_rule;
+      hold_free_last = delay + longint'(fig.engine);
+      hold_latest_start = delay + longint'(fig.change);
+      hold_last = pulse_cycle;
+      hold_bound = 1;
+    end
   end
   if (skip) ref_skips++;
 
@@ -328,6 +427,7 @@ task automatic trigger(input row_t row, input logic [PORTS-1:0] missing,
   evt.port_lost = lost;
   @(negedge clk);
   #2;
+  last_start_cycle = longint'(cycle);
   evt.start = 1'b0;
   evt.start_missing = '0;
   evt.start_realigned = '0;
@@ -491,6 +591,9 @@ task automatic expect_check(input int unsigned length, output bit accepted);
   expect_verdict("CHECK_SPAN entry", 64'(span_reg[21:16]), 64'(best_entry));
   span_checks++;
 
+  if (accepted) begin
+    for (int j = 0; j < int'(length); j++) bank_fig[j] = figures_ref(bank_words[tb_shadow][j]);
+  end
   if (accepted && swap[5:4] == 2'd1) check_figures(length);
 
   // the testbench goes on with the design's verdict
@@ -514,7 +617,7 @@ task automatic check_figures(input int unsigned length);
     logic [31:0] engine;
     logic [31:0] headroom;
     logic [31:0] terms;
-    want = figures_ref(bank_words[tb_shadow][j]);
+    want = bank_fig[j];
     write_ok(FIGURE_INDEX, FIGURE_SHADOW | 32'(j));
     repeat (FIGURE_LOAD_CYCLES) @(negedge clk);
     read_reg(FIGURE_ENGINE, engine);

@@ -192,8 +192,10 @@ task automatic test_unmapped();
       16'h0054,
       16'h0068,
       16'h007C,
+      16'h0098,
+      16'h00C0,
       16'h00CC,
-      16'h00D0,
+      16'h00E4,
       16'h0FFC,
       16'h1220,
       16'h2400,
@@ -493,6 +495,7 @@ task automatic accept_swap(input int unsigned length);
   expect_check(length, accepted);
   if (!accepted) $fatal(1, "valid table refused");
   ref_new = bank_cfg[tb_shadow];
+  ref_fig_new = bank_fig;
   ref_new_len = length;
   ref_pending = 1;
 endtask
@@ -528,6 +531,7 @@ task automatic check_counts();
   logic [31:0] data;
   read_expect(TRIGGER_COUNT, 32'(ref_triggers));
   read_expect(SKIP_COUNT, 32'(ref_skips));
+  read_expect(HOLD_DELAY, 32'(hold_delay));
   read_reg(SEQ_STATUS, data);
   expect_eq("sequence length", 64'(data[6:0]), 64'(ref_len));
   expect_eq("table valid", 64'(data[16]), 64'(ref_valid));
@@ -683,6 +687,7 @@ task automatic test_skips();
 
   // a trigger right after a context frees is allocated and bound at once
   repeat (30) @(negedge clk);
+  pulse_core_trigger();
   release_ctx(ref_next_ctx);
   trigger(next_row, '0, '0, 1, 1);
   next_row += 900;
@@ -791,6 +796,8 @@ task automatic test_swap_boundary();
         step_hold();
         wait_waiting();
       end
+      pulse_core_trigger();
+      repeat (2) @(negedge clk);
       fork
         begin
           @(write_accepted);
@@ -804,6 +811,7 @@ task automatic test_swap_boundary();
         expect_check(length, accepted);
         if (!accepted) $fatal(1, "valid table refused");
         ref_new = new_cfg;
+        ref_fig_new = bank_fig;
         ref_new_len = length;
         ref_pending = 1;
       end
@@ -960,9 +968,12 @@ initial begin
   test_swap_boundary();
   $display("%0d: reset mid traffic", cycle);
   test_reset_mid_traffic();
-  if (checks == 0 || allocations == 0 || span_checks == 0 || walk_reads == 0) begin
+  if (checks == 0 || allocations == 0 || span_checks == 0 || walk_reads == 0 || figure_checks == 0)
+  begin
     $fatal(1, "no checks ran");
   end
+  $display("hold-off: %0d entries' figures compared, %0d left out while enabled, %0d triggers skipped by the hold-off",
+           figure_checks, figure_skips, ref_hold_skips);
   foreach (group_count[group]) begin
     $display("%s cases: %0d against the exact figures, span rule at most %0d rows above, lag rule at most %0d",
              group, group_count[group], span_excess[group], lag_excess[group]);
