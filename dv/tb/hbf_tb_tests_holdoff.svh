@@ -238,6 +238,18 @@
     end
   endtask
 
+  // Triggers at the ready cycle until the requested swap has taken effect,
+  // then count triggers at the given spacing and the ready cycle in turn.
+  task automatic swap_then_fire(int count, spacing_e mode);
+    int unsigned status;
+    bit met;
+    do begin
+      holdoff_fire(SPACE_READY, met);
+      reg_read_raw(addr_of("SWAP_STATUS"), status);
+    end while ((status & (SWAP_CHECKING | SWAP_PENDING)) != 0);
+    for (int i = 0; i < count; i++) holdoff_fire((i % 2 == 0) ? mode : SPACE_READY, met);
+  endtask
+
   // Word 3 of every line header written, against the overrun flag.
   function automatic int overrun_lines();
     int lines = 0;
@@ -288,7 +300,6 @@
     spacing_e deferred;
     bit pending_case;
     bit met;
-    int unsigned status;
     int unsigned value;
     int last;
     int overruns;
@@ -325,14 +336,12 @@
     // short events of one line, then a swap to short events of eight lines,
     // with the first trigger of the new table one cycle behind its ready
     // cycle, so that the preparation term of the entry being bound decides
-    do reg_read_raw(addr_of("SWAP_STATUS"), status); while ((status & (SWAP_CHECKING | SWAP_PENDING)) != 0);
     holdoff_short_table(1);
     swap_sequence(4);
-    for (int i = 0; i < 4; i++) holdoff_fire(SPACE_READY, met);
-    do reg_read_raw(addr_of("SWAP_STATUS"), status); while ((status & (SWAP_CHECKING | SWAP_PENDING)) != 0);
+    swap_then_fire(4, SPACE_READY);
     holdoff_short_table(8);
     swap_sequence(4);
-    for (int i = 0; i < 8; i++) holdoff_fire((i % 2 == 0) ? SPACE_BEHIND : SPACE_READY, met);
+    swap_then_fire(8, SPACE_BEHIND);
 
     // every frame clock stops once the last event has its rows and its
     // output, for far longer than any engine time
