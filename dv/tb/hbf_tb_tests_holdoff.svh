@@ -152,8 +152,8 @@
     least = previous + period_cycles(HOLD_LEAST_PERIODS);
     if (clk_edge_after($realtime) + period_cycles(HOLD_LEAD_PERIODS) > least)
       least = clk_edge_after($realtime) + period_cycles(HOLD_LEAD_PERIODS);
-    if ((mode == SPACE_LIMIT || mode == SPACE_SKIP || mode == SPACE_BEHIND) &&
-        (ready < 0 || limit - 1 < least || ready - 1 < least)) begin
+    if ((mode == SPACE_LIMIT || mode == SPACE_SKIP) && (limit < 0 || limit - 1 < least) ||
+        mode == SPACE_BEHIND && (ready < 0 || ready - 1 < least)) begin
       used = SPACE_SHORT;
       met  = 1'b0;
     end
@@ -173,12 +173,9 @@
         default: target = previous + period_cycles(HOLD_LEAST_PERIODS);
       endcase
       exact = used == SPACE_LIMIT || used == SPACE_SKIP || used == SPACE_BEHIND;
-      if (used == SPACE_READY) begin
-        // rows first, so that no line of the event before is cut
+      // rows first, so that no line of the event before is cut
+      if (used == SPACE_READY)
         while (u_adc.edge_count < triggers[last].mark + longint'(rows)) @(posedge adc_clk);
-        if (target < clk_edge_after($realtime) + period_cycles(HOLD_LEAD_PERIODS)) exact = 1'b0;
-        else exact = 1'b1;
-      end
       if (target < least) begin
         target = least;
         exact  = 1'b0;
