@@ -170,6 +170,8 @@
 #define HBF_FIGURE_CHANGE_SHIFT    16
 #define HBF_FIGURE_CHANGE_MASK     0x03FF0000u
 #define HBF_FIGURE_LOAD_CYCLES     4u
+#define HBF_HOLD_ALLOC_CYCLES      18u
+#define HBF_HOLD_SKIP_PREP_CYCLES  35u
 
 /* CTX_STATE: four bits per context, then the sequencer pointers */
 #define HBF_CTX_ST_ALLOCATED(c)    (0x1u << (4u * (c)))
@@ -503,12 +505,14 @@ static inline void hbf_figures_unpack(uint32_t engine_word, uint32_t headroom_wo
  * Timeline of a trigger sequence that keeps the hold-off's predicted start
  * delay at zero, in core cycles after the last trigger: when the engines are
  * free of the last event and of the one before, and when the seeds of the
- * last event are ready.
+ * last event are ready. start_latency is the number of cycles from a trigger
+ * to its event start, which the caller sets from its front-end timing.
  */
 typedef struct {
   int64_t free_last;
   int64_t free_before;
   int64_t prep_done;
+  uint32_t start_latency;
 } hbf_spacing_t;
 
 static inline void hbf_spacing_reset(hbf_spacing_t *timeline)
@@ -516,6 +520,7 @@ static inline void hbf_spacing_reset(hbf_spacing_t *timeline)
   timeline->free_last = 0;
   timeline->free_before = 0;
   timeline->prep_done = 0;
+  timeline->start_latency = 0;
 }
 
 /*
@@ -529,8 +534,13 @@ static inline void hbf_spacing_reset(hbf_spacing_t *timeline)
 static inline uint32_t hbf_event_engine_spacing(const hbf_spacing_t *timeline,
                                                 const hbf_figures_t *next)
 {
+  int64_t allocated = (int64_t)timeline->start_latency + HBF_HOLD_ALLOC_CYCLES;
   int64_t ready = timeline->free_before > timeline->prep_done ? timeline->free_before
                                                               : timeline->prep_done;
+
+  if (allocated > ready) {
+    ready = allocated;
+  }
   int64_t least = timeline->free_last;
 
   ready += next->prep;
@@ -547,8 +557,13 @@ static inline uint32_t hbf_event_engine_spacing(const hbf_spacing_t *timeline,
 static inline void hbf_spacing_fire(hbf_spacing_t *timeline, const hbf_figures_t *next,
                                     uint32_t spacing)
 {
+  int64_t allocated = (int64_t)timeline->start_latency + HBF_HOLD_ALLOC_CYCLES;
   int64_t ready = timeline->free_before > timeline->prep_done ? timeline->free_before
                                                               : timeline->prep_done;
+
+  if (allocated > ready) {
+    ready = allocated;
+  }
 
   timeline->free_before = timeline->free_last - spacing;
   timeline->prep_done = ready + next->prep - spacing;

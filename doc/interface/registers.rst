@@ -1192,7 +1192,9 @@ or when no end has a weighted line.
 ``F`` is the figure of `Trigger spacing`_, because ``g0 = 40984 * (16 * 2^14 -
 delay_offset * 2^10)``, so the larger term of that figure is the one formed. ``E`` is the engine
 time, the engines' time on the event plus the 16 sample periods of the change
-to the next event, rounded up. ``W`` is the change time alone, rounded up,
+to the next event, rounded up. Because ``F`` already contains the 16 sample
+periods before the engines start, ``E`` can hold up to 16 sample periods more
+than the engines need, which keeps the rule on the safe side. ``W`` is the change time alone, rounded up,
 and at most 534. ``Q`` is the preparation term, the guard before a
 preparation starts and the preparation bound of ``hbf_geom`` for the entry's
 line count without re-seeds (Delay datapath, Preparation), at most 2,484. ``H`` is the headroom,
@@ -1212,7 +1214,11 @@ selects. The figures are loaded when ``FIGURE_INDEX`` is written, from the
 bank that holds that copy at that moment, and they are not loaded again when
 a swap takes effect or the checker writes the table. A read accepted 4 or
 more cycles after the clock edge at which the write takes effect returns the
-loaded figures. The three registers reset to zero.
+loaded figures, and an earlier read returns the figures loaded before that
+write. A read of the shadow copy while the checker runs returns the table as
+it stood at the load, so an entry that the current walk has already passed
+shows its new figures and any other entry shows those of the request before.
+The three registers reset to zero.
 
 Margin
 ~~~~~~
@@ -1411,7 +1417,8 @@ What an engine shows in one cycle counts for triggers from the next cycle on,
 so a trigger in the same cycle still finds the context not started by it.
 A trigger is skipped by the hold-off (`Trigger hold-off`_) when binding it
 would take the predicted start delay past the headroom of its entry, or when
-it comes before the predicted start of the newest bound event. At most one
+it comes before the latest predicted start of the newest event, bound or
+skipped. At most one
 triggered event is pending, so a trigger that arrives while the newest
 triggered context is allocated and not yet started by every engine is skipped
 as well. This check stays as a backstop for DRAM slower than its specified
@@ -1464,8 +1471,8 @@ keep, in core cycles,
 .. code-block:: text
 
    T(k + 1) >= T(k) + E(k)
-   T(k + 1) >= max(T(k - 1) + E(k - 1), Y(k)) + Q(k + 1)
-   Y(k)      = max(T(k - 2) + E(k - 2), Y(k - 1)) + Q(k)
+   T(k + 1) >= max(T(k - 1) + E(k - 1), Y(k), T(k) + L + 18) + Q(k + 1)
+   Y(k)      = max(T(k - 2) + E(k - 2), Y(k - 1), T(k - 1) + L + 18) + Q(k)
 
 where ``T`` is the time of a trigger as defined under `Trigger hold-off`_ and
 ``Y(k)`` is the time at which the seeds of event ``k`` are ready. The first
@@ -1476,7 +1483,9 @@ preparation rule. ``hbf_geom`` prepares one event at a time, and it starts the
 seeds of event ``k + 1`` only after every engine has left event ``k - 1``
 (Delay datapath, Preparation), so a run of short events needs the preparation
 term of the event being bound on top of the engine time of the event before
-the last. At a spacing that keeps both rules the predicted start delay stays
+the last. The term ``T(k) + L + 18`` is the allocation of the next context,
+which waits for the trigger of event ``k`` to bind (`Test and update`_).
+At a spacing that keeps both rules the predicted start delay stays
 at zero and no trigger is skipped by the hold-off. The spacing is measured between trigger times, which the
 synchronizer quantizes to whole core cycles, so software should allow one
 cycle more. ``hbf_event_engine_spacing()`` of the register header returns the
@@ -1496,11 +1505,15 @@ Triggers that come sooner than the rules allow are handled by the hold-off.
 ``hbf_ctl`` keeps, in core cycles, the start delay ``D`` that the figures
 predict for the newest bound event, beyond the 16 sample periods that the
 engine-lag rule allows. A trigger that would take ``D`` past the headroom of
-its entry is skipped, so a trigger rate slightly too fast costs an occasional
-event and never a window. A run of triggers 1% too fast, for example, binds
-every trigger until ``D`` has grown to the headroom or to the time the
-engines spend on an event, and from then on skips one trigger now and then,
-after which ``D`` falls by about one engine time.
+its entry is skipped, so a trigger rate slightly too fast costs events and
+never a window. A run of triggers 1% too fast binds every trigger until ``D``
+has grown to the headroom or to the spacing less the change time ``W``. From
+then on a trigger is skipped, and because the skipped event is still reached
+by the engines only after the bound one, the trigger after it can be skipped
+as well, so two consecutive events are lost at a time. A run limited by the
+preparation, such as 8 lines at 40 MS/s with ``N = 48`` at 772 cycles, loses
+about every second event in this way, because a skipped preparation that may
+have started before its trigger is charged in full.
 
 Trigger time
 ^^^^^^^^^^^^
@@ -1532,8 +1545,9 @@ State
 ^^^^^
 
 The hold-off keeps the values below. Apart from ``D`` they are times in core
-cycles after the time of the last bound trigger, and the newest event is the
-newest triggered context, bound or skipped.
+cycles after the time of the last bound trigger, and the newest event is that
+of the newest trigger, bound or skipped. ``L`` is the number of cycles from
+the time of a trigger to its ``evt.start``, which ``hbf_ctl`` counts.
 
 .. list-table::
    :header-rows: 1
@@ -1552,7 +1566,8 @@ newest triggered context, bound or skipped.
      - the engines are free of the event before the newest
      - 0
    * - ``Y``
-     - the preparation of the newest event is done
+     - the next preparation can start, because the preparation of the newest
+       event is done and the next context is allocated
      - 0
    * - ``V``
      - latest start of the newest event
@@ -1561,9 +1576,11 @@ newest triggered context, bound or skipped.
 ``g`` is the number of core cycles from the time of the last bound trigger
 to the time of the trigger under test. It saturates at 2^26 - 1, and it is
 2^26 - 1 until the first trigger after reset has been bound. A skip limits
-``X1``, ``Y`` and ``V`` to 2^25 (below), which lies below the saturated
-``g``, so a skip after a long pause never holds off the triggers that follow.
-Otherwise no value reaches its limit. A swap, a refused or
+``X1``, ``Y`` and ``V`` to 2^25 (below), and a bind sets every value to at
+most ``FIGURE_MAX`` plus ``E'``. Every value therefore stays more than
+``Q'`` below the saturated ``g``, so a trigger at the saturated ``g`` always
+binds when its delay is within the headroom, and no run of skips can hold off
+every later trigger. Otherwise no value reaches its limit. A swap, a refused or
 accepted request, a disable of the block and a data end leave the state
 unchanged.
 
@@ -1580,7 +1597,15 @@ With exact signed arithmetic, the trigger under test forms
 
 ``a`` is the engine rule. ``b`` is the preparation rule, because
 ``hbf_geom`` prepares one event at a time and starts the preparation of an
-event only after every engine has left the event two before it. The trigger
+event only after every engine has left the event two before it and after its
+context is allocated. A context is allocated only when the trigger before it
+has been bound or skipped. ``hbf_geom`` enters the wait before a preparation
+at most 18 cycles after that trigger's ``evt.start``: one cycle for the
+allocation, up to 15 for a staging copy that a swap restarted, and two until
+``hbf_geom`` takes the context. The preparation term ``Q`` begins at that
+wait. This holds when the next context in cyclic order is free at the
+trigger, which needs the DRAM within its specified latency. Otherwise the
+backstop applies. The trigger
 is skipped by the hold-off when either of these holds:
 
 * ``D' > H'``, because the delay would pass the headroom. A delay equal to
@@ -1595,23 +1620,34 @@ A trigger that is bound sets
    D  = D'
    X1 = D' + E'
    X2 = a
-   Y  = b
+   Y  = max(b, L + 18)
    V  = D' + W'
 
 and becomes the last bound trigger, so ``g`` restarts from its time. ``D``
 never exceeds ``FIGURE_MAX``, and it is shown in ``HOLD_DELAY``.
 
-A trigger that binds a context with ``skipped`` set, by the hold-off or by
-the backstop, leaves ``D`` and the last bound trigger unchanged. Its context
-still passes through the engines and through the preparation, so it sets,
+A trigger that is skipped, by the hold-off, by the backstop or for lack of a
+context, leaves ``D`` and the last bound trigger unchanged. Its context still
+passes through the engines, and ``hbf_geom`` skips the preparation of a
+context that shows ``skipped`` when the preparation would start. With
+``s = max(X2, Y)``, the predicted start of that preparation, and
+``d = L - 31``, the latest start that still finds ``skipped`` clear, it sets,
 from the values before the trigger,
 
 .. code-block:: text
 
    X2 = X1
    X1 = max(X1, min(g + W', 2^25))
-   Y  = min(max(X2, Y) + Q', 2^25)
+   y  = s + Q'                          when s <= g + d
+   y  = max(g + d + Q', s + Q_SKIP)     otherwise
+   Y  = min(max(y, g + L + 18), 2^25)
    V  = max(X1, min(g + W', 2^25))
+
+``Q_SKIP`` is 35 cycles, the wait of 32 cycles, the skip and its
+``prep_done``. The rule is conservative, because ``s`` is never earlier than
+the real start, a preparation that really starts after ``g + d`` is skipped
+and done within ``Q_SKIP``, and one that starts earlier is done by
+``g + d + Q'``.
 
 A skip by the hold-off is the same as one by the backstop, and a trigger that
 meets both is one skip:
@@ -1626,8 +1662,14 @@ meets both is one skip:
 
 A skipped event consumes its entry of the sequence, so the following events
 stay in step with the transmit sequence. A trigger that finds no context
-waiting and none that can be allocated is skipped as before, without a test,
-and leaves the hold-off state unchanged, because no context runs for it.
+waiting and none that can be allocated is tested and updates the state in the
+same way, with the figures of the staged entry that it consumes, so the
+hold-off state never depends on when contexts are released. Such a trigger
+is skipped whatever the outcome of the test.
+
+The hold-off does not cover the first trigger after ``CTRL.enable`` is set,
+because the first context is allocated at that moment. That trigger must come
+at least ``Q + 3`` cycles after the write that sets the bit.
 
 Order and timing
 ^^^^^^^^^^^^^^^^
@@ -1637,9 +1679,11 @@ cycles before it, and the state is updated within 4 cycles after it. The
 outcome is as specified when the trigger's ``evt.core_trigger`` comes at
 least 4 cycles after the ``evt.start`` of the trigger before it and at least
 2 cycles before its own ``evt.start``. The event start path and the spacing
-of 32 sample periods of the AFE interface give both, apart from a fallback
-start (Front end, Fallback start) that comes after the next trigger's
-``evt.core_trigger``, whose outcome is not specified.
+of 32 sample periods of the AFE interface give both. A trigger whose
+``evt.core_trigger`` comes while the fallback timer (Front end, Fallback
+start) is armed restarts the timer, so the earlier trigger never gets an
+``evt.start``. It is not counted, not skipped and not tested, and the later
+trigger is tested with its own time.
 
 When a trigger meets other events in the same cycle:
 
@@ -1647,6 +1691,11 @@ When a trigger meets other events in the same cycle:
   event keeps its full engine time in ``X1``. A trigger that comes before
   event ``k``'s last window row cuts event ``k`` at the data end with its
   lines flagged, as without the hold-off.
+* Because a cut event keeps its full engine time, the triggers after the cut
+  are skipped until ``g`` passes that time. An event of 32 lines at 10 MS/s
+  with ``N = 16,384`` (``E`` = 534,100) cut at ``g`` = 100,000, followed by
+  1-line events every 660 cycles, loses about 1,060 triggers (2.1 ms) before
+  the first bind.
 * A swap that takes effect at the allocation that the trigger binds gives
   the entry of the new table, with its figures.
 * A swap request does not interact with the trigger (`Swap`_).
