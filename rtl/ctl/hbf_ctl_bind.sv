@@ -39,6 +39,7 @@ bind hbf_ctl hbf_ctl_chk u_ctl_chk (
 bind hbf_ctl_seq hbf_ctl_hold_chk u_hold_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .trigger     (trigger),
     .bind_fire   (bind_fire),
     .bind_skip   (bind_skip),
     .hold_skip   (hold_skip),
@@ -50,7 +51,9 @@ bind hbf_ctl_seq hbf_ctl_hold_chk u_hold_chk (
     .staging     (staging),
     .staged_valid(staged_valid),
     .free_last   (free_last),
-    .start_latest(start_latest)
+    .start_latest(start_latest),
+    .alloc_floor (alloc_floor),
+    .prep_ready  (prep_ready)
 );
 
 bind hbf_ctl_figures hbf_ctl_figures_chk u_figures_chk (

@@ -5,6 +5,7 @@ module hbf_ctl_hold_chk
     input logic clk,
     input logic rst_n,
 
+    input logic trigger,
     input logic bind_fire,
     input logic bind_skip,
     input logic hold_skip,
@@ -16,12 +17,14 @@ module hbf_ctl_hold_chk
     input logic staging,
     input logic staged_valid,
     input logic signed [HOLD_W-1:0] free_last,
-    input logic signed [HOLD_W-1:0] start_latest
+    input logic signed [HOLD_W-1:0] start_latest,
+    input logic signed [HOLD_W-1:0] alloc_floor,
+    input logic signed [HOLD_W-1:0] prep_ready
 );
 
   // one state update at a time
   a_update_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) bind_fire |-> update_stage == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) trigger |-> update_stage == '0);
 
   a_hold_is_skip :
   assert property (@(posedge clk) disable iff (!rst_n) bind_fire && hold_skip |-> bind_skip);
@@ -36,6 +39,13 @@ module hbf_ctl_hold_chk
   // the engines are free of the newest event no sooner than it starts
   a_free_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) free_last >= start_latest);
+
+  // the next preparation never starts before its context is allocated
+  a_ready_after_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_stage[2] |=> prep_ready >= alloc_floor || prep_ready == $signed(
+      HOLD_W'(1 << 25)
+  ));
 
   // the staged figures arrive before the entry can be allocated
   a_figures_staged :

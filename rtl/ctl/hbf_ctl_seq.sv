@@ -523,6 +523,12 @@ module hbf_ctl_seq
   // never holds off the triggers that follow
   localparam hold_t SKIP_LIMIT = hold_t'(1 << 25);
 
+  // the next context waits at most ALLOC_CYCLES after an event start, and a
+  // preparation that begins SEEN_CYCLES after it sees the skipped flag
+  localparam hold_t ALLOC_CYCLES = hold_t'(18);
+  localparam hold_t SEEN_CYCLES = hold_t'(-31);
+  localparam hold_t SKIP_PREP_CYCLES = hold_t'(35);
+
   logic [2:0] update_stage;
   logic update_skip;
   figure_t update_fig;
@@ -531,6 +537,12 @@ module hbf_ctl_seq
   hold_t prep_value;
   hold_t change_end;
   hold_t skip_ready;
+  hold_t start_lag;
+  hold_t skip_full;
+  hold_t skip_late;
+  hold_t skip_short;
+  hold_t skip_edge;
+  hold_t alloc_floor;
   hold_t delay_next;
   hold_t free_skip;
   logic unused_headroom;
@@ -542,25 +554,37 @@ module hbf_ctl_seq
     if (!rst_n) begin
       update_stage <= '0;
     end else begin
-      update_stage <= {update_stage[1:0], bind_fire};
+      update_stage <= {update_stage[1:0], trigger};
     end
-    if (bind_fire) begin
-      update_skip <= bind_skip;
+
+    // every trigger updates the state, whether or not it finds a context
+    if (trigger) begin
+      update_skip <= bind_skip || !bind_fire;
       update_fig <= bind_fig;
       update_gap <= hold_t'(gap);
+      start_lag <= hold_t'(trigger_age);
       engine_value <= engine_term;
       prep_value <= prep_term + hold_t'(bind_fig.prep);
     end
+
     if (update_stage[0]) begin
       change_end <= update_gap + hold_t'(update_fig.change);
-      skip_ready <= ready_max + hold_t'(update_fig.prep);
+      skip_full <= ready_max + hold_t'(update_fig.prep);
+      skip_short <= ready_max + SKIP_PREP_CYCLES;
+      skip_edge <= update_gap + start_lag + SEEN_CYCLES;
+      skip_late <= update_gap + start_lag + SEEN_CYCLES + hold_t'(update_fig.prep);
+      alloc_floor <= (update_skip ? update_gap : '0) + start_lag + ALLOC_CYCLES;
       delay_next <= (engine_value > prep_value) ? engine_value : prep_value;
     end
+
+    // a skipped preparation costs its full term only if it can have begun
+    // before the skipped flag reached hbf_geom
     if (update_stage[1]) begin
       if (free_last > change_end) free_skip <= free_last;
       else free_skip <= (change_end > SKIP_LIMIT) ? SKIP_LIMIT : change_end;
       if (delay_next < 0) delay_next <= '0;
-      if (skip_ready > SKIP_LIMIT) skip_ready <= SKIP_LIMIT;
+      if (ready_max <= skip_edge) skip_ready <= skip_full;
+      else skip_ready <= (skip_late > skip_short) ? skip_late : skip_short;
     end
   end
 
@@ -575,13 +599,17 @@ module hbf_ctl_seq
       if (update_skip) begin
         free_before <= free_last;
         free_last <= free_skip;
-        prep_ready <= skip_ready;
+        if (skip_ready < alloc_floor) begin
+          prep_ready <= (alloc_floor > SKIP_LIMIT) ? SKIP_LIMIT : alloc_floor;
+        end else begin
+          prep_ready <= (skip_ready > SKIP_LIMIT) ? SKIP_LIMIT : skip_ready;
+        end
         start_latest <= free_skip;
       end else begin
         delay <= FIGURE_W'(delay_next);
         free_before <= engine_value;
         free_last <= delay_next + hold_t'(update_fig.engine);
-        prep_ready <= prep_value;
+        prep_ready <= (prep_value > alloc_floor) ? prep_value : alloc_floor;
         start_latest <= delay_next + hold_t'(update_fig.change);
       end
     end

@@ -150,6 +150,10 @@ module hbf_geom (
     end
   end
 
+  // the engines leave a skipped event without its seeds
+  logic prep_skip;
+
+  assign prep_skip = all_left || ctl.ctx_run[prep_ctx].skipped;
   assign line_cfg = event_line_cfg(ctl.ctx_cfg[prep_ctx]);
 
   assign prep_begin = (prep_state == P_WAIT) && buffer_free && guard == GUARD_W'(GUARD_CYCLES);
@@ -195,13 +199,13 @@ module hbf_geom (
             guard <= guard + 1'b1;
           end else begin
             ctl.prep_start <= 1'b1;
-            line_start <= !all_left;
-            active[prep_buffer] <= !all_left;
+            line_start <= !prep_skip;
+            active[prep_buffer] <= !prep_skip;
             event_ctx[prep_buffer] <= prep_ctx;
             event_lap[prep_buffer] <= prep_count;
             lines_ready <= '0;
             first_done <= '0;
-            prep_state <= all_left ? P_SKIP : P_RUN;
+            prep_state <= prep_skip ? P_SKIP : P_RUN;
           end
         end
 
