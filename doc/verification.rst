@@ -95,7 +95,24 @@ triggers the hold-off skips, the predicted start delay (``HOLD_DELAY``), and
 for the next trigger the first cycle at which it is bound with no delay and
 the last cycle before which it is skipped. Skips of the backstop and
 triggers that find no context cannot be predicted without timing, so the
-testbench gives the model those outcomes as it sees them.
+testbench gives the model those outcomes as it sees them. A trigger that
+finds no context is tested and updates the state like any skip.
+
+The start latency ``L`` of a trigger, from its time to its ``evt.start``,
+enters the update of the preparation time, but the pins do not show it and
+the register manual gives it only through the event start path of the front
+end, whose read side has no stated cycle count. The testbench therefore
+gives the model a range for every trigger. The nominal value runs from the
+trigger's time to the first core edge after the earliest frame edge of the
+mark, plus ``SYNC_STAGES``, the gather window and one cycle, and the range
+reaches one cycle below it and three above, assuming a batch with room. The
+model keeps one hold-off state at each end of the range. Because the test
+and every update never fall as ``L`` grows, a skip at the least latency and a
+bind at the most are certain and are checked. A trigger whose outcome
+differs within the range is open, its outcome is accepted and followed by
+both states, and it is listed in the log. ``HOLD_DELAY`` is compared only
+while both states agree. The unit testbench of ``hbf_ctl`` drives
+``evt.start`` itself, so it uses the exact latency.
 
 Unless a test sets its own scene, every top-level test runs on the point grid
 of the model (points every 5 mm from 5 to 150 mm deep, 2,000 codes peak) with
@@ -330,8 +347,9 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
        1-line events swapped for a table of four short 8-line events. The
        first 24 triggers come 1% short of the engine time of the event
        before. Then follow, each drawn from the model's state, the cycle at
-       which the trigger is bound with no delay, the last cycle at which it
-       is bound and the cycle before it, triggers at 80% of the engine time
+       which the trigger is bound with no delay, the first cycle at which it
+       is bound over the whole latency range and the last at which it is
+       skipped over that range, triggers at 80% of the engine time
        in a row after a skip, a trigger 40 sample periods after the last, a
        trigger 64 rows before the last window row of the long event, a
        trigger one cycle before its no-delay cycle at the first 8-line event
@@ -501,8 +519,8 @@ read from their logs. Each is hit by the named test on its fixed seed.
    * - delay span equal to the ring's delay span, and one row above the
        checker's limit
      - ``ring_span``, ``span_limit``, ``span_moving``
-   * - trigger at the last cycle that the hold-off binds, and one cycle
-       before it
+   * - trigger at the first cycle that the hold-off binds, and at the last
+       cycle that it skips, over the latency range
      - ``fast_trigger``
    * - a run of triggers 1% short of the engine time, several short
        triggers in a row, and short triggers after a skip

@@ -34,6 +34,8 @@ static struct hbf_trigger *trigger_create(int number)
   release_trigger(trigger);
   trigger->number = number;
   trigger->data_end = -1;
+  trigger->latency[0] = 0;
+  trigger->latency[1] = 0;
   for (port = 0; port < 8; port++)
     trigger->lost_row[port] = -1;
   return trigger;
@@ -497,7 +499,7 @@ void hbf_control_reset(void)
   hbf.figure_headroom = 0;
   hbf.figure_terms = 0;
   hbf.figure_known = 1;
-  memset(&hbf.holdoff, 0, sizeof(hbf.holdoff));
+  memset(hbf.holdoff, 0, sizeof(hbf.holdoff));
   hbf.holdoff_reported = hbf.last_started;
 
   hbf.desc_write_index = 0;
@@ -576,12 +578,20 @@ static void figure_load(void)
 
 #define HOLDOFF_GAP_MAX (((int64_t)1 << 26) - 1)
 #define HOLDOFF_SKIP_MAX ((int64_t)1 << 25)
+#define HOLDOFF_ALLOC 18
+#define HOLDOFF_SKIP_PREP 35
+#define HOLDOFF_SKIP_FOUND 31
 
 enum holdoff_class { HOLDOFF_NONE, HOLDOFF_BOUND, HOLDOFF_SKIPPED };
 
 static int64_t later(int64_t a, int64_t b)
 {
   return a > b ? a : b;
+}
+
+static int64_t sooner(int64_t a, int64_t b)
+{
+  return a < b ? a : b;
 }
 
 static int64_t holdoff_gap(const struct hbf_holdoff *state, const struct hbf_trigger *trigger)
@@ -594,8 +604,8 @@ static int64_t holdoff_gap(const struct hbf_holdoff *state, const struct hbf_tri
   return gap > HOLDOFF_GAP_MAX ? HOLDOFF_GAP_MAX : gap;
 }
 
-/* the test of a trigger that binds a context: 1 if it is skipped, with the
- * delay that binding it would give */
+/* the test of a trigger: 1 if it is skipped, with the delay that binding
+ * it would give */
 static int holdoff_test(const struct hbf_holdoff *state, const struct hbf_trigger *trigger, int64_t *delay)
 {
   int64_t gap = holdoff_gap(state, trigger);
@@ -606,9 +616,12 @@ static int holdoff_test(const struct hbf_holdoff *state, const struct hbf_trigge
   return *delay > trigger->figures.headroom || gap < state->latest_start;
 }
 
-static void holdoff_apply(struct hbf_holdoff *state, const struct hbf_trigger *trigger, enum holdoff_class kind)
+/* side 0 takes the least start latency of the trigger, side 1 the most */
+static void holdoff_apply(struct hbf_holdoff *state, const struct hbf_trigger *trigger, enum holdoff_class kind,
+                          int side)
 {
   int64_t gap = holdoff_gap(state, trigger);
+  int64_t latency = trigger->latency[side];
   const struct hbf_figures *figures = &trigger->figures;
   struct hbf_holdoff before = *state;
   int64_t delay;
@@ -624,75 +637,105 @@ static void holdoff_apply(struct hbf_holdoff *state, const struct hbf_trigger *t
     state->delay = delay;
     state->free_last = delay + figures->engine;
     state->free_before = before.free_last - gap;
-    state->prep_done = later(before.free_before, before.prep_done) + figures->prep - gap;
+    state->prep_done = later(later(before.free_before, before.prep_done) + figures->prep - gap,
+                             latency + HOLDOFF_ALLOC);
     state->latest_start = delay + figures->change;
     state->bound = 1;
     state->last_time = trigger->time;
   } else if (kind == HOLDOFF_SKIPPED) {
-    int64_t start = gap + figures->change;
+    int64_t start = sooner(gap + figures->change, HOLDOFF_SKIP_MAX);
+    int64_t prep_start = later(before.free_before, before.prep_done);
+    int64_t found = gap + latency - HOLDOFF_SKIP_FOUND;
+    int64_t prep_end;
 
-    /* a skip after a long pause must not hold off the triggers after it */
-    if (start > HOLDOFF_SKIP_MAX)
-      start = HOLDOFF_SKIP_MAX;
+    if (prep_start <= found)
+      prep_end = prep_start + figures->prep;
+    else
+      prep_end = later(found + figures->prep, prep_start + HOLDOFF_SKIP_PREP);
     state->free_before = before.free_last;
     state->free_last = later(before.free_last, start);
-    state->prep_done = later(before.free_before, before.prep_done) + figures->prep;
-    if (state->prep_done > HOLDOFF_SKIP_MAX)
-      state->prep_done = HOLDOFF_SKIP_MAX;
+    state->prep_done = sooner(later(prep_end, gap + latency + HOLDOFF_ALLOC), HOLDOFF_SKIP_MAX);
     state->latest_start = state->free_last;
   }
 }
 
-/* how a trigger leaves the hold-off: no context runs for it, or its context
- * is bound or skipped. the design's outcome, where known, decides a skip
- * that the hold-off does not predict */
-static enum holdoff_class holdoff_class_of(const struct hbf_holdoff *state, struct hbf_trigger *trigger)
+/* Both sides of a trigger whose start latency is known only as a range.
+ * The test and the updates never fall as the latency grows, so a skip on
+ * the side of the least latency is a skip on both, and a bind on the side
+ * of the most is a bind on both. Anything between is open (2), and the
+ * design's outcome then decides both sides. */
+static void holdoff_class_of(const struct hbf_holdoff state[2], struct hbf_trigger *trigger,
+                             enum holdoff_class kind[2])
 {
-  int64_t delay;
+  int64_t delay[2];
+  int skip[2];
+  int side;
 
-  if (!trigger->has_event)
-    return HOLDOFF_NONE;
-  trigger->holdoff_skip = trigger->time_known && holdoff_test(state, trigger, &delay);
+  if (!trigger->has_event) {
+    kind[0] = kind[1] = HOLDOFF_NONE;
+    return;
+  }
+  for (side = 0; side < 2; side++)
+    skip[side] = trigger->time_known && holdoff_test(&state[side], trigger, &delay[side]);
   if (!trigger->time_known)
-    delay = 0;
-  trigger->holdoff_delay = trigger->holdoff_skip ? -1 : delay;
-  if (trigger->seen && (trigger->seen_flags & HBF_TRIG_NO_CONTEXT))
-    return HOLDOFF_NONE;
-  if (trigger->holdoff_skip || (trigger->seen && (trigger->seen_flags & HBF_TRIG_SKIPPED)))
-    return HOLDOFF_SKIPPED;
-  return HOLDOFF_BOUND;
+    delay[0] = delay[1] = 0;
+  trigger->holdoff_skip = skip[0] == skip[1] ? skip[0] : 2;
+  trigger->holdoff_delay = skip[1] ? -1 : delay[1];
+
+  /* a trigger with no context is tested alike and always skipped */
+  for (side = 0; side < 2; side++) {
+    if (trigger->seen && (trigger->seen_flags & (HBF_TRIG_SKIPPED | HBF_TRIG_NO_CONTEXT)))
+      kind[side] = HOLDOFF_SKIPPED;
+    else if (trigger->seen && trigger->holdoff_skip == 2)
+      kind[side] = HOLDOFF_BOUND;
+    else
+      kind[side] = skip[side] ? HOLDOFF_SKIPPED : HOLDOFF_BOUND;
+  }
+}
+
+static void holdoff_step(struct hbf_holdoff state[2], struct hbf_trigger *trigger)
+{
+  enum holdoff_class kind[2];
+  int side;
+
+  holdoff_class_of(state, trigger, kind);
+  for (side = 0; side < 2; side++)
+    holdoff_apply(&state[side], trigger, kind[side], side);
 }
 
 /* state before trigger_number, from the reported state through the
  * triggers after it; 0 if a trigger in between has no time yet */
-static int holdoff_before(int trigger_number, struct hbf_holdoff *state)
+static int holdoff_before(int trigger_number, struct hbf_holdoff state[2])
 {
   int number;
 
-  *state = hbf.holdoff;
+  state[0] = hbf.holdoff[0];
+  state[1] = hbf.holdoff[1];
   for (number = hbf.holdoff_reported + 1; number < trigger_number; number++) {
     struct hbf_trigger *trigger = hbf_trigger_find(number);
 
     if (!trigger || !trigger->started || !trigger->time_known)
       return 0;
-    holdoff_apply(state, trigger, holdoff_class_of(state, trigger));
+    holdoff_step(state, trigger);
   }
   return 1;
 }
 
 /* predicted skip of a trigger whose time is known: 1 skipped by the
- * hold-off, 0 bound, -1 if it binds no context or is not yet known */
+ * hold-off, 0 bound, 2 open within the latency range, -1 if it has no
+ * event or is not yet known */
 static int holdoff_predict(int trigger_number)
 {
   struct hbf_trigger *trigger = hbf_trigger_find(trigger_number);
-  struct hbf_holdoff state;
+  struct hbf_holdoff state[2];
+  enum holdoff_class kind[2];
 
   if (trigger_number <= hbf.holdoff_reported)
     return trigger && trigger->has_event ? trigger->holdoff_skip : -1;
   if (!trigger || !trigger->started || !trigger->has_event || !trigger->time_known ||
-      !holdoff_before(trigger_number, &state))
+      !holdoff_before(trigger_number, state))
     return -1;
-  holdoff_class_of(&state, trigger);
+  holdoff_class_of(state, trigger, kind);
   return trigger->holdoff_skip;
 }
 
@@ -705,25 +748,29 @@ void hbf_holdoff_report(int trigger_number)
     struct hbf_trigger *trigger = hbf_trigger_find(number);
 
     if (trigger && trigger->started)
-      holdoff_apply(&hbf.holdoff, trigger, holdoff_class_of(&hbf.holdoff, trigger));
+      holdoff_step(hbf.holdoff, trigger);
     hbf.holdoff_reported = number;
   }
 }
 
-/* D after every trigger whose time is known */
-int64_t hbf_holdoff_delay(void)
+/* D after every trigger whose time is known; known is cleared when the
+ * two sides of the latency range give different values */
+int64_t hbf_holdoff_delay(int *known)
 {
-  struct hbf_holdoff state = hbf.holdoff;
+  struct hbf_holdoff state[2];
   int number;
 
+  state[0] = hbf.holdoff[0];
+  state[1] = hbf.holdoff[1];
   for (number = hbf.holdoff_reported + 1; number <= hbf.last_started; number++) {
     struct hbf_trigger *trigger = hbf_trigger_find(number);
 
     if (!trigger || !trigger->started || !trigger->time_known)
       break;
-    holdoff_apply(&state, trigger, holdoff_class_of(&state, trigger));
+    holdoff_step(state, trigger);
   }
-  return state.delay;
+  *known = state[0].delay == state[1].delay;
+  return state[1].delay;
 }
 
 int hbf_model_trigger_time(int trigger_number, long long cycle)
@@ -736,6 +783,19 @@ int hbf_model_trigger_time(int trigger_number, long long cycle)
     return -1;
   trigger->time = cycle;
   trigger->time_known = 1;
+  return holdoff_predict(trigger_number);
+}
+
+int hbf_model_trigger_latency(int trigger_number, int least, int most)
+{
+  struct hbf_trigger *trigger;
+
+  hbf_model_trigger_start(trigger_number);
+  trigger = hbf_trigger_find(trigger_number);
+  if (!trigger || trigger_number <= hbf.holdoff_reported)
+    return -1;
+  trigger->latency[0] = least;
+  trigger->latency[1] = most > least ? most : least;
   return holdoff_predict(trigger_number);
 }
 
@@ -766,32 +826,45 @@ long long hbf_model_trigger_delay(int trigger_number)
   return trigger->holdoff_delay;
 }
 
-/* least time of a trigger that the hold-off binds, with no delay when
- * ready is set and at its headroom otherwise, or -1 if any time will do */
-static long long holdoff_least(int trigger_number, int ready)
+/* least time of a trigger that the hold-off surely binds, with no delay
+ * for HOLDOFF_READY and at its headroom for HOLDOFF_LIMIT, and the latest
+ * time at which it is surely skipped for HOLDOFF_SKIP; -1 if any time
+ * will do */
+enum { HOLDOFF_READY, HOLDOFF_LIMIT, HOLDOFF_SKIP };
+
+static long long holdoff_least(int trigger_number, int kind)
 {
   struct hbf_trigger *trigger;
-  struct hbf_holdoff state;
+  struct hbf_holdoff state[2];
+  const struct hbf_holdoff *side;
   int64_t rules;
 
   hbf_model_trigger_start(trigger_number);
   trigger = hbf_trigger_find(trigger_number);
-  if (!trigger || !trigger->has_event || !holdoff_before(trigger_number, &state) || !state.bound)
+  if (!trigger || !trigger->has_event || !holdoff_before(trigger_number, state) || !state[1].bound)
     return -1;
-  rules = later(state.free_last, later(state.free_before, state.prep_done) + trigger->figures.prep);
-  if (ready)
-    return state.last_time + later(0, rules);
-  return state.last_time + later(state.latest_start, rules - trigger->figures.headroom);
+  side = &state[kind == HOLDOFF_SKIP ? 0 : 1];
+  rules = later(side->free_last, later(side->free_before, side->prep_done) + trigger->figures.prep);
+  if (kind == HOLDOFF_READY)
+    return side->last_time + later(0, rules);
+  if (kind == HOLDOFF_LIMIT)
+    return side->last_time + later(side->latest_start, rules - trigger->figures.headroom);
+  return side->last_time + later(side->latest_start, rules - trigger->figures.headroom) - 1;
 }
 
 long long hbf_model_trigger_ready(int trigger_number)
 {
-  return holdoff_least(trigger_number, 1);
+  return holdoff_least(trigger_number, HOLDOFF_READY);
 }
 
 long long hbf_model_trigger_limit(int trigger_number)
 {
-  return holdoff_least(trigger_number, 0);
+  return holdoff_least(trigger_number, HOLDOFF_LIMIT);
+}
+
+long long hbf_model_trigger_skip_cycle(int trigger_number)
+{
+  return holdoff_least(trigger_number, HOLDOFF_SKIP);
 }
 
 int hbf_model_event_figures(int trigger_number, int *engine, int *headroom, int *prep, int *change)
@@ -995,6 +1068,7 @@ void hbf_model_reg_write(unsigned addr, unsigned data)
 void hbf_model_reg_read(unsigned addr, unsigned *data, unsigned *mask)
 {
   unsigned index;
+  int known;
 
   addr &= 0xfffcu;
   *data = 0;
@@ -1114,7 +1188,9 @@ void hbf_model_reg_read(unsigned addr, unsigned *data, unsigned *mask)
     *data = hbf.frame_count;
     break;
   case HBF_HOLD_DELAY:
-    *data = (uint32_t)hbf_holdoff_delay() & HBF_HOLD_DELAY_MASK;
+    *data = (uint32_t)hbf_holdoff_delay(&known) & HBF_HOLD_DELAY_MASK;
+    if (!known)
+      *mask = 0;
     break;
   case HBF_FIGURE_INDEX:
     *data = hbf.figure_index;

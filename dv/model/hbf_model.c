@@ -202,7 +202,7 @@ void hbf_model_trigger(int trigger_number, int data_end_rows, unsigned missing_p
   trigger->seen = 1;
   trigger->seen_flags = flags;
   hbf_holdoff_report(trigger_number);
-  if (trigger->has_event && trigger->holdoff_skip && !(flags & HBF_TRIG_NO_CONTEXT))
+  if (trigger->has_event && trigger->holdoff_skip == 1 && !(flags & HBF_TRIG_NO_CONTEXT))
     flags |= HBF_TRIG_SKIPPED;
 
   /* status causes of the trigger */

@@ -172,9 +172,16 @@ void hbf_model_axi_error_clear(void);
  * first rising clk edge that samples tx_trigger high, an edge at the same
  * instant as the change sampling the old level. only differences are used.
  * give every trigger its time in trigger order, before its report. returns
- * the prediction: 1 skipped by the hold-off, 0 bound, -1 if no context of
- * an event is bound to it or an earlier trigger has no time */
+ * the prediction: 1 skipped by the hold-off, 0 bound, 2 open within the
+ * start latency, -1 if the trigger has no event or an earlier trigger has
+ * no time */
 int hbf_model_trigger_time(int trigger_number, long long cycle);
+
+/* cycles from a trigger's time to its evt.start, which the block counts
+ * and the pins do not show, given as the least and the most that the
+ * front end allows. give it with the time. where the outcome differs
+ * within the range the prediction is 2, and the outcome seen decides */
+int hbf_model_trigger_latency(int trigger_number, int least, int most);
 
 /* the outcome that the testbench saw, before the report (HBF_TRIG_SKIPPED
  * for a skip that the hold-off does not predict, NO_CONTEXT), so that the
@@ -195,6 +202,10 @@ long long hbf_model_trigger_delay(int trigger_number);
  * trigger, so their times must be known */
 long long hbf_model_trigger_ready(int trigger_number);
 long long hbf_model_trigger_limit(int trigger_number);
+
+/* latest time at which the hold-off skips the trigger over the whole
+ * latency range, or -1 as above */
+long long hbf_model_trigger_skip_cycle(int trigger_number);
 
 /* the outcome of a trigger as seen at the pins, reported in trigger order.
  * data_end_rows is the number of rows from this trigger's marked row to the

@@ -272,6 +272,7 @@ struct hbf_trigger {
   struct hbf_figures figures;
   int64_t time;
   int time_known;
+  int64_t latency[2];
   unsigned seen_flags;
   int seen;
   int holdoff_skip;
@@ -385,7 +386,7 @@ struct hbf_state {
   uint32_t figure_headroom;
   uint32_t figure_terms;
   int figure_known;
-  struct hbf_holdoff holdoff;
+  struct hbf_holdoff holdoff[2];
   int holdoff_reported;
 
   /* output */
@@ -427,7 +428,7 @@ void hbf_control_reset(void);
 void hbf_event_decode(const uint32_t *word, hbf_event_t *event);
 void hbf_control_start(struct hbf_trigger *trigger);
 void hbf_holdoff_report(int trigger_number);
-int64_t hbf_holdoff_delay(void);
+int64_t hbf_holdoff_delay(int *known);
 void hbf_output_event(struct hbf_trigger *trigger);
 void hbf_event_prepare(struct hbf_trigger *trigger);
 void hbf_event_run(struct hbf_trigger *trigger);

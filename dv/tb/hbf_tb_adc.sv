@@ -99,7 +99,13 @@ module hbf_tb_adc
     @(negedge adc_clk);
     tx_trigger = 1'b1;
     rise_time  = $realtime;
-    hbf_tb_pkg::note_rise(rise_time);
+    begin
+      realtime first_edge = rise_time + period_ns / 2.0 + phase_step_ns + 1.0e9;
+      for (int p = 0; p < PORTS; p++)
+        if (port_running[p] && rise_time + period_ns / 2.0 + skew_ns[p] < first_edge)
+          first_edge = rise_time + period_ns / 2.0 + skew_ns[p];
+      hbf_tb_pkg::note_rise(rise_time, first_edge);
+    end
     repeat (hold_samples) @(negedge adc_clk);
     tx_trigger = 1'b0;
   endtask

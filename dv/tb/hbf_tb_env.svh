@@ -201,11 +201,17 @@
   // backstop.
   int holdoff_skips;
   int backstop_skips;
+  int holdoff_open;
 
   function automatic void compare_holdoff(int number);
     int predicted = hbf_model_trigger_holdoff(number);
     if (!trigger_outcome.exists(number) || predicted < 0) return;
-    if (predicted == 1) begin
+    if (predicted == 2) begin
+      holdoff_open++;
+      $display("trigger %0d at cycle %0d: %s, open within start latency %0d to %0d", number,
+               trigger_cycle[number], trigger_outcome[number].name(), latency_least[number],
+               latency_most[number]);
+    end else if (predicted == 1) begin
       holdoff_skips++;
       check(trigger_outcome[number] != OUTCOME_BOUND, $sformatf(
             "trigger %0d at cycle %0d: bound, the model's hold-off skips it", number,

@@ -61,6 +61,13 @@ package hbf_tb_pkg;
     int trigger_number,
     longint cycle
   );
+  import "DPI-C" function int hbf_model_trigger_latency(
+    int trigger_number,
+    int least,
+    int most
+  );
+  import "DPI-C" function longint hbf_model_trigger_skip_cycle(int trigger_number);
+  import "DPI-C" function int hbf_tb_sw_gather();
   import "DPI-C" function int hbf_model_trigger_seen(
     int trigger_number,
     int unsigned flags
@@ -155,6 +162,7 @@ package hbf_tb_pkg;
   localparam int unsigned TRIG_SKIPPED = 32'h1;
   localparam int unsigned TRIG_NO_CONTEXT = 32'h4;
   localparam realtime CLK_PERIOD_NS = 3.0;
+  localparam int FRONT_SYNC_STAGES = 2;
 
   // what a trigger did, as the context probe saw it
   typedef enum int {
@@ -209,10 +217,26 @@ package hbf_tb_pkg;
     return (stamp_ps - first_ps) / period_ps + 1;
   endfunction
 
-  function automatic void note_rise(realtime stamp);
+  // Start latency of a trigger, from its time to its evt.start, which the
+  // pins do not show. The mark's write pointer is first sampled at core
+  // edge first, shows after the synchronizer, opens the gather window, and
+  // evt.start follows the marked row. The register manual gives no exact
+  // cycle for the read side of the FIFO, so the range allows one cycle
+  // early and three late (a late synchronizer edge and up to two
+  // registers), and assumes a batch with room.
+  int latency_least[$];
+  int latency_most[$];
+
+  function automatic void note_rise(realtime stamp, realtime frame_edge);
     longint clk_edge = clk_edge_after(stamp);
+    longint first = clk_edge_after(frame_edge);
+    int nominal = int'(first + FRONT_SYNC_STAGES + hbf_tb_sw_gather() - (clk_edge + 1));
+    int number = trigger_cycle.size();
     trigger_cycle.push_back(clk_edge);
-    void'(hbf_model_trigger_time(trigger_cycle.size() - 1, clk_edge));
+    latency_least.push_back(nominal - 1);
+    latency_most.push_back(nominal + 3);
+    void'(hbf_model_trigger_time(number, clk_edge));
+    void'(hbf_model_trigger_latency(number, nominal - 1, nominal + 3));
   endfunction
 
   // checks

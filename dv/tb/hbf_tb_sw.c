@@ -336,8 +336,16 @@ void hbf_tb_sw_swap(int sequence_length)
   put(HBF_CTRL, HBF_CTRL_ENABLE | HBF_CTRL_SWAP);
 }
 
+static int gather_setting = HBF_TIMING_RESET >> HBF_TIMING_GATHER_SHIFT & (HBF_TIMING_GATHER_MASK >> HBF_TIMING_GATHER_SHIFT);
+
+int hbf_tb_sw_gather(void)
+{
+  return gather_setting;
+}
+
 void hbf_tb_sw_timing(int gather_cycles, int loss_cycles)
 {
+  gather_setting = gather_cycles;
   put(HBF_TIMING, hbf_field((uint32_t)gather_cycles, HBF_TIMING_GATHER_SHIFT, HBF_TIMING_GATHER_MASK) |
                       hbf_field((uint32_t)loss_cycles, HBF_TIMING_LOSS_SHIFT, HBF_TIMING_LOSS_MASK));
 }

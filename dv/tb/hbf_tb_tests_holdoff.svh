@@ -129,6 +129,7 @@
     longint previous;
     longint ready;
     longint limit;
+    longint skip_cycle;
     longint least;
     longint target;
     bit exact;
@@ -149,10 +150,12 @@
     end
     ready = hbf_model_trigger_ready(number);
     limit = hbf_model_trigger_limit(number);
+    skip_cycle = hbf_model_trigger_skip_cycle(number);
     least = previous + period_cycles(HOLD_LEAST_PERIODS);
     if (clk_edge_after($realtime) + period_cycles(HOLD_LEAD_PERIODS) > least)
       least = clk_edge_after($realtime) + period_cycles(HOLD_LEAD_PERIODS);
-    if ((mode == SPACE_LIMIT || mode == SPACE_SKIP) && (limit < 0 || limit - 1 < least) ||
+    if (mode == SPACE_LIMIT && (limit < 0 || limit < least) ||
+        mode == SPACE_SKIP && (skip_cycle < 0 || skip_cycle < least) ||
         mode == SPACE_BEHIND && (ready < 0 || ready - 1 < least)) begin
       used = SPACE_SHORT;
       met  = 1'b0;
@@ -168,7 +171,7 @@
         SPACE_BEHIND: target = ready - 1;
         SPACE_FAST: target = previous + longint'($ceil(0.99 * real'(engine)));
         SPACE_LIMIT: target = limit;
-        SPACE_SKIP: target = limit - 1;
+        SPACE_SKIP: target = skip_cycle;
         SPACE_SHORT: target = previous + longint'($ceil(0.8 * real'(engine)));
         default: target = previous + period_cycles(HOLD_LEAST_PERIODS);
       endcase
@@ -198,7 +201,7 @@
       end
       SPACE_SKIP: begin
         hold_skip_cases++;
-        check(predicted == 1, $sformatf("fast_trigger: trigger %0d one cycle early not skipped",
+        check(predicted == 1, $sformatf("fast_trigger: trigger %0d at the skip cycle not skipped",
                                         number));
       end
       SPACE_EARLY: begin
@@ -361,9 +364,9 @@
 
     reg_read(addr_of("HOLD_DELAY"), value);
     $display(
-        "fast_trigger: %0d triggers, %0d hold-off skips predicted, %0d exact cycles, %0d at the limit, %0d one cycle early, %0d cut early, %0d HOLD_DELAY reads",
-        triggers.size(), holdoff_skips, hold_exact, hold_limits, hold_skip_cases, hold_early_cuts,
-        hold_delay_reads);
+        "fast_trigger: %0d triggers, %0d hold-off skips predicted, %0d open within the start latency, %0d exact cycles, %0d at the limit, %0d at the skip cycle, %0d cut early, %0d HOLD_DELAY reads",
+        triggers.size(), holdoff_skips, holdoff_open, hold_exact, hold_limits, hold_skip_cases,
+        hold_early_cuts, hold_delay_reads);
     check(triggers.size() >= 64, $sformatf("fast_trigger: only %0d triggers", triggers.size()));
     check(holdoff_skips > 0, "fast_trigger: no trigger skipped by the hold-off");
     check(hold_limits > 0 && hold_skip_cases > 0 && hold_early_cuts > 0,

@@ -3,7 +3,7 @@ module hbf_tb_top;
   import hbf_pkg::*;
   import hbf_tb_pkg::*;
 
-  localparam int unsigned SYNC_STAGES = 2;
+  localparam int unsigned SYNC_STAGES = hbf_tb_pkg::FRONT_SYNC_STAGES;
 
   logic clk;
   logic rst_n;

@@ -47,6 +47,9 @@ int unsigned allocations;
 // register manual in cycles of the testbench
 localparam longint HOLD_GAP_MAX = (longint'(1) << 26) - 1;
 localparam longint HOLD_SKIP_MAX = longint'(1) << 25;
+localparam longint HOLD_ALLOC = 18;
+localparam longint HOLD_SKIP_PREP = 35;
+localparam longint HOLD_SKIP_FOUND = 31;
 figures_t bank_fig[64];
 figures_t ref_fig_active[64];
 figures_t ref_fig_new[64];
@@ -354,7 +357,9 @@ task automatic trigger(input row_t row, input logic [PORTS-1:0] missing,
   longint engine_rule;
   longint prep_rule;
   longint delay;
+  longint latency;
   bit held;
+  bit consumed = 0;
 
   if (!aligned) begin
     pulse_core_trigger();
@@ -386,30 +391,37 @@ task automatic trigger(input row_t row, input logic [PORTS-1:0] missing,
   end else begin
     binds = 0;
     skip  = 1;
-    void'(ref_take_next(entry, flipped, cfg));
+    consumed = ref_take_next(entry, flipped, cfg);
+    fig = ref_fig_active[entry];
   end
 
-  // hold-off test of a trigger that binds a context
+  // hold-off test and update, also for a trigger that consumes its entry
+  // without a context
   held = 0;
-  if (binds) begin
+  latency = longint'(cycle) - pulse_cycle;
+  if (binds || consumed) begin
     gap = hold_bound ? hold_min(pulse_cycle - hold_last, HOLD_GAP_MAX) : HOLD_GAP_MAX;
     engine_rule = hold_free_last - gap;
     prep_rule = hold_max(hold_free_before, hold_prep_done) + longint'(fig.prep) - gap;
     delay = hold_max(0, hold_max(engine_rule, prep_rule));
     held = delay > longint'(fig.headroom) || gap < hold_latest_start;
-    if (held) ref_hold_skips++;
+    if (held && binds) ref_hold_skips++;
     skip = skip || held;
     if (skip) begin
       longint start_limit = hold_min(gap + longint'(fig.change), HOLD_SKIP_MAX);
-      hold_prep_done = hold_min(hold_max(hold_free_before, hold_prep_done) + longint'(fig.prep),
-                                HOLD_SKIP_MAX);
+      longint prep_start = hold_max(hold_free_before, hold_prep_done);
+      longint found = gap + latency - HOLD_SKIP_FOUND;
+      longint prep_end;
+      if (prep_start <= found) prep_end = prep_start + longint'(fig.prep);
+      else prep_end = hold_max(found + longint'(fig.prep), prep_start + HOLD_SKIP_PREP);
+      hold_prep_done = hold_min(hold_max(prep_end, gap + latency + HOLD_ALLOC), HOLD_SKIP_MAX);
       hold_free_before = hold_free_last;
       hold_free_last = hold_max(hold_free_last, start_limit);
       hold_latest_start = hold_free_last;
     end else begin
       hold_delay = delay;
       hold_free_before = engine_rule;
-      hold_prep_done = prep_rule;
+      hold_prep_done = hold_max(prep_rule, latency + HOLD_ALLOC);
       hold_free_last = delay + longint'(fig.engine);
       hold_latest_start = delay + longint'(fig.change);
       hold_last = pulse_cycle;
