@@ -50,6 +50,32 @@ package hbf_tb_pkg;
   import "DPI-C" function int hbf_model_event_rows(int trigger_number);
   import "DPI-C" function int hbf_model_event_lines(int trigger_number);
   import "DPI-C" function int hbf_model_event_spacing(int trigger_number);
+  import "DPI-C" function int hbf_model_event_figures(
+    int trigger_number,
+    output int engine,
+    output int headroom,
+    output int prep,
+    output int change
+  );
+  import "DPI-C" function int hbf_model_trigger_time(
+    int trigger_number,
+    longint cycle
+  );
+  import "DPI-C" function int hbf_model_trigger_latency(
+    int trigger_number,
+    int least,
+    int most
+  );
+  import "DPI-C" function longint hbf_model_trigger_skip_cycle(int trigger_number);
+  import "DPI-C" function int hbf_tb_sw_gather();
+  import "DPI-C" function int hbf_model_trigger_seen(
+    int trigger_number,
+    int unsigned flags
+  );
+  import "DPI-C" function int hbf_model_trigger_holdoff(int trigger_number);
+  import "DPI-C" function longint hbf_model_trigger_delay(int trigger_number);
+  import "DPI-C" function longint hbf_model_trigger_ready(int trigger_number);
+  import "DPI-C" function longint hbf_model_trigger_limit(int trigger_number);
   import "DPI-C" function void hbf_model_port_lost(
     int trigger_number,
     int port,
@@ -136,6 +162,7 @@ package hbf_tb_pkg;
   localparam int unsigned TRIG_SKIPPED = 32'h1;
   localparam int unsigned TRIG_NO_CONTEXT = 32'h4;
   localparam realtime CLK_PERIOD_NS = 3.0;
+  localparam int FRONT_SYNC_STAGES = 2;
 
   // what a trigger did, as the context probe saw it
   typedef enum int {
@@ -169,6 +196,49 @@ package hbf_tb_pkg;
   int skips_seen;
   int rule_open;
 
+  // Skips of the backstop, which the hold-off does not predict, are an
+  // error unless a test runs the DRAM slower than specified or outpaces the
+  // contexts on purpose.
+  bit backstop_allowed;
+
+  // Core cycle of every trigger by trigger number, the edge that first
+  // samples tx_trigger high. The block takes the trigger two cycles later
+  // through its synchronizer, which drops out of every difference. The model
+  // gets the cycle as the trigger rises, before the block has taken it.
+  longint trigger_cycle[$];
+
+  // core clock edge that first samples a level change at a given time; an
+  // edge at the same instant samples the old level
+  function automatic longint clk_edge_after(realtime stamp);
+    longint stamp_ps = longint'(stamp * 1000.0);
+    longint first_ps = longint'(CLK_PERIOD_NS * 500.0);
+    longint period_ps = longint'(CLK_PERIOD_NS * 1000.0);
+    if (stamp_ps < first_ps) return 0;
+    return (stamp_ps - first_ps) / period_ps + 1;
+  endfunction
+
+  // Start latency of a trigger, from its time to its evt.start, which the
+  // pins do not show. The mark's write pointer is first sampled at core
+  // edge first, shows after the synchronizer, opens the gather window, and
+  // evt.start follows the marked row. The register manual gives no exact
+  // cycle for the read side of the FIFO, so the range allows one cycle
+  // early and three late (a late synchronizer edge and up to two
+  // registers), and assumes a batch with room.
+  int latency_least[$];
+  int latency_most[$];
+
+  function automatic void note_rise(realtime stamp, realtime frame_edge);
+    longint clk_edge = clk_edge_after(stamp);
+    longint first = clk_edge_after(frame_edge);
+    int nominal = int'(first + FRONT_SYNC_STAGES + hbf_tb_sw_gather() - (clk_edge + 1));
+    int number = trigger_cycle.size();
+    trigger_cycle.push_back(clk_edge);
+    latency_least.push_back(nominal - 1);
+    latency_most.push_back(nominal + 3);
+    void'(hbf_model_trigger_time(number, clk_edge));
+    void'(hbf_model_trigger_latency(number, nominal - 1, nominal + 3));
+  endfunction
+
   // checks
   int errors;
   int checks;
@@ -193,9 +263,12 @@ package hbf_tb_pkg;
     context_trigger[context_index] = trigger_base + int'(trigger_count);
   endfunction
 
+  // the model's predictions of later triggers follow the outcome at once
   function automatic void note_outcome(int number, outcome_e outcome);
     trigger_outcome[number] = outcome;
     if (outcome != OUTCOME_BOUND) skips_seen++;
+    void'(hbf_model_trigger_seen(number, (outcome == OUTCOME_SKIPPED) ? TRIG_SKIPPED :
+                                 (outcome == OUTCOME_NO_CONTEXT) ? TRIG_NO_CONTEXT : 0));
   endfunction
 
   function automatic int latest_trigger(longint adc_edge);

@@ -15,6 +15,7 @@ rtl/ctl/hbf_ctl_span_interval.sv
 rtl/ctl/hbf_ctl_span_walk.sv
 rtl/ctl/hbf_ctl_span_event.sv
 rtl/ctl/hbf_ctl_span.sv
+rtl/ctl/hbf_ctl_figures.sv
 rtl/ctl/hbf_ctl_check.sv
 rtl/ctl/hbf_ctl_seq.sv
 rtl/ctl/hbf_ctl.sv

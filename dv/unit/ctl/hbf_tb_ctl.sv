@@ -28,6 +28,12 @@ module hbf_tb_ctl;
   localparam logic [15:0] DROP_COUNT = 16'h0088;
   localparam logic [15:0] FRAME_COUNT = 16'h008C;
   localparam logic [15:0] CTX_STATE = 16'h0090;
+  localparam logic [15:0] HOLD_DELAY = 16'h00D0;
+  localparam logic [15:0] FIGURE_INDEX = 16'h00D4;
+  localparam logic [15:0] FIGURE_ENGINE = 16'h00D8;
+  localparam logic [15:0] FIGURE_HEADROOM = 16'h00DC;
+  localparam logic [15:0] FIGURE_TERMS = 16'h00E0;
+  localparam logic [31:0] FIGURE_SHADOW = 32'h0000_0100;
   localparam logic [15:0] CHAN_MASK0 = 16'h00A0;
   localparam logic [15:0] PATTERN_CHAN0 = 16'h00B0;
   localparam logic [15:0] EVT_BASE = 16'h8000;
@@ -228,6 +234,7 @@ module hbf_tb_ctl;
     rw_regs.push_back('{16'h0048, 32'h0000_00FF, 32'h0});
     rw_regs.push_back('{16'h004C, 32'h0000_003F, 32'h0});
     rw_regs.push_back('{16'h0060, 32'h0000_007F, 32'h0});
+    rw_regs.push_back('{16'h00D4, 32'h0000_013F, 32'h0});
     for (int n = 0; n < 4; n++) begin
       logic [31:0] bits;
       bits = 32'h0;
@@ -287,6 +294,7 @@ module hbf_tb_ctl;
         if (word >= 16'h0030 && word <= 16'h0050) return 1;
         if (word inside {16'h0060, 16'h0064, 16'h0070, 16'h0074, 16'h0078}) return 1;
         if (word >= 16'h0080 && word <= 16'h0094) return 1;
+        if (word >= 16'h00D0 && word <= 16'h00E0) return 1;
         if (word >= 16'h00A0 && word <= 16'h00BC) return 1;
         return 0;
       end
