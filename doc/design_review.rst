@@ -868,3 +868,158 @@ of the CORDIC while it iterates, resets in the middle of a preparation,
 results against the unrolled units over 11 events of every probe kind and
 transmit mode, and the timing of the iterated CORDIC stage at 3.0 ns were
 worked through with no fault.
+
+Trigger hold-off
+----------------
+
+A trigger spaced closer than the engines need was bound as long as every
+engine had started the newest event, so the engines fell further behind with
+every early trigger until the ring overwrote windows. The sequencer was
+changed to skip a trigger when the start delay that the checker's per-entry
+figures predict would pass the entry's headroom. A first proposal skipped any
+trigger sooner than a fixed interval in rows per entry. It was given with the
+requirements to one reviewer who had no part in it, and rows H1 to H6 are its
+findings. The register manual's text of the second design (Registers and
+event sequencing, Trigger hold-off) was then given to a second reviewer with
+the requirements, and rows H7 to H16 are that review's findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Entries of 1,000 rows of spacing triggered every 990 rows. A fixed
+       interval binds the first trigger, skips the second and binds the
+       third, so every second event is lost and no compound frame of 32
+       angles completes.
+     - high
+     - The predicted start delay accumulates the engine time of the last
+       bound event less the interval, floored at zero, and a trigger is
+       skipped only when binding it would take the delay past the headroom.
+     - ``top-fast_trigger``
+   * - H2
+     - The preparation term stored for one entry assumed the entry after it.
+       After a skip, or across a swap from 1-line to 8-line entries, the
+       event bound needed more preparation than was reserved.
+     - high
+     - Engine time, preparation term and headroom are separate figures, and
+       the preparation term is that of the entry being bound.
+     - ``top-fast_trigger``
+   * - H3
+     - Rows misstate engine time across a change of sample rate, so a
+       misprogrammed trigger passes at 10 to 40 MS/s and a correct one is
+       skipped at 40 to 10 MS/s.
+     - high
+     - The delay and the figures are in core cycles.
+     - ``top-fast_trigger``
+   * - H4
+     - Rows stop while every frame clock is stopped, so every trigger after a
+       long stop looked early and was skipped.
+     - medium
+     - Core cycles, as H3.
+     - ``top-fast_trigger``
+   * - H5
+     - A trigger before the last window row of event k cut k and, under a
+       fixed interval, also skipped event k + 1.
+     - medium
+     - Event k is cut and flagged as before, and its full engine time stays
+       in the prediction (see H10).
+     - ``top-fast_trigger``
+   * - H6
+     - The checker's arithmetic (about 330 multiplies and 28 square roots per
+       line and checkpoint) fits the walk time of the largest table only
+       with a square root that takes an operand every cycle.
+     - note
+     - Stated as the checker's budget. The checker is not yet rebuilt to it
+       (known issues).
+     - ``unit-ctl``
+   * - H7
+     - The preparation of event k + 1 cannot start before the trigger of
+       event k is bound, because its context is allocated only then. After an
+       idle gap, a 32-line event at 10 MS/s bound 1,335 cycles after an
+       8-line event got its seeds about 1,100 cycles after the start that the
+       engine-lag rule assumes, while the predicted delay was zero.
+     - high
+     - The preparation term starts no earlier than ``L + 18`` cycles after
+       the trigger before, where ``L`` is the latency of its ``evt.start``,
+       in the hold-off and in the spacing rule and its header helper.
+     - ``unit-ctl``, ``top-fast_trigger``
+   * - H8
+     - A skipped event was charged a whole preparation. Short 8-line events
+       at 40 MS/s triggered 1% faster than their preparation allows skipped
+       every trigger from about the 100th on, and kept skipping for tens of
+       thousands of triggers after the spacing was corrected.
+     - high
+     - ``hbf_geom`` skips the preparation of a context that is already
+       skipped when its preparation would start, and the prediction charges
+       a whole preparation only when it can have started before the skip.
+       Such a run still loses about every second event (known issues).
+     - ``top-fast_trigger``
+   * - H9
+     - After 2^26 cycles of skips the saturated cycle count stayed below the
+       latest start of the newest event, so every later trigger was skipped
+       until a core reset.
+     - high
+     - A skip limits the predicted times to 2^25 and a bind to the figure
+       range, so every value stays below the saturated count.
+     - specification
+   * - H10
+     - A trigger that cuts a long event keeps its full engine time, so an
+       event of 32 lines at 10 MS/s with 16,384 samples, cut early and
+       followed by short events, skips about 1,060 triggers.
+     - high
+     - Kept, because the prediction must not depend on where the data end
+       falls. The cost is stated in the register manual.
+     - specification
+   * - H11
+     - A trigger that found no context left the state unchanged, and the
+       release of contexts depends on the DRAM, so the model could not
+       predict later outcomes.
+     - high
+     - Every trigger is tested and updates the state alike, and one that
+       finds no context is skipped whatever the outcome.
+     - ``unit-ctl``
+   * - H12
+     - The engine time ``F + 16`` sample periods holds the 16 periods of the
+       start allowance twice, so triggers that the engines could follow are
+       skipped now and then.
+     - medium
+     - Kept, as the register manual's own spacing rule, which is
+       conservative by up to 16 sample periods. The text says so.
+     - specification
+   * - H13
+     - The text said a run 1% too fast loses one event now and then, where
+       two consecutive events are lost.
+     - medium
+     - The text states the double skip.
+     - specification
+   * - H14
+     - Triggers while every frame clock is stopped, closer than the fallback
+       start, had no stated outcome.
+     - medium
+     - A trigger while the fallback timer is armed restarts it, and the
+       earlier trigger is neither counted nor tested.
+     - specification
+   * - H15
+     - A read of the figure registers in the three cycles after a write of
+       ``FIGURE_INDEX`` had no stated outcome.
+     - low
+     - It returns the figures loaded before the write.
+     - specification
+   * - H16
+     - Wording of the skip condition and the register order.
+     - low
+     - Corrected.
+     - specification
+
+The uniform 1% run with a headroom below the engine time, the comparisons at
+the headroom and at the latest start, the spacing helper's timeline against
+the bind update, rate changes in both directions, a swap from 1-line to
+8-line entries in a steady run, a long stop with no triggers, the saturation
+of the figures, and the same-cycle meetings with a data end, a swap request
+and the backstop were worked through with no fault.

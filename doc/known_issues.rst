@@ -185,18 +185,37 @@ Known defects
        at depth 1,579) is refused, and so is ``span_falling_table`` (2,100
        rows, exact 2,087). The RTL applies the new rule (``make
        unit-ctl``, ``make unit-ctl_reduced``)
-   * - triggers faster than the engines
-     - a trigger is skipped only while the newest event has not been started
-       by every engine, so triggers spaced by the rows of each event but
-       shorter than its engine time are all bound, and every event starts
-       later than the one before it. In a run of the reduced-size event of
-       ``fast_trigger`` (two lines of 591 rows whose engine time is about
-       410 sample periods longer) on this rule, triggers 1 and 2 were bound,
-       the event of trigger 2 started behind two others, 1,015 image words
-       differed from the model in the sample words of its line, and
-       triggers 3 to 5 were then skipped. The register manual does not state
-       what software sees then, and no test of ``dv/tests/top_tests.txt``
-       triggers faster than the engines for several events
+   * - triggers faster than the preparation
+     - the trigger hold-off (Registers and event sequencing, Trigger
+       hold-off) charges a skipped event a whole preparation whenever its
+       preparation can have started before its trigger, because ``hbf_geom``
+       does not stop a preparation that has begun. A run of short events
+       triggered faster than their preparation allows therefore loses about
+       every second event, where about one in a hundred would have to go
+       (8 lines at 40 MS/s with ``N = 48`` every 772 cycles, worked through
+       the manual's rules). No window is lost. Stopping a preparation when
+       its trigger skips it would close the gap
+   * - trigger before the last window row
+     - an event cut by an early trigger keeps its full engine time in the
+       hold-off, so the triggers after it are skipped until that time has
+       passed, although the engines leave the cut event at its data end.
+       An event of 32 lines at 10 MS/s with ``N = 16,384`` cut 100,000
+       cycles after its trigger, followed by 1-line events every 660 cycles,
+       loses about 1,060 triggers by the manual's rules
+   * - engine time of the hold-off
+     - ``E`` is ``F`` plus 16 sample periods, and ``F`` already holds the 16
+       periods of the start allowance, so triggers that the engines could
+       follow are skipped now and then when they are spaced within 16 sample
+       periods of ``E``. This is the manual's spacing rule
+   * - start latency of a trigger
+     - the bind update of the hold-off uses ``L``, the cycles from a
+       trigger's time to its ``evt.start``, which depends on the gather
+       window and on when each port's FIFO shows its mark. The front-end
+       page does not give it to the cycle, so the top-level testbench gives
+       the model a range of five cycles for each trigger and accepts either
+       outcome for a trigger whose outcome changes inside that range. The
+       unit testbench of ``hbf_ctl`` drives ``evt.start`` itself and checks
+       every trigger exactly
    * - reset handshake of an AFE FIFO
      - an AFE domain reset alone drops its ready level for ``SYNC_STAGES +
        1`` frame edges and then runs again without waiting for the core's
@@ -407,6 +426,15 @@ Not built
        property does not cover a read that overtakes a write whose address is
        not yet issued. The context allocator proofs take the staged bit from
        the sequencer and do not check the contents of the staging copy.
+   * - checker arithmetic
+     - the walk of the configuration checker (``hbf_ctl_span`` and its
+       units) runs once per swap but has its own pipelined units for every
+       step. A generic Yosys count of ``hbf_ctl_span`` alone gives 201
+       multiply cells, 90 memories and 34,776 bits of pipeline registers, more
+       than a beam engine. One shared datapath with at most 12 multipliers
+       and one square root, sequenced over the steps of the walk within
+       33 million cycles for the largest table, is not built, so
+       ``hbf_ctl`` cannot be laid out as it stands
    * - hierarchical verilation
      - not built. Verilator refuses ``hbf_engine`` as a hierarchical block
        because its ports are interface modports, and ``hbf_dly_lane``
