@@ -276,8 +276,8 @@ Synthesis timing
 ``make synth`` synthesizes every unit alone at full size and the top with
 the units as black boxes (ASAP7, slow corner, 3,000 ps, before placement,
 data pins only), with port delays taken from the register boundary of each
-interface. It was started from an empty build folder on commit 27ccf46 and
-did not complete (see the synthesis page, "Results"). What is open:
+interface. It was run from an empty build folder on commit e11e41b, three
+runs side by side. What is open:
 
 .. list-table::
    :header-rows: 1
@@ -285,27 +285,22 @@ did not complete (see the synthesis page, "Results"). What is open:
 
    * - Part
      - Reason
-   * - ``make synth`` as a whole
-     - not completed. With two runs side by side on the shared machine at a
-       load average of 25 to 30, the top and ``hbf_geom`` took 75 and 121
-       minutes, and the run had not reached most units when these figures
-       were taken
-   * - ``hbf_interp``, ``hbf_dly``
-     - still in the flow's synthesis step when the figures were taken, so
-       there are no figures of this run. ``hbf_dly`` has figures of unchanged RTL, ``hbf_interp``
-       only of earlier RTL
-   * - ``hbf_iq``, ``hbf_ingress``, ``hbf_ctl``, ``hbf_store``
-     - not started in this run. Their figures are of separate runs of
-       ``make synth-unit-NAME``, on unchanged RTL except ``hbf_ctl``
+   * - ``hbf_ctl``
+     - stopped at the flow's memory check, because an array of 5,184 bits
+       in ``hbf_ctl_span_cone`` is inferred as a memory over the limit of
+       4,096 bits. The unit has no figures of its present RTL
+   * - ``hbf_store``
+     - STORE_STATE
+   * - units changed since
+     - ``hbf_geom`` (shared line setup), ``hbf_ctl`` (hold-off), and
+       ``hbf_sum`` and ``hbf_iq`` (queues built from ``hbf_fifo``) have not
+       been synthesized on their present RTL. The iterated CORDIC stage of
+       the line setup was synthesized alone with the stock flow at +427.4 ps
+       inside ``hbf_geom_line`` (synthesis page)
    * - per-block list of ``make synth-top``
      - the timing step lists the worst 20,000 endpoints, which at full size
        are all direct wires between units at 0.0 ps, so the list names only
-       two of the eight engines. The engines' own worst path was found by a
-       query of every endpoint, outside the make target
-   * - run time of a unit
-     - the unit figures on the synthesis page leave out the timing step,
-       whose log recorded no time then (23 minutes for ``hbf_xbar``). The
-       target now appends it, which has been run on ``hbf_timebase`` only
+       two of the eight engines
    * - the units' timing models in ``make synth-top``
      - each black box carries the port budgets of its unit, not its own
        timing. A path across an interface is covered only if both units
@@ -444,9 +439,10 @@ Not built
        long for 14% less compile time (verification page, "Continuous
        integration"), so the top level is still verilated flat
    * - ``make synth``
-     - bottom-up, every unit alone at full size, two at a time, then the top
-       with the units as black boxes. It did not complete from an empty
-       build folder on this RTL (see "Synthesis timing")
+     - bottom-up, every unit alone at full size, then the top with the
+       units as black boxes. From an empty build folder on e11e41b every
+       unit met 3.0 ns but ``hbf_ctl`` and ``hbf_store`` (see "Synthesis
+       timing")
    * - ``make pnr``
      - lays out every unit, those past about 40,000 cells at a reduced size
        of their own parameters (see the synthesis page, "Layout"). Only

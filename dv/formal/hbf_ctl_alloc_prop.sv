@@ -21,7 +21,9 @@ module hbf_ctl_alloc_prop
     input logic [ENGINES-1:0] leave_request,
     input logic release_request,
     input logic read_request,
-    input logic read_ready
+    input logic read_ready,
+    input logic core_trigger_request,
+    input figure_t figure_request
 );
 
   localparam int unsigned WAIT_W = $clog2(ALLOC_WAIT_LIMIT + 2);
@@ -61,6 +63,7 @@ module hbf_ctl_alloc_prop
   logic [31:0] swap_status;
   logic [31:0] ctx_state;
   logic [31:0] engine_state;
+  logic [31:0] hold_delay;
 
   // event data never reaches a property, so the banks read as zero
   assign bank_rdata[0] = '0;
@@ -91,6 +94,9 @@ module hbf_ctl_alloc_prop
       .check_accepted     (check_accepted),
       .check_index        ('0),
       .check_reason       (REASON_NONE),
+      .figure_re          (),
+      .figure_raddr       (),
+      .figure_rdata       (figure_request),
       .evt_start          (evt_start),
       .evt_start_row      ('0),
       .evt_start_missing  ('0),
@@ -98,6 +104,7 @@ module hbf_ctl_alloc_prop
       .evt_data_end       (1'b0),
       .evt_data_end_row   ('0),
       .evt_port_lost      ('0),
+      .evt_core_trigger   (core_trigger_request),
       .ctx_allocated      (ctx_allocated),
       .ctx_cfg            (ctx_cfg),
       .ctx_run            (ctx_run),
@@ -122,7 +129,8 @@ module hbf_ctl_alloc_prop
       .seq_status         (seq_status),
       .swap_status        (swap_status),
       .ctx_state          (ctx_state),
-      .engine_state       (engine_state)
+      .engine_state       (engine_state),
+      .hold_delay         (hold_delay)
   );
 
   // register file, read only at SKIP_COUNT
@@ -193,6 +201,11 @@ module hbf_ctl_alloc_prop
       .trigger_count   (trigger_count),
       .ctx_state       (ctx_state),
       .engine_state    (engine_state),
+      .hold_delay      (hold_delay),
+      .figure_index    (),
+      .figure_shadow   (),
+      .figure_load     (),
+      .figure_view     ('0),
       .irq             (irq)
   );
 
@@ -326,6 +339,7 @@ module hbf_ctl_alloc_prop
   logic model_bind;
   ctx_t model_bind_ctx;
   logic model_skip;
+  logic model_hold;
 
   assign trigger = evt_start && enable;
   assign staged = seq_status[18];
@@ -336,7 +350,11 @@ module hbf_ctl_alloc_prop
   assign model_pending = model_newest_live && !(&model_started);
   assign model_bind = trigger && (model_waiting || model_alloc);
   assign model_bind_ctx = model_waiting ? model_waiting_ctx : model_next;
-  assign model_skip = trigger && (model_pending || !model_bind);
+  // The hold-off decision is taken from the sequencer, whose figures and
+  // trigger times are free here, so the allocator is proved for any outcome
+  // of the hold-off. The simulations check the decision against the model.
+  assign model_hold = u_seq.hold_skip;
+  assign model_skip = trigger && (model_pending || model_hold || !model_bind);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -395,7 +413,7 @@ module hbf_ctl_alloc_prop
       end
       if (model_bind) begin
         model_bound[model_bind_ctx] <= 1'b1;
-        model_skipped[model_bind_ctx] <= model_pending;
+        model_skipped[model_bind_ctx] <= model_pending || model_hold;
         model_count[model_bind_ctx] <= model_triggers[15:0];
         model_newest <= model_bind_ctx;
         model_newest_live <= 1'b1;

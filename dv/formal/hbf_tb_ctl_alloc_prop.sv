@@ -21,6 +21,8 @@ module hbf_tb_ctl_alloc_prop;
   logic release_request = 1'b0;
   logic read_request = 1'b0;
   logic read_ready = 1'b0;
+  logic core_trigger_request = 1'b0;
+  figure_t figure_request = '0;
   int unsigned seed;
   int unsigned cycles = 0;
   int unsigned allocations = 0;
@@ -49,7 +51,9 @@ module hbf_tb_ctl_alloc_prop;
       .leave_request       (leave_request),
       .release_request     (release_request),
       .read_request        (read_request),
-      .read_ready          (read_ready)
+      .read_ready          (read_ready),
+      .core_trigger_request(core_trigger_request),
+      .figure_request      (figure_request)
   );
 
   always #1 clk = !clk;
@@ -87,6 +91,8 @@ module hbf_tb_ctl_alloc_prop;
     release_request <= phase == 2 ? $urandom_range(0, 49) == 0 : $urandom_range(0, 3) == 0;
     read_request <= $urandom_range(0, 7) == 0;
     read_ready <= $urandom_range(0, 1) == 1;
+    core_trigger_request <= $urandom_range(0, 29) == 0;
+    figure_request <= figure_t'({$urandom(), $urandom(), $urandom()});
   end
 
   always @(posedge clk) begin

@@ -37,6 +37,9 @@ angles.
   read-modify-write and a frame-descriptor ring.
 - An event sequence table of 64 entries with a shadow copy and a checker of
   ranges, lane capacity, the 2,048-sample delay span and the engine lag.
+- A trigger hold-off that skips a trigger when the start delay predicted from
+  the checker's figures of each entry would pass the entry's headroom, so a
+  trigger sequence that runs too fast costs events and never a window.
 
 ## Layout of the repository
 
@@ -123,20 +126,21 @@ RTL of the commit named.
 | formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; sum credits and the five context allocator proofs in full, the others bounded at 28, 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
 | RTL lines and branches covered, unit tests and 32 reduced-size top-level tests | 99.7% and 99.5% after exclusions; 56 of 57 cover points hit, `c_mix_below` listed as unreachable | 90%, every cover point | `make coverage` |
 | planted faults | 30 active rows, 29 killed, m20 waived | 30, at most two waived | `make mutants` |
-| `hbf_timebase` alone, RTL of 27ccf46 | 73 cells, 11 um2, +463.3 ps, 0.8 min | no negative slack | `make synth-unit-hbf_timebase` |
-| `hbf_engine_seq` alone, RTL of 27ccf46 | 4,522 cells, 571 um2, +492.8 ps, 2.2 min | no negative slack | `make synth-unit-hbf_engine_seq` |
-| `hbf_apod` alone, RTL of 27ccf46 | 32,518 cells, 9,649 um2, 16 macros, +502.0 ps, 18.5 min | no negative slack | `make synth-unit-hbf_apod` |
-| `hbf_sum` alone, RTL of 27ccf46 | 60,000 cells, 9,101 um2, +464.3 ps, 16.1 min | no negative slack | `make synth-unit-hbf_sum` |
-| `hbf_out` alone, RTL of 94d58c9 | 43,895 cells, 12,298 um2, 28 macros, +491.7 ps | no negative slack | `make synth-unit-hbf_out` |
-| `hbf_xbar` alone, RTL of 27ccf46 | 158,864 cells, 20,770 um2, +502.0 ps, 15.2 min | no negative slack | `make synth-unit-hbf_xbar` |
-| `hbf_geom` alone, RTL of 27ccf46 (changed since) | 359,454 cells, 57,209 um2, 48 macros, +499.7 ps (worst path into logic +597.1 ps, 52 cells to a ray product), 121 min at 1.3 GB | no negative slack | `make synth` |
-| the top at full size with its units as 41 black boxes, RTL of 27ccf46 | 345,536 cells, 57,748 um2 without the black boxes; +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; engines' own logic +721.0 ps; 75 min at 1.5 GB | no negative slack | `make synth` (`make synth-top`) |
-| `hbf_dly` alone, RTL of 9013a8f (unchanged) | 264,084 cells, 53,222 um2, 112 macros, +478.0 ps | no negative slack | `make synth-unit-hbf_dly` |
-| `hbf_iq` alone, RTL of 9013a8f (unchanged) | 344,692 cells, 48,991 um2, 64 macros, +500.7 ps | no negative slack | `make synth-unit-hbf_iq` |
-| `hbf_ingress` alone, RTL of 9013a8f (unchanged) | 295,796 cells, 44,876 um2, +493.1 ps (core clock), +2,844.0 ps (frame clocks) | no negative slack | `make synth-unit-hbf_ingress` |
-| `hbf_store` alone, RTL of 5372f14 | 271,868 cells, 379,124 um2, 1,024 macros, +472.1 ps (`ring.committed_row` register to its port, and +1,797.9 ps from `row.count` into the banks) | no negative slack | `make synth-unit-hbf_store` |
-| `hbf_ctl` alone, RTL of d50b2f2 (changed since) | 299,133 cells, 45,377 um2, 29 macros, +425.3 ps | no negative slack | `make synth-unit-hbf_ctl` |
-| `hbf_interp` alone, RTL of 6762b89 (changed since) | 492,079 cells, 57,017 um2, +502.0 ps | no negative slack | `make synth-unit-hbf_interp` |
+| `make synth` from an empty build folder, three runs side by side, RTL of e11e41b | every unit below but `hbf_ctl` and `hbf_store` met 3.0 ns; `hbf_ctl` stopped at the flow's memory check (an array of 5,184 bits in `hbf_ctl_span_cone`, over the limit of 4,096) | every unit, no negative slack | `make synth` |
+| `hbf_timebase` alone, RTL of e11e41b | 73 cells, 11 um2, +463.3 ps | no negative slack | `make synth` |
+| `hbf_engine_seq` alone, RTL of e11e41b | 4,522 cells, 571 um2, +492.8 ps | no negative slack | `make synth` |
+| `hbf_apod` alone, RTL of e11e41b | 32,518 cells, 9,649 um2, 16 macros, +502.0 ps, 5.5 min | no negative slack | `make synth` |
+| `hbf_sum` alone, RTL of e11e41b (queue built from `hbf_fifo` since) | 60,000 cells, 9,101 um2, +464.3 ps, 3.9 min | no negative slack | `make synth` |
+| `hbf_out` alone, RTL of e11e41b | 43,895 cells, 12,298 um2, 28 macros, +491.7 ps, 2.6 min | no negative slack | `make synth` |
+| `hbf_xbar` alone, RTL of e11e41b | 158,864 cells, 20,770 um2, +502.0 ps, 6.2 min and 10.0 min of timing | no negative slack | `make synth` |
+| `hbf_geom` alone, RTL of e11e41b (line setup shared since) | 359,454 cells, 57,209 um2, 48 macros, +499.7 ps (worst path into logic +1,284.6 ps in `u_issue`), 65 min at 1.4 GB | no negative slack | `make synth` |
+| `hbf_dly` alone, RTL of e11e41b | 264,084 cells, 53,222 um2, 112 macros, +478.0 ps, 40 min | no negative slack | `make synth` |
+| `hbf_iq` alone, RTL of e11e41b (output queue built from `hbf_fifo` since) | 344,692 cells, 48,991 um2, 64 macros, +500.7 ps, 51 min | no negative slack | `make synth` |
+| `hbf_ingress` alone, RTL of e11e41b | 295,796 cells, 44,876 um2, +493.1 ps (core clock), +2,844.0 ps (frame clocks), 13 min | no negative slack | `make synth` |
+| `hbf_interp` alone, RTL of e11e41b | 492,079 cells, 57,017 um2, +502.0 ps, 60 min | no negative slack | `make synth` |
+| the top at full size with its units as black boxes, RTL of e11e41b | 350,887 cells, 58,205 um2 without the black boxes; +0.0 ps on the wire from `u_ctl` to `irq` and on the context wires into the engines, whose two budgets fill the period; 47 min at 1.2 GB | no negative slack | `make synth` (`make synth-top`) |
+STORE_ROW
+| `hbf_ctl` alone, RTL of e11e41b | stopped at the memory check (5,184-bit array in `hbf_ctl_span_cone`) after 1.4 min | no negative slack | `make synth` |
 | the top at the reduced size with its units as 17 black boxes, RTL of 360a5af (changed since) | 85,275 cells; worst path +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; worst path into logic +1,034.2 ps in the engine's weight product | no negative slack | `make synth-top SIZE=reduced` |
 | layout of `hbf_timebase` at full size | 164 cells, 17.4 of 26.6 um2; setup +1,803.9 ps (slow) and +2,126.5 ps (fast), hold +106.8 and +9.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_timebase`, `make gate-timebase` |
 | layout of `hbf_engine_seq` at full size | 5,359 cells, 641 of 1,417 um2; setup +216.8 ps (slow) and +410.5 ps (fast), hold +65.1 and +6.1 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_engine_seq`, `make gate-engine_seq` |
@@ -165,16 +169,16 @@ channels, 8 engines of 16 lanes and banks of 256 words.
 
 This is not release 1.0. What stands between it and 1.0:
 
-- Triggers spaced by the rows of each event but shorter than its engine
-  time are all bound, so the engines fall further behind with every event
-  until the ring overwrites windows, and what software sees then is not
-  specified (known issues, "triggers faster than the engines").
-- The walk of the configuration checker that applies the delay-span and
-  engine-lag rules (`hbf_ctl_span` and its units) has not been synthesized,
-  so its timing at 3.0 ns is not measured.
-- `make synth` has not completed from an empty build folder. The full-size
-  top with its units as black boxes and `hbf_geom` meet 3.0 ns, but the run
-  had not reached most units when its figures were taken.
+- The trigger hold-off loses about every second event in a run of short
+  events triggered faster than their preparation allows, and keeps the whole
+  engine time of an event cut by an early trigger (known issues).
+  `top-fast_trigger` has run at the reduced size only.
+- The walk of the configuration checker has its own pipelined units for every
+  step, far more arithmetic than one time-shared datapath needs, and its
+  synthesis stops at the flow's memory check (known issues, "checker
+  arithmetic").
+- `make synth` completed from an empty build folder for every unit but
+  `hbf_ctl` and `hbf_store` (figures above).
 - `make pnr` has clean layouts of `hbf_timebase` and `hbf_engine_seq` only.
   `hbf_ctl` and `hbf_geom` have no size parameter that brings them near
   40,000 cells, and the reduced top has not run a test as a netlist.
