@@ -50,8 +50,10 @@ module hbf_ctl_span_cone
   localparam int unsigned CONTEXT_STAGE = CONE_READ_LAT + 1;
   localparam logic [CONE_PASS_W-1:0] PASS_LAST = CONE_PASS_W'(CONE_PASSES - 1);
 
+  // The tokens are packed so that synthesis keeps them as flip-flops. As an
+  // unpacked array the flow infers a memory past its 4,096-bit limit.
   logic valid[CONE_LOOP];
-  cone_token_t token[CONE_LOOP];
+  cone_token_t [CONE_LOOP-1:0] token;
   logic [CONE_SLOT_W-1:0] slot_count;
   logic [CONE_BOUND_W-1:0] last_element;
 
