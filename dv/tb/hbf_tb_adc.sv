@@ -22,12 +22,19 @@ module hbf_tb_adc
   // time at which tx_trigger last rose
   realtime rise_time;
 
+  // high time of the last sample clock cycle, as the simulator's time
+  // precision rounds it
+  realtime edge_time;
+  realtime high_ns;
+
   // sample clock
   initial begin
     period_ns = 25.0;
     phase_step_ns = 0.0;
     running = 1'b1;
     edge_count = 0;
+    edge_time = 0.0;
+    high_ns = 12.5;
     adc_clk = 1'b0;
     tx_trigger = 1'b0;
     for (int p = 0; p < PORTS; p++) begin
@@ -41,8 +48,10 @@ module hbf_tb_adc
       phase_step_ns = 0.0;
       edge_count++;
       adc_clk = 1'b1;
+      edge_time = $realtime;
       #(period_ns / 2.0);
       adc_clk = 1'b0;
+      high_ns = $realtime - edge_time;
     end
   end
 

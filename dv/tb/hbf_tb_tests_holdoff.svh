@@ -94,21 +94,25 @@
   // delayed until that edge lies half a core cycle before the target edge.
   // Each is delayed by at most 6 ns, because after a change from 40 to
   // 10 MS/s a longer period would pass the loss timeout of the newest event.
+  // The time precision rounds each half period, so the sums run in whole
+  // picoseconds on the measured high time rather than the nominal period.
   task automatic fire_at(longint target);
-    realtime want = real'(target) * CLK_PERIOD_NS;
+    longint want = longint'(real'(target) * CLK_PERIOD_NS * 1000.0);
+    longint most = longint'(HOLD_STEP_NS * 1000.0);
     forever begin
-      realtime period = u_adc.period_ns;
-      realtime remaining;
-      realtime fraction;
+      longint half;
+      longint remaining;
+      longint fraction;
       @(posedge adc_clk);
-      remaining = want - ($realtime + 1.5 * period);
-      if (remaining < 0.0) break;
-      if (remaining <= HOLD_STEP_NS) begin
-        u_adc.phase_step_ns = remaining;
+      half = longint'(u_adc.high_ns * 1000.0);
+      remaining = want - (longint'($realtime * 1000.0) + 3 * half);
+      if (remaining < 0) break;
+      if (remaining <= most) begin
+        u_adc.phase_step_ns = real'(remaining) / 1000.0;
         break;
       end
-      fraction = remaining - period * $floor(remaining / period);
-      u_adc.phase_step_ns = (fraction < HOLD_STEP_NS) ? fraction : HOLD_STEP_NS;
+      fraction = remaining % (2 * half);
+      u_adc.phase_step_ns = real'((fraction < most) ? fraction : most) / 1000.0;
     end
     trigger(2, 0);
   endtask
@@ -186,9 +190,10 @@
       fire_at(target);
       if (exact) begin
         hold_exact++;
-        check(trigger_cycle[number] == target, $sformatf(
-              "fast_trigger: trigger %0d at cycle %0d, drawn for cycle %0d", number,
-              trigger_cycle[number], target));
+        check(trigger_cycle[number] == target &&
+              longint'(u_adc.rise_time * 1000.0) == longint'(real'(target) * CLK_PERIOD_NS * 1000.0),
+              $sformatf("fast_trigger: trigger %0d at cycle %0d (%0t), drawn for cycle %0d", number,
+                        trigger_cycle[number], u_adc.rise_time, target));
       end
     end
 
