@@ -286,11 +286,11 @@ runs side by side. What is open:
    * - Part
      - Reason
    * - ``hbf_ctl``
-     - stopped at the flow's memory check, because an array of 5,184 bits
-       in ``hbf_ctl_span_cone`` is inferred as a memory over the limit of
-       4,096 bits. The unit has no figures of its present RTL
-   * - ``hbf_store``
-     - STORE_STATE
+     - stopped at the flow's memory check, because the token pipeline of
+       ``hbf_ctl_span_cone`` (50 stages of 81 bits, an unpacked array) was
+       taken for a memory over the limit of 4,096 bits. The pipeline is now
+       a packed array, and the memory check of a later run passed, but the
+       unit has no timing figures of its present RTL
    * - units changed since
      - ``hbf_geom`` (shared line setup), ``hbf_ctl`` (hold-off), and
        ``hbf_sum`` and ``hbf_iq`` (queues built from ``hbf_fifo``) have not
@@ -441,8 +441,7 @@ Not built
    * - ``make synth``
      - bottom-up, every unit alone at full size, then the top with the
        units as black boxes. From an empty build folder on e11e41b every
-       unit met 3.0 ns but ``hbf_ctl`` and ``hbf_store`` (see "Synthesis
-       timing")
+       unit but ``hbf_ctl`` met 3.0 ns (see "Synthesis timing")
    * - ``make pnr``
      - lays out every unit, those past about 40,000 cells at a reduced size
        of their own parameters (see the synthesis page, "Layout"). Only

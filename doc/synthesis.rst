@@ -231,6 +231,20 @@ port.
 Results
 -------
 
+``make synth SYNTH_PARALLEL=3`` was run again from an empty build folder on
+commit e11e41b, at a load average of 6 to 14 on eight cores, and took 171
+minutes. Every unit but ``hbf_ctl`` met 3,000 ps at the slow corner before
+placement. ``hbf_ctl`` stopped at the flow's memory check, because the token
+pipeline of ``hbf_ctl_span_cone`` was written as an unpacked array (now
+packed). The cells, area and slack of ``hbf_timebase``, ``hbf_engine_seq``,
+``hbf_apod``, ``hbf_sum``, ``hbf_out``, ``hbf_xbar``, ``hbf_geom``,
+``hbf_dly``, ``hbf_iq``, ``hbf_ingress`` and ``hbf_interp`` are those of the
+table below. ``hbf_store`` has 271,868 cells, 1,024 macros and +472.1 ps
+(21 minutes of synthesis at 2.5 GB and 43 of timing), and the top with its
+units as black boxes 350,887 cells, with the same 0.0 ps on direct wires
+between units. The README gives the run times of this run. The table below
+is from the earlier run.
+
 ``make synth SYNTH_PARALLEL=2`` was started from an empty build folder on
 commit 27ccf46, whose ``rtl/`` is that of ``main`` at b363ec3, on the shared
 development machine at a load average of 25 to 30. Each run of the flow had

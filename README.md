@@ -126,7 +126,7 @@ RTL of the commit named.
 | formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; sum credits and the five context allocator proofs in full, the others bounded at 28, 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
 | RTL lines and branches covered, unit tests and 32 reduced-size top-level tests | 99.7% and 99.5% after exclusions; 56 of 57 cover points hit, `c_mix_below` listed as unreachable | 90%, every cover point | `make coverage` |
 | planted faults | 30 active rows, 29 killed, m20 waived | 30, at most two waived | `make mutants` |
-| `make synth` from an empty build folder, three runs side by side, RTL of e11e41b | every unit below but `hbf_ctl` and `hbf_store` met 3.0 ns; `hbf_ctl` stopped at the flow's memory check (an array of 5,184 bits in `hbf_ctl_span_cone`, over the limit of 4,096) | every unit, no negative slack | `make synth` |
+| `make synth` from an empty build folder, three runs side by side, RTL of e11e41b | every unit below but `hbf_ctl` met 3.0 ns; `hbf_ctl` stopped at the flow's memory check (a pipeline of 5,184 bits in `hbf_ctl_span_cone` taken for a memory, over the limit of 4,096, packed since); 171 min | every unit, no negative slack | `make synth` |
 | `hbf_timebase` alone, RTL of e11e41b | 73 cells, 11 um2, +463.3 ps | no negative slack | `make synth` |
 | `hbf_engine_seq` alone, RTL of e11e41b | 4,522 cells, 571 um2, +492.8 ps | no negative slack | `make synth` |
 | `hbf_apod` alone, RTL of e11e41b | 32,518 cells, 9,649 um2, 16 macros, +502.0 ps, 5.5 min | no negative slack | `make synth` |
@@ -139,8 +139,8 @@ RTL of the commit named.
 | `hbf_ingress` alone, RTL of e11e41b | 295,796 cells, 44,876 um2, +493.1 ps (core clock), +2,844.0 ps (frame clocks), 13 min | no negative slack | `make synth` |
 | `hbf_interp` alone, RTL of e11e41b | 492,079 cells, 57,017 um2, +502.0 ps, 60 min | no negative slack | `make synth` |
 | the top at full size with its units as black boxes, RTL of e11e41b | 350,887 cells, 58,205 um2 without the black boxes; +0.0 ps on the wire from `u_ctl` to `irq` and on the context wires into the engines, whose two budgets fill the period; 47 min at 1.2 GB | no negative slack | `make synth` (`make synth-top`) |
-STORE_ROW
-| `hbf_ctl` alone, RTL of e11e41b | stopped at the memory check (5,184-bit array in `hbf_ctl_span_cone`) after 1.4 min | no negative slack | `make synth` |
+| `hbf_store` alone, RTL of e11e41b | 271,868 cells, 379,124 um2, 1,024 macros, +472.1 ps (`ring.committed_row` register to its port, and +1,797.9 ps from `row.count` into the banks), 21 min at 2.5 GB and 43 min of timing | no negative slack | `make synth` |
+| `hbf_ctl` alone, RTL of e11e41b | stopped at the memory check after 1.4 min (the token pipeline of `hbf_ctl_span_cone`, now packed) | no negative slack | `make synth` |
 | the top at the reduced size with its units as 17 black boxes, RTL of 360a5af (changed since) | 85,275 cells; worst path +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; worst path into logic +1,034.2 ps in the engine's weight product | no negative slack | `make synth-top SIZE=reduced` |
 | layout of `hbf_timebase` at full size | 164 cells, 17.4 of 26.6 um2; setup +1,803.9 ps (slow) and +2,126.5 ps (fast), hold +106.8 and +9.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_timebase`, `make gate-timebase` |
 | layout of `hbf_engine_seq` at full size | 5,359 cells, 641 of 1,417 um2; setup +216.8 ps (slow) and +410.5 ps (fast), hold +65.1 and +6.1 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_engine_seq`, `make gate-engine_seq` |
@@ -174,11 +174,11 @@ This is not release 1.0. What stands between it and 1.0:
   engine time of an event cut by an early trigger (known issues).
   `top-fast_trigger` has run at the reduced size only.
 - The walk of the configuration checker has its own pipelined units for every
-  step, far more arithmetic than one time-shared datapath needs, and its
-  synthesis stops at the flow's memory check (known issues, "checker
-  arithmetic").
+  step, far more arithmetic than one time-shared datapath needs (known
+  issues, "checker arithmetic").
 - `make synth` completed from an empty build folder for every unit but
-  `hbf_ctl` and `hbf_store` (figures above).
+  `hbf_ctl`, which has no synthesis figures of its present RTL (figures
+  above).
 - `make pnr` has clean layouts of `hbf_timebase` and `hbf_engine_seq` only.
   `hbf_ctl` and `hbf_geom` have no size parameter that brings them near
   40,000 cells, and the reduced top has not run a test as a netlist.
