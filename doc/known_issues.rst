@@ -292,11 +292,12 @@ runs side by side. What is open:
        a packed array, and the memory check of a later run passed, but the
        unit has no timing figures of its present RTL
    * - units changed since
-     - ``hbf_geom`` (shared line setup), ``hbf_ctl`` (hold-off), and
-       ``hbf_sum`` and ``hbf_iq`` (queues built from ``hbf_fifo``) have not
-       been synthesized on their present RTL. The iterated CORDIC stage of
-       the line setup was synthesized alone with the stock flow at +427.4 ps
-       inside ``hbf_geom_line`` (synthesis page)
+     - ``hbf_ctl`` (hold-off, packed cone pipeline), and ``hbf_sum`` and
+       ``hbf_iq`` (queues built from ``hbf_fifo``) have not been
+       synthesized on their present RTL. ``hbf_geom`` with the shared line
+       setup meets 3.0 ns on 8e9fbdd (``make synth-unit-hbf_geom``, 259,291
+       cells, +383.6 ps in the iterated CORDIC stage), before the one
+       condition that skips the preparation of a skipped context
    * - per-block list of ``make synth-top``
      - the timing step lists the worst 20,000 endpoints, which at full size
        are all direct wires between units at 0.0 ps, so the list names only

@@ -133,6 +133,7 @@ module hbf_tb_geom_reduced;
     ctl.ctx_allocated = '0;
     ctl.eng_busy = '0;
     for (int c = 0; c < CONTEXTS; c++) ctl.ctx_cfg[c] = '0;
+    for (int c = 0; c < CONTEXTS; c++) ctl.ctx_run[c] = '0;
     for (int e = 0; e < ENGINES; e++) ctl.eng_ctx[e] = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

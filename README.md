@@ -134,6 +134,7 @@ RTL of the commit named.
 | `hbf_out` alone, RTL of e11e41b | 43,895 cells, 12,298 um2, 28 macros, +491.7 ps, 2.6 min | no negative slack | `make synth` |
 | `hbf_xbar` alone, RTL of e11e41b | 158,864 cells, 20,770 um2, +502.0 ps, 6.2 min and 10.0 min of timing | no negative slack | `make synth` |
 | `hbf_geom` alone, RTL of e11e41b (line setup shared since) | 359,454 cells, 57,209 um2, 48 macros, +499.7 ps (worst path into logic +1,284.6 ps in `u_issue`), 65 min at 1.4 GB | no negative slack | `make synth` |
+| `hbf_geom` alone with the shared line setup, RTL of 8e9fbdd | 259,291 cells, 45,290 um2, 48 macros, +383.6 ps (the iterated CORDIC stage, from its step register through 55 cells), 45 min at 1.0 GB | no negative slack | `make synth-unit-hbf_geom` |
 | `hbf_dly` alone, RTL of e11e41b | 264,084 cells, 53,222 um2, 112 macros, +478.0 ps, 40 min | no negative slack | `make synth` |
 | `hbf_iq` alone, RTL of e11e41b (output queue built from `hbf_fifo` since) | 344,692 cells, 48,991 um2, 64 macros, +500.7 ps, 51 min | no negative slack | `make synth` |
 | `hbf_ingress` alone, RTL of e11e41b | 295,796 cells, 44,876 um2, +493.1 ps (core clock), +2,844.0 ps (frame clocks), 13 min | no negative slack | `make synth` |
