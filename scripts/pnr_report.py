@@ -8,6 +8,7 @@ from pathlib import Path
 COUNT_LINE = re.compile(r"^(cells|macros|unrouted) (\d+)$")
 AREA_LINE = re.compile(r"^(area|core_area) ([\d.]+)$")
 SLACK_LINE = re.compile(r"^(setup|hold) (\S+) slack (-?[\d.]+) start (\S+) end (\S+)$")
+LATENCY_LINE = re.compile(r"^latency (\S+) min (-?[\d.]+) max (-?[\d.]+)$")
 VIOLATIONS_LINE = re.compile(r"^\[INFO DRT-0199\]\s+Number of violations = (\d+)\.$")
 ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\.")
 CORNERS = ("WC", "BC")
@@ -29,6 +30,7 @@ def read(path):
 def summary_figures(text):
     figures = {}
     slacks = {}
+    latencies = {}
     for line in text.splitlines():
         match = COUNT_LINE.match(line)
         if match:
@@ -43,6 +45,10 @@ def summary_figures(text):
             slacks[(match.group(1), match.group(2))] = (float(match.group(3)), match.group(4),
                                                          match.group(5))
             continue
+        match = LATENCY_LINE.match(line)
+        if match:
+            latencies[match.group(1)] = (float(match.group(2)), float(match.group(3)))
+            continue
         fail(f"unparsed summary line: {line}")
     for name in ("cells", "macros", "unrouted", "area", "core_area"):
         if name not in figures:
@@ -51,7 +57,10 @@ def summary_figures(text):
         for corner in CORNERS:
             if (check, corner) not in slacks:
                 fail(f"no {check} slack at the {corner} corner in pnr_summary.txt")
-    return figures, slacks
+    for corner in CORNERS:
+        if corner not in latencies:
+            fail(f"no clock latency at the {corner} corner in pnr_summary.txt")
+    return figures, slacks, latencies
 
 
 def route_violations(text):
@@ -82,7 +91,7 @@ def main():
     reports = work / "reports" / "asap7" / nickname / "base"
     logs = work / "logs" / "asap7" / nickname / "base"
 
-    figures, slacks = summary_figures(read(reports / "pnr_summary.txt"))
+    figures, slacks, latencies = summary_figures(read(reports / "pnr_summary.txt"))
     violations = route_violations(read(logs / "5_2_route.log"))
 
     # run time of the layout steps, synthesis left out
@@ -104,6 +113,9 @@ def main():
         for corner in CORNERS:
             slack, start, end = slacks[(check, corner)]
             print(f"worst {check} slack {corner} {slack:.1f} ps, {start} -> {end}")
+    for corner in CORNERS:
+        early, late = latencies[corner]
+        print(f"clock latency {corner} {early:.1f} to {late:.1f} ps")
     print(f"layout run time {runtime / 60:.1f} min")
 
     problems = []

@@ -64,6 +64,15 @@ foreach corner $::env(CORNERS) {
     }
   }
 }
+# earliest and latest arrival of the clock at a sink, rise to rise
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_clock_latency -clocks core_clk -scenes $corner -digits 1
+  set text [sta::redirect_string_end]
+  if {[regexp -line {^\s*([-\d.]+)\s+([-\d.]+)\s+latency$} $text -> early late]} {
+    puts $summary "latency $corner min $early max $late"
+  }
+}
 close $summary
 
 set report $::env(REPORTS_DIR)/pnr_timing.rpt
