@@ -224,6 +224,16 @@ the budget), or every registered input of a unit fails hold once its own
 clock tree is built. Before the tree is built, the synthesis timing checks
 setup only.
 
+A unit whose own tree is much longer than the budget is given the
+difference as ``HBF_TREE_LAG`` in ``syn/config.mk``. Its ports are then
+timed against a virtual clock, ``core_io``, that lags ``core_clk`` by that
+amount, so every port delay, maximum and minimum, moves later with the
+unit's own tree, as the neighbours' registers would on the block's balanced
+tree. The same ideal latency is put on ``core_clk``, so the timing before
+the tree is built does not change. Once the clock is propagated, its ideal
+latency no longer counts and the lag of ``core_io`` stays. Only
+``hbf_store`` has a lag (450 ps, see "Layout").
+
 Because a registered output is given only 600 ps, the worst path of a unit
 whose logic is short is often the path from its output register to the
 port.
@@ -721,7 +731,25 @@ other layout runs, in this tree or in copies of it and of its earlier state:
        earlier, because detailed placement could not place three leaf clock
        buffers (``DPL-0036``) among the macros
 
-``hbf_apod`` has not been laid out with the insertion budget.
+The hold and setup failures of ``hbf_store`` have one cause. Its 128 bank
+macros spread the clock tree over the whole core, and the tree reached the
+macros at least 600 ps after the clock port. The worst hold path ends at a
+write data pin fed straight from ``row.data``, whose minimum input delay is
+250 ps, and the macro's hold time is 50 ps, so the clock arrived 603.9 ps
+after the edge plus the delay of that input path. That is about 450 ps past
+the insertion budget. The same late clock launches the registered outputs,
+such as ``ring.rsp_valid``, which must reach their port 600 ps after the
+edge. No RTL change shortens either path. The block's balanced tree delays the store's neighbours as much as the
+store's own registers, so the second attempt times the store's ports 450 ps
+later (``HBF_TREE_LAG``). On the same tree this would take the worst hold
+path to +46.1 ps and ``ring.rsp_valid`` to +246.5 ps, and it takes 450 ps
+from every path that starts at an input, compared with the first attempt.
+The outputs driven straight from a register (such as ``ring.rsp_valid``,
+``row.take`` and ``ring.committed_row``) must then hold until 600 ps after the
+edge at BC as well, where the tree is faster, and are expected to need hold
+buffers. The second attempt has not been run. Its report gives the earliest
+and latest clock arrival at both corners, against which the lag can be
+checked.
 ``hbf_ingress``, ``hbf_out``, ``hbf_interp``, ``hbf_iq``, ``hbf_dly``,
 ``hbf_ctl`` and ``hbf_geom`` have not been laid out at all.
 

@@ -58,9 +58,17 @@ export PLACE_DENSITY = 0.55
 # of 4 um leaves 4 um of rows in every channel. The macros and their halos
 # then need 56% of the core at a utilization of 20%, and at 25% the macro
 # placer could not fit its clusters.
+#
+# The banks also spread the store's clock tree over the whole core. In its
+# first layout the tree reached the bank macros at least 600 ps after the
+# clock port, about 450 ps past the insertion budget of unit.sdc. Hold failed
+# by 403.9 ps at write data pins fed straight from row.data, and setup by
+# 203.5 ps at the registered ring.rsp_valid output. The block's balanced tree
+# delays the store's neighbours as much, so its ports are timed 450 ps later.
 ifeq ($(HBF_UNIT),hbf_store)
 export MACRO_PLACE_HALO = 4 4
 export CORE_UTILIZATION = 20
+export HBF_TREE_LAG = 450
 endif
 
 # hold is repaired 20 ps past zero, because detailed routing takes back a few
