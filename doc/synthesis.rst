@@ -528,8 +528,9 @@ config and SDC as ``make synth-unit-NAME``. ``SIZE=reduced`` builds the unit
 at its own reduced size, given by ``PNR_REDUCED_NAME`` in the Makefile.
 ``syn/pnr_timing.tcl`` then loads the final layout with its extracted
 parasitics and records the cell count and area, the signal nets with no
-routed wire, and the worst setup and hold slack at the slow (WC) and fast
-(BC) corners. ``scripts/pnr_report.py`` prints these with the detailed
+routed wire, the worst setup and hold slack at the slow (WC) and fast (BC)
+corners, and the earliest and latest arrival of the clock at a sink at each
+corner. ``scripts/pnr_report.py`` prints these with the detailed
 router's last violation count and the run time, and fails on an unrouted
 net, a router DRC violation, negative slack, or a missing report or
 unparsed line. ``make pnr`` lays out every unit in ``PNR_UNITS``, one after
@@ -645,8 +646,10 @@ finished when these figures were taken.
 Results
 ~~~~~~~
 
-The layouts below were run on the shared machine at a load average of 20 to
-45, two at a time with 2 threads each (``PNR_CORES=2``).
+The layouts of ``hbf_timebase`` and ``hbf_engine_seq`` were run on the
+shared machine at a load average of 20 to 45, two at a time with 2 threads
+each (``PNR_CORES=2``). ``hbf_apod`` was run alone with 2 threads at a load
+average of 4 to 14, on the RTL of e11e41b.
 
 .. list-table::
    :header-rows: 1
@@ -654,35 +657,60 @@ The layouts below were run on the shared machine at a load average of 20 to
    * - Figure
      - ``hbf_timebase``, full size
      - ``hbf_engine_seq``, full size
+     - ``hbf_apod``, full size
    * - Measured by
      - ``make pnr-unit-hbf_timebase``
      - ``make pnr-unit-hbf_engine_seq``
+     - ``make pnr-unit-hbf_apod``
    * - Cells after layout (buffers and clock tree included, fill and taps
        left out)
      - 164
      - 5,359
+     - 33,280 and 16 macros
    * - Cell area, core area, utilization
      - 17.4 um2, 26.6 um2, 65.4%
      - 641.1 um2, 1,416.6 um2, 45.3%
+     - 9,896.7 um2, 24,371.6 um2, 40.6%
    * - Worst setup slack, WC and BC
      - +1,803.9 ps, +2,126.5 ps
      - +216.8 ps, +410.5 ps (``eng_ctx`` register to its port)
+     - +166.5 ps, +351.9 ps (an ``out_weight`` register to its port)
    * - Worst hold slack, WC and BC
      - +106.8 ps, +9.2 ps
      - +65.1 ps, +6.1 ps
+     - +48.9 ps, +23.0 ps
    * - Unrouted nets, router DRC violations
      - 0, 0
      - 0, 0
+     - 0, 0
+     - 0, 2
    * - Layout run time, floorplan to finish
      - 12.6 min
      - 56.4 min
+     - 175.2 min, of which detailed routing 139.7 min at 12.5 GB
    * - Result
      - clean, and ``make gate-timebase`` passes on the final netlist
      - clean, and ``make gate-engine_seq`` passes on the final netlist
+     - missed by the two DRC violations, so ``make gate-apod`` was not run
 
 The worst hold path of ``hbf_timebase`` at BC ends at the ``sched.ring_read``
-output, whose minimum delay asks for 150 ps after the ideal clock edge. The
-other layout runs, in this tree or in copies of it and of its earlier state:
+output, whose minimum delay asks for 150 ps after the ideal clock edge.
+
+Both DRC violations of ``hbf_apod`` are M5 spacing between the ``clk`` pin
+and the pins of ``ctl.ctx_cfg[1178]`` and ``ctl.ctx_cfg[1179]``, one track
+away on each side of it at the bottom edge. The router reached these two
+in its fifth iteration and kept them through its 61st and last. Every
+other net routed clean, so the pin placement, which puts each pin one
+track from the next, is the cause and not the design. The clock pin needs free tracks beside it, which has not
+been tried. After clock tree synthesis the clock reached the sinks 339 to
+448 ps after the clock port at WC (an OpenSTA query of the placed tree,
+outside the make target), well past the insertion budget, and the hold
+repair added 872 buffers for 302 registered inputs. In the final layout the
+report gives 213.8 to 300.3 ps at WC and 136.1 to 187.2 ps at BC. Global
+routing used 8.7% of the capacity with no overflow, and the detailed router
+had 5,500 violations after its first iteration.
+
+The other layout runs, in this tree or in copies of it and of its earlier state:
 
 .. list-table::
    :header-rows: 1

@@ -140,6 +140,7 @@ RTL of the commit named.
 | the top at the reduced size with its units as 17 black boxes, RTL of 360a5af (changed since) | 85,275 cells; worst path +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; worst path into logic +1,034.2 ps in the engine's weight product | no negative slack | `make synth-top SIZE=reduced` |
 | layout of `hbf_timebase` at full size | 164 cells, 17.4 of 26.6 um2; setup +1,803.9 ps (slow) and +2,126.5 ps (fast), hold +106.8 and +9.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_timebase`, `make gate-timebase` |
 | layout of `hbf_engine_seq` at full size | 5,359 cells, 641 of 1,417 um2; setup +216.8 ps (slow) and +410.5 ps (fast), hold +65.1 and +6.1 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_engine_seq`, `make gate-engine_seq` |
+| layout of `hbf_apod` at full size, RTL of e11e41b | missed by 2 router DRC violations (M5 spacing between the `clk` pin and its two neighbouring pins at the die edge); 33,280 cells and 16 macros, 9,897 of 24,372 um2; setup +166.5 ps (slow) and +351.9 ps (fast), hold +48.9 and +23.0 ps; no unrouted net; 175 min at 12.5 GB; `make gate-apod` not run | no negative slack, no DRC violation | `make pnr-unit-hbf_apod` |
 
 ## Layout sizes
 
@@ -176,6 +177,8 @@ This is not release 1.0. What stands between it and 1.0:
   top with its units as black boxes and `hbf_geom` meet 3.0 ns, but the run
   had not reached most units when its figures were taken.
 - `make pnr` has clean layouts of `hbf_timebase` and `hbf_engine_seq` only.
+  `hbf_apod` meets timing at both corners but ends with two router DRC
+  violations at its clock pin.
   `hbf_ctl` and `hbf_geom` have no size parameter that brings them near
   40,000 cells, and the reduced top has not run a test as a netlist.
 - CI on two cores took about 85 minutes, against the aim of 30 (verification
