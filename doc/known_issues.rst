@@ -446,7 +446,10 @@ Not built
    * - ``make pnr``
      - lays out every unit, those past about 40,000 cells at a reduced size
        of their own parameters (see the synthesis page, "Layout"). Only
-       ``hbf_timebase`` and ``hbf_engine_seq`` have clean layouts, and
+       ``hbf_timebase`` and ``hbf_engine_seq`` have clean layouts.
+       ``hbf_apod`` at full size meets setup and hold at both corners and
+       ends with two router DRC violations (M5 spacing between the ``clk``
+       pin and its neighbouring pins at the die edge, first attempt), and
        ``hbf_store`` at its reduced size stopped in clock tree synthesis at
        the resizer's buffer limit, with setup failing at WC by 203.5 ps at
        the ``ring.rsp_valid`` port and 4,213 hold endpoints at the bank
