@@ -363,7 +363,11 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
        each trigger is compared with the model's prediction, ``HOLD_DELAY``
        is read after each drawn trigger, and the test fails on a skip of the backstop, on
        a line header with ``overrun``, unless ``STATUS.SKIPPED`` and ``irq``
-       are set and clear again, or if any image word differs
+       are set and clear again, or if any image word differs. With the headroom comparison of ``hbf_ctl_seq`` changed from ``>`` to
+       ``>=`` in a copy of the tree (a deliberate test bug, not a planted
+       fault), the test fails at seed 1 at the reduced size: trigger 48,
+       placed at the limit, is skipped where the model binds it with a delay
+       equal to its headroom (7,774 cycles).
    * - ``zero_entry``
      - two triggers of a reduced-size event of two lines at 30 MS/s and
        16,384 samples on a linear probe of 128 elements of 0.5 mm under a
