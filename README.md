@@ -118,13 +118,14 @@ RTL of the commit named.
 | the same, 12 deeper cases, fs/8 | 55.3 to 64.1 dB, 52.1 to 59.5 dB, 89 of 90 bands met (missed, 49.1 dB, set by the 1/128-sample delay step) | 50 dB | `make top-accuracy TOP_ARGS=+long` |
 | the same, 12 deeper cases, fs/4 | 42.7 to 45.6 dB, 37.1 to 44.7 dB, 88 of 90 bands met (missed) | 40 dB | `make top-accuracy TOP_ARGS=+long` |
 | 8 lines at 40 MS/s with compounding, 500 ns DRAM latency, write-ready low on 12,578 of 25,066 write cycles | no sample dropped, image bit-exact, 1,040 compounded blocks compared | no sample dropped | `make top-throughput` |
+| trigger hold-off, 95 triggers over compound sets, rate changes, a table swap, triggers short of the engine time, at the limit and one cycle past it, a trigger before the last window row and a stop of every frame clock | 7 triggers skipped by the hold-off, each predicted by the model; no line flagged `overrun`; image bit-exact (61,632 words at the reduced size, 244,864 at full size) | no window lost, every skip predicted | `make top-fast_trigger` (both sizes) |
 | lane idle cycles per event change beyond the sample-period slack, 64-event mixed sequence | 63 changes measured, worst 15, mean 4.9, no trigger skipped, image bit-exact, 757 compounded blocks compared | 64 | `make top-mixed64` |
 | readiness bound against the largest weighted window end, convex entry case | 495 frames, never short, lead at most 38 rows | never short | `make unit-engine` |
 | delay-span and engine-lag rules of the register manual, as prototyped in C, against the exact span and lag of every weighted lane at every depth, 1,709 events at both sizes (96 geometry-sweep events, 800 random at each size, the quoted and review cases) | never below; span at most 21 rows above over the sweep and 88 (full) and 85 (reduced) over the random events, lag at most 12, 66 and 348 rows above; no event accepted whose exact windows are overwritten. The RTL applies both rules, and `make unit-ctl` and `make unit-ctl_reduced` find its verdicts and `CHECK_SPAN` equal to the prototype's | never below | `make -C dv/model span` |
 | first seeds of an event, `prep_start` to `prep_done`, 1, 8 and 32 lines | 208, 697 and 2,377 cycles (linear, phased), 221, 710 and 2,390 (convex), 233, 722 and 2,402 (convex, every line crossing the focus); every line setup at least 18 cycles inside 250 + 71 (l + R) | none stated | `make unit-geom` |
 | compounding protocol, message model and pipeline model | no error; 684,592, 501,828 and 643,221 states, and 95,612 with three angles; seven planted protocol faults each caught | no error | `make model` |
 | formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; sum credits and the five context allocator proofs in full, the others bounded at 28, 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
-| RTL lines and branches covered, unit tests and 32 reduced-size top-level tests | 99.7% and 99.5% after exclusions; 56 of 57 cover points hit, `c_mix_below` listed as unreachable | 90%, every cover point | `make coverage` |
+| RTL lines and branches covered, unit tests and 33 reduced-size top-level tests | 99.8% and 99.4% after exclusions; 56 of 57 cover points hit, `c_mix_below` listed as unreachable | 90%, every cover point | `make coverage` |
 | planted faults | 30 active rows, 29 killed, m20 waived | 30, at most two waived | `make mutants` |
 | `make synth` from an empty build folder, three runs side by side, RTL of e11e41b | every unit below but `hbf_ctl` met 3.0 ns; `hbf_ctl` stopped at the flow's memory check (a pipeline of 5,184 bits in `hbf_ctl_span_cone` taken for a memory, over the limit of 4,096, packed since); 171 min | every unit, no negative slack | `make synth` |
 | `hbf_timebase` alone, RTL of e11e41b | 73 cells, 11 um2, +463.3 ps | no negative slack | `make synth` |
@@ -174,7 +175,6 @@ This is not release 1.0. What stands between it and 1.0:
 - The trigger hold-off loses about every second event in a run of short
   events triggered faster than their preparation allows, and keeps the whole
   engine time of an event cut by an early trigger (known issues).
-  `top-fast_trigger` has run at the reduced size only.
 - The walk of the configuration checker has its own pipelined units for every
   step, far more arithmetic than one time-shared datapath needs (known
   issues, "checker arithmetic").
