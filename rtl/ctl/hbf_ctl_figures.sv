@@ -14,8 +14,8 @@ module hbf_ctl_figures
     input logic signed [63:0] in_end,
     input logic [63:0] in_behind,
     input logic [5:0] in_lines,
-    input logic [15:0] in_fs,
-    input logic [7:0] in_entry_step,
+    input logic [FS_KHZ_W-1:0] in_fs,
+    input logic [hbf_geom_pkg::ENTRY_STEP_W-1:0] in_entry_step,
 
     output logic busy,
     output logic we,
@@ -68,8 +68,8 @@ module hbf_ctl_figures
   // entry inputs
   logic [ENTRY_W-1:0] entry;
   logic [WORK_W-1:0] behind_rows;
-  logic [15:0] fs_khz;
-  logic [7:0] entry_step;
+  logic [FS_KHZ_W-1:0] fs_khz;
+  logic [hbf_geom_pkg::ENTRY_STEP_W-1:0] entry_step;
   logic [PREP_W-1:0] prep;
   logic signed [ROWS_W:0] headroom_rows;
 

@@ -518,7 +518,7 @@ module hbf_ctl_seq
     end
   end
 
-  // state update, three cycles after a trigger that binds a context
+  // state update, three cycles after every trigger
   // the limit lies below the saturated gap, so a skip after a long pause
   // never holds off the triggers that follow
   localparam hold_t SKIP_LIMIT = hold_t'(1 << 25);
