@@ -21,8 +21,10 @@ cycle, with ``AWREADY`` and ``WREADY`` raised together. The write takes effect
 at the clock edge at which ``BVALID`` rises, which is two cycles after the
 handshake. A read is accepted with ``ARREADY``. Its data are sampled in the
 cycle after the handshake, and ``RVALID`` rises two cycles after the handshake
-for a register or three cycles after it for the event table. A new request is
-accepted only after the previous response of the same direction has been taken.
+for a register or three cycles after it for the event table. A read answered
+``SLVERR`` returns two cycles after the handshake, in the event table window
+too. A new request is accepted only after the previous response of the same
+direction has been taken.
 
 An access to an unmapped address gets ``SLVERR`` and has no side effect. A read
 of an unmapped address returns zero. Writes to read-only registers are ignored
