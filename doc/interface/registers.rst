@@ -1353,9 +1353,9 @@ the new length becomes the active length and ``SEQ_STATUS.valid`` sets. The
 hold-off figures of every entry (`Hold-off figures`_) are kept per bank, so
 they change roles with the table. The
 shadow copy then holds the old table, so software must rewrite every entry it
-wants changed before the next swap. When the first event from the new table is
-bound to a trigger, ``STATUS.SWAP_DONE`` is set and ``SWAP_TRIGGER`` holds that
-trigger's count.
+wants changed before the next swap. At the first trigger counted for the new
+table, bound or skipped, ``STATUS.SWAP_DONE`` is set and ``SWAP_TRIGGER`` holds
+that trigger's count.
 
 A sequence with no ``frame_first`` entry never reaches a point at which a
 pending swap can take effect.
@@ -1432,10 +1432,9 @@ stays in step with the transmit sequence.
 When a trigger finds no context waiting and none can be allocated, it is
 skipped as well, and the event that would have been allocated next is consumed.
 The pointer advances past it, and if a pending swap would have taken effect at
-that entry, the swap takes effect there and this trigger's count is reported in
-``SWAP_TRIGGER``. When no table is active and no swap is pending, nothing is
-consumed. Every skipped trigger increments ``SKIP_COUNT`` and sets
-``STATUS.SKIPPED``.
+that entry, the swap takes effect there. When no table is active and no swap
+is pending, nothing is consumed. Every skipped trigger increments
+``SKIP_COUNT`` and sets ``STATUS.SKIPPED``.
 
 Trigger spacing
 ~~~~~~~~~~~~~~~
