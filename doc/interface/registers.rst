@@ -303,12 +303,12 @@ Fields
      - ``index``
      - 13:8
      - 0
-     - entry that failed, on refusal
+     - entry that failed on refusal, 0 after an acceptance
    * -
      - ``reason``
      - 19:16
      - 0
-     - reason code, on refusal
+     - reason code on refusal, 0 after an acceptance
    * - ``CTX_STATE``
      - per context c
      - 4c+3:4c
