@@ -238,7 +238,9 @@ Descriptor
    * - 2
      - 1
      - ``incomplete``
-     - the frame misses an event (see below)
+     - the frame misses an event of the stream (see below). A trigger
+       skipped for lack of a context is not in the stream and does not set
+       it.
    * - 2
      - 2
      - ``invalid_lines``
