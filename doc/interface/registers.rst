@@ -1214,10 +1214,12 @@ request, and the figure table is undefined after reset, like the RAM banks.
 of entry ``FIGURE_INDEX.entry`` of the copy that ``FIGURE_INDEX.shadow``
 selects. The figures are loaded when ``FIGURE_INDEX`` is written, from the
 bank that holds that copy at that moment, and they are not loaded again when
-a swap takes effect or the checker writes the table. A read accepted 4 or
-more cycles after the clock edge at which the write takes effect returns the
-loaded figures, and an earlier read returns the figures loaded before that
-write. A read of the shadow copy while the checker runs returns the table as
+a swap takes effect or the checker writes the table. A read accepted 5 or
+more cycles after the write of ``FIGURE_INDEX`` was accepted returns the
+loaded figures, and one accepted 3 or fewer cycles after it returns the
+figures loaded before that write. A read accepted 4 cycles after it can
+return either, because the load waits one cycle when it meets the staging
+read of the next entry. A read of the shadow copy while the checker runs returns the table as
 it stood at the load, so an entry that the current walk has already passed
 shows its new figures and any other entry shows those of the request before.
 The three registers reset to zero.
