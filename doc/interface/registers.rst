@@ -21,8 +21,10 @@ cycle, with ``AWREADY`` and ``WREADY`` raised together. The write takes effect
 at the clock edge at which ``BVALID`` rises, which is two cycles after the
 handshake. A read is accepted with ``ARREADY``. Its data are sampled in the
 cycle after the handshake, and ``RVALID`` rises two cycles after the handshake
-for a register or three cycles after it for the event table. A new request is
-accepted only after the previous response of the same direction has been taken.
+for a register or three cycles after it for the event table. A read answered
+``SLVERR`` returns two cycles after the handshake, in the event table window
+too. A new request is accepted only after the previous response of the same
+direction has been taken.
 
 An access to an unmapped address gets ``SLVERR`` and has no side effect. A read
 of an unmapped address returns zero. Writes to read-only registers are ignored
@@ -301,12 +303,12 @@ Fields
      - ``index``
      - 13:8
      - 0
-     - entry that failed, on refusal
+     - entry that failed on refusal, 0 after an acceptance
    * -
      - ``reason``
      - 19:16
      - 0
-     - reason code, on refusal
+     - reason code on refusal, 0 after an acceptance
    * - ``CTX_STATE``
      - per context c
      - 4c+3:4c
@@ -1212,10 +1214,12 @@ request, and the figure table is undefined after reset, like the RAM banks.
 of entry ``FIGURE_INDEX.entry`` of the copy that ``FIGURE_INDEX.shadow``
 selects. The figures are loaded when ``FIGURE_INDEX`` is written, from the
 bank that holds that copy at that moment, and they are not loaded again when
-a swap takes effect or the checker writes the table. A read accepted 4 or
-more cycles after the clock edge at which the write takes effect returns the
-loaded figures, and an earlier read returns the figures loaded before that
-write. A read of the shadow copy while the checker runs returns the table as
+a swap takes effect or the checker writes the table. A read accepted 5 or
+more cycles after the write of ``FIGURE_INDEX`` was accepted returns the
+loaded figures, and one accepted 3 or fewer cycles after it returns the
+figures loaded before that write. A read accepted 4 cycles after it can
+return either, because the load waits one cycle when it meets the staging
+read of the next entry. A read of the shadow copy while the checker runs returns the table as
 it stood at the load, so an entry that the current walk has already passed
 shows its new figures and any other entry shows those of the request before.
 The three registers reset to zero.
@@ -1351,9 +1355,9 @@ the new length becomes the active length and ``SEQ_STATUS.valid`` sets. The
 hold-off figures of every entry (`Hold-off figures`_) are kept per bank, so
 they change roles with the table. The
 shadow copy then holds the old table, so software must rewrite every entry it
-wants changed before the next swap. When the first event from the new table is
-bound to a trigger, ``STATUS.SWAP_DONE`` is set and ``SWAP_TRIGGER`` holds that
-trigger's count.
+wants changed before the next swap. At the first trigger counted for the new
+table, bound or skipped, ``STATUS.SWAP_DONE`` is set and ``SWAP_TRIGGER`` holds
+that trigger's count.
 
 A sequence with no ``frame_first`` entry never reaches a point at which a
 pending swap can take effect.
@@ -1430,10 +1434,9 @@ stays in step with the transmit sequence.
 When a trigger finds no context waiting and none can be allocated, it is
 skipped as well, and the event that would have been allocated next is consumed.
 The pointer advances past it, and if a pending swap would have taken effect at
-that entry, the swap takes effect there and this trigger's count is reported in
-``SWAP_TRIGGER``. When no table is active and no swap is pending, nothing is
-consumed. Every skipped trigger increments ``SKIP_COUNT`` and sets
-``STATUS.SKIPPED``.
+that entry, the swap takes effect there. When no table is active and no swap
+is pending, nothing is consumed. Every skipped trigger increments
+``SKIP_COUNT`` and sets ``STATUS.SKIPPED``.
 
 Trigger spacing
 ~~~~~~~~~~~~~~~
