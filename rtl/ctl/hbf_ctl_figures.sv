@@ -2,7 +2,9 @@ module hbf_ctl_figures
   import hbf_pkg::*;
   import hbf_ctl_pkg::*;
 #(
-    parameter int unsigned RATE_LIMIT_KHZ = 40984
+    parameter int unsigned RATE_LIMIT_KHZ = 40984,
+
+    localparam int unsigned SCHEDULE_W = hbf_ctl_span_pkg::SPAN_SCHEDULE_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,9 +12,9 @@ module hbf_ctl_figures
     // one entry of the walk
     input logic in_valid,
     input logic [ENTRY_W-1:0] in_entry,
-    input logic signed [63:0] in_start,
-    input logic signed [63:0] in_end,
-    input logic [63:0] in_behind,
+    input logic signed [SCHEDULE_W-1:0] in_start,
+    input logic signed [SCHEDULE_W-1:0] in_end,
+    input logic [SCHEDULE_W-1:0] in_behind,
     input logic [5:0] in_lines,
     input logic [FS_KHZ_W-1:0] in_fs,
     input logic [hbf_geom_pkg::ENTRY_STEP_W-1:0] in_entry_step,
@@ -74,11 +76,11 @@ module hbf_ctl_figures
   logic signed [ROWS_W:0] headroom_rows;
 
   // rows of the schedule, rounded up and saturated
-  function automatic logic [WORK_W-1:0] ceil_rows(input logic signed [64:0] value);
-    logic signed [64:0] rows;
+  function automatic logic [WORK_W-1:0] ceil_rows(input logic signed [SCHEDULE_W:0] value);
+    logic signed [SCHEDULE_W:0] rows;
     if (value <= 0) return '0;
-    rows = (value + 65'((1 << ROW_SHIFT) - 1)) >>> ROW_SHIFT;
-    if (rows >= 65'(1) <<< WORK_W) return '1;
+    rows = (value + (SCHEDULE_W + 1)'((1 << ROW_SHIFT) - 1)) >>> ROW_SHIFT;
+    if (rows >= (SCHEDULE_W + 1)'(1) <<< WORK_W) return '1;
     return WORK_W'(rows);
   endfunction
 
@@ -149,7 +151,7 @@ module hbf_ctl_figures
         fs_khz <= in_fs;
         entry_step <= in_entry_step;
         prep <= PREP_W'(PREP_BASE) + PREP_W'(PREP_PER_LINE) * PREP_W'(in_lines);
-        work <= ceil_rows(65'(in_end) - 65'(in_start));
+        work <= ceil_rows((SCHEDULE_W + 1)'(in_end) - (SCHEDULE_W + 1)'(in_start));
         divisor <= DIVISOR_W'(RATE_LIMIT_KHZ);
         quotient <= '0;
         remainder <= '0;

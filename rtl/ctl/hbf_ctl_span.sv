@@ -36,9 +36,9 @@ module hbf_ctl_span
     // engine-lag figures of every entry walked without a break
     output logic figure_valid,
     output logic [ENTRY_W-1:0] figure_entry,
-    output logic signed [63:0] figure_start,
-    output logic signed [63:0] figure_end,
-    output logic [63:0] figure_behind,
+    output logic signed [SPAN_SCHEDULE_W-1:0] figure_start,
+    output logic signed [SPAN_SCHEDULE_W-1:0] figure_end,
+    output logic [SPAN_SCHEDULE_W-1:0] figure_behind,
     output logic [5:0] figure_lines,
     output logic [FS_KHZ_W-1:0] figure_fs,
     output logic [ENTRY_STEP_W-1:0] figure_entry_step
@@ -48,7 +48,7 @@ module hbf_ctl_span
   localparam int unsigned LINE_ADDR_W = (MAX_LINES > 1) ? $clog2(MAX_LINES) : 1;
   localparam int unsigned ENGINE_SHIFT = $clog2(ENGINES);
   localparam int unsigned SPAN_VALUE_W = VALUE_W - 13;
-  localparam int unsigned SCHEDULE_W = 64;
+  localparam int unsigned SCHEDULE_W = SPAN_SCHEDULE_W;
   localparam int unsigned CHECK_SPAN_MAX = 2 ** CHECK_SPAN_W - 1;
 
   typedef enum logic [2:0] {

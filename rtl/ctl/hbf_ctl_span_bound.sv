@@ -8,7 +8,7 @@ module hbf_ctl_span_bound
 
     // span in rows, and the engine schedule scaled by the rate limit
     localparam int unsigned SPAN_VALUE_W = VALUE_W - 13,
-    localparam int unsigned SCHEDULE_W   = 64
+    localparam int unsigned SCHEDULE_W   = SPAN_SCHEDULE_W
 ) (
     input logic clk,
     input logic rst_n,

@@ -42,7 +42,7 @@ module hbf_ctl_span_ends
   localparam int unsigned SCALED_W = POS_W + SCALE_W + 1;
   localparam int unsigned ELEMENTS_READ = 4;
   localparam int unsigned ROOT_SLOTS = 2 * ELEMENTS_READ;
-  localparam int unsigned ELEMENT_INDEX_W = 7;
+  localparam int unsigned ELEMENT_INDEX_W = ELEMENT_W;
   localparam int unsigned ROW_GUARD = 1 << 8;
   localparam int unsigned PENDING = 4;
 

@@ -97,6 +97,9 @@ package hbf_ctl_span_pkg;
     value_t [1:0] weighted_low;
   } line_end_t;
 
+  // engine schedule of the lag rule, scaled by the rate limit
+  localparam int unsigned SPAN_SCHEDULE_W = 64;
+
   // largest span of an entry, as read in CHECK_SPAN
   localparam int unsigned CHECK_SPAN_W = 16;
 

@@ -50,7 +50,6 @@ module hbf_ctl_span_setup
   localparam int unsigned CENTER_W = 26;
   localparam int unsigned SCALED_W = POS_W + SCALE_W + 1;
   localparam int unsigned DEPTH_MUL_W = DEPTH_W + 1;
-  localparam int unsigned ELEMENT_INDEX_W = 7;
   localparam int unsigned PENDING = 8;
   localparam int unsigned SUM_W = PRODUCT_W + 1;
   localparam int unsigned DELAY_SUM_W = TX_W + 2;
@@ -77,7 +76,7 @@ module hbf_ctl_span_setup
     logic before_focal;
     logic focal_inside;
     logic [REACH-1:0] element_valid;
-    logic signed [AXIS_W+2:0] plane;
+    logic signed [TX_W-1:0] plane;
     logic [SPEED_W-1:0] speed2;
   } pending_t;
 
@@ -129,7 +128,7 @@ module hbf_ctl_span_setup
   end
 
   assign element_re = busy && slot < SLOT_INDEX_W'(REACH);
-  assign element_raddr = {probe, element_index[slot[1:0]][ELEMENT_INDEX_W-1:0]};
+  assign element_raddr = {probe, element_index[slot[1:0]][ELEMENT_W-1:0]};
 
   // element k is scaled in slot k + 3 and used in slot k + 4
   logic signed [SCALED_W-1:0] scaled_x;
@@ -319,7 +318,7 @@ module hbf_ctl_span_setup
     pending_in.before_focal = line.focal_sample != '0;
     pending_in.focal_inside = line.focal_sample != '0 && line.focal_sample < samples;
     pending_in.element_valid = element_valid;
-    pending_in.plane = (AXIS_W + 3)'(((PRODUCT_W + 1)'(plane_product[0]) +
+    pending_in.plane = TX_W'(((PRODUCT_W + 1)'(plane_product[0]) +
                                       (PRODUCT_W + 1)'(plane_product[1]) +
                                       (PRODUCT_W + 1)'(1 <<< (PLANE_SHIFT - 1))) >>> PLANE_SHIFT);
     pending_in.speed2 = speed2;

@@ -469,6 +469,45 @@ task automatic test_review_cases();
   load_probe(3, default_probe(3));
 endtask
 
+// A figure or CHECK_SPAN that a case states, against the reference. The
+// design's figures are compared with the reference by expect_check.
+task automatic expect_stated(input string name, input string what, input int got, input int want);
+  if (got != want) begin
+    rule_misses.push_back($sformatf("%s: the reference gives %s %0d, the case states %0d", name, what,
+                                    got, want));
+  end
+endtask
+
+// A plane wave from a transmit origin far beside the array, so that the
+// plane-wave distance at the line origin exceeds 2^16 u (4,096 samples).
+// The line never meets the array and the engine lag comes from the rate
+// term alone. The line setup needs all 44 bits of the plane-wave term
+// here.
+task automatic test_far_plane_origin();
+  event_cfg_t ev;
+  figures_t want;
+  int unsigned compared;
+
+  load_probe(3, probe_of(0, 128, 24000));
+  ev = review_event(3, 1, 32, 34, 16384);
+  ev.line_pos0 = -16'sd12288;
+  ev.tx_origin_x = 24'(822640);
+  ev.tx_angle = 16'(7852);
+  ev.delay_offset = -16'sd179;
+  ev.fs_khz = 16'd33566;
+  ev.sound_mps = 12'd1560;
+  want = figures_ref(pack_event(ev, 0));
+  expect_stated("plane_far_origin", "FIGURE_ENGINE", want.engine, 586);
+  expect_stated("plane_far_origin", "FIGURE_HEADROOM", want.headroom,
+                (CHANNELS == 128) ? 39534 : 9026);
+  compared = figure_checks;
+  run_case("plane_far_origin", ev, 0);
+  if (figure_checks == compared) begin
+    rule_misses.push_back("plane_far_origin: the figures were not compared");
+  end
+  load_probe(3, default_probe(3));
+endtask
+
 // The events of the top-level geometry sweep: both rates, both line counts
 // and both depths, with the phased lines steered 15 and 39 degrees, in every
 // transmit mode.
@@ -605,6 +644,8 @@ task automatic test_span();
   test_quoted_cases();
   $display("%0d: span and lag rules, review cases", cycle);
   test_review_cases();
+  $display("%0d: span and lag rules, far plane-wave origin", cycle);
+  test_far_plane_origin();
   $display("%0d: span and lag rules, sequences", cycle);
   test_span_sequences();
   if (CHANNELS == 128) begin
