@@ -6,6 +6,7 @@ module hbf_ctl_span_cone_chk
     input logic clk,
     input logic rst_n,
     input logic [ELEMENT_COUNT_W-1:0] lane_elements,
+    input logic walk_stop,
     input logic req_valid,
     input logic req_ready,
     input line_const_t req_line,
@@ -34,16 +35,18 @@ module hbf_ctl_span_cone_chk
   a_eval_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) eval_valid == loop_valid);
 
-  // a request waits unchanged until it is taken
+  // A request waits unchanged until it is taken, or is withdrawn when the
+  // walk stops. The withdrawal is safe because the directivity unit keeps
+  // nothing of a request that it has not taken.
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !req_ready |=> req_valid && $stable(
+      req_valid && !req_ready |=> walk_stop || (req_valid && $stable(
       req_line
   ) && $stable(
       req_depth
   ) && $stable(
       req_tag
-  ));
+  )));
 
   // every result answers a request, and the loop holds one request per slot
   // besides the result register

@@ -508,6 +508,36 @@ task automatic test_far_plane_origin();
   load_probe(3, default_probe(3));
 endtask
 
+// Six focused convex lines whose second walk stops at its span break while
+// a directivity request waits. The reduced build refuses them by the rate
+// rule, so the case runs at full size only.
+task automatic test_convex_span_break();
+  event_cfg_t ev;
+  span_result_t r;
+
+  load_probe(3, probe_of(1, 128, 3200, 300000));
+  ev = base_event();
+  ev.probe = 2'd3;
+  ev.lines = 6'd6;
+  ev.samples = DEPTH_W'(3395);
+  ev.fs_khz = 16'd22186;
+  ev.sound_mps = 12'd1625;
+  ev.fnum = 8'd83;
+  ev.dir_cos = 16'd23170;
+  ev.line_pos0 = 16'(16187);
+  ev.line_pos_step = 16'(2995);
+  ev.steer0 = -16'sd815;
+  ev.steer_step = 16'(267);
+  ev.tx_origin_x = -24'sd108713;
+  ev.tx_source_x = -24'sd349258;
+  ev.tx_source_z = 24'(303774);
+  ev.delay_offset = -16'sd217;
+  r = span_ref(pack_event(ev, 0));
+  expect_stated("convex_span_break", "CHECK_SPAN", r.check_span, 2124);
+  run_case("convex_span_break", ev, CODE_SPAN);
+  load_probe(3, default_probe(3));
+endtask
+
 // The events of the top-level geometry sweep: both rates, both line counts
 // and both depths, with the phased lines steered 15 and 39 degrees, in every
 // transmit mode.
@@ -646,6 +676,10 @@ task automatic test_span();
   test_review_cases();
   $display("%0d: span and lag rules, far plane-wave origin", cycle);
   test_far_plane_origin();
+  if (CHANNELS == 128) begin
+    $display("%0d: span and lag rules, convex span break", cycle);
+    test_convex_span_break();
+  end
   $display("%0d: span and lag rules, sequences", cycle);
   test_span_sequences();
   if (CHANNELS == 128) begin

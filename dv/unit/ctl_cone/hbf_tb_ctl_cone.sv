@@ -155,6 +155,24 @@ module hbf_tb_ctl_cone;
       .dir_high     (dir_high)
   );
 
+  // the unit's own checker, with requests that are never withdrawn
+  hbf_ctl_span_cone_chk u_cone_chk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lane_elements(lane_elements),
+      .walk_stop    (1'b0),
+      .req_valid    (req_valid),
+      .req_ready    (req_ready),
+      .req_line     (req_line),
+      .req_depth    (req_depth),
+      .req_tag      (req_tag),
+      .loop_valid   (u_dut.valid[CONE_LOOP-1]),
+      .eval_valid   (u_dut.eval_valid),
+      .dir_valid    (dir_valid),
+      .dir_low      (dir_low),
+      .dir_high     (dir_high)
+  );
+
   // clock and watchdog
   initial begin
     clk = 1'b0;

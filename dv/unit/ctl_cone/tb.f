@@ -11,4 +11,3 @@ rtl/ctl/hbf_ctl_span_cone.sv
 dv/unit/ctl_cone/hbf_cone_ref.c
 dv/unit/ctl_cone/hbf_tb_ctl_cone.sv
 rtl/ctl/hbf_ctl_span_cone_chk.sv
-rtl/ctl/hbf_ctl_span_cone_bind.sv
