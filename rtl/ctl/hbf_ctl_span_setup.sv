@@ -211,11 +211,20 @@ module hbf_ctl_span_setup
   logic signed [AXIS_W-1:0] pair_v;
   logic signed [AXIS_W-1:0] focal_x;
   logic signed [AXIS_W-1:0] focal_z;
+  logic signed [AXIS_W-1:0] focal_u;
+  logic signed [AXIS_W-1:0] focal_v;
 
   assign focal_x = AXIS_W'(line.origin_x) +
       AXIS_W'((focal_product_x + (1 <<< (STEP_SHIFT - 1))) >>> STEP_SHIFT);
   assign focal_z = AXIS_W'(line.origin_z) +
       AXIS_W'((focal_product_z + (1 <<< (STEP_SHIFT - 1))) >>> STEP_SHIFT);
+
+  // the focal pair is registered at the end of slot 2, once the focal
+  // products have settled, to keep its adds out of the squaring multipliers
+  always_ff @(posedge clk) begin
+    focal_u <= focal_x - AXIS_W'(source_x);
+    focal_v <= focal_z - AXIS_W'(source_z);
+  end
 
   always_comb begin
     case (slot)
@@ -232,8 +241,8 @@ module hbf_ctl_span_setup
         pair_v = AXIS_W'(line.dir_z);
       end
       SLOT_INDEX_W'(S_FOCAL): begin
-        pair_u = focal_x - AXIS_W'(source_x);
-        pair_v = focal_z - AXIS_W'(source_z);
+        pair_u = focal_u;
+        pair_v = focal_v;
       end
       default: begin
         pair_u = AXIS_W'(line.origin_x) - held_x;
