@@ -81,15 +81,30 @@ module hbf_store_chk
     end
   end
 
+  // out_of_reset[i] is set when the last i + 1 cycles were out of reset. A
+  // reset clears the write slot in flight, so a look-back into reset finds none.
+  logic [1:0] out_of_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_of_reset <= '0;
+    end else begin
+      out_of_reset <= {out_of_reset[0], 1'b1};
+    end
+  end
+
   // schedule
   a_request_after_read_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid != '0 |-> !$past(ring_write));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid != '0 |-> !(out_of_reset[0] && $past(ring_write)));
 
   a_write_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> $past(req_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> out_of_reset[0] && $past(req_valid) == '0);
 
   a_take_in_write_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) take == $past(ring_write, 2));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take == (out_of_reset[1] && $past(ring_write, 2)));
 
   // batches
   a_batch_limit :

@@ -8,6 +8,9 @@ module hbf_tb_store;
   // build short, the full size runs in the top-level tests
   localparam int unsigned CYCLES = 60000;
   localparam int unsigned RESET_AT = 40000;
+  localparam int unsigned SHORT_RESETS = 8;
+  localparam int unsigned SWEEP_CYCLES = SHORT_RESETS * SUPER_CYCLES *
+      (2 * SUPER_CYCLES + SHORT_RESETS);
 
   typedef struct {
     int unsigned due;
@@ -31,6 +34,7 @@ module hbf_tb_store;
   int unsigned seed;
   int unsigned era;
   int unsigned cycle;
+  int unsigned start_cycle;
   int signed committed;
   int signed held;
   int signed next_row;
@@ -50,6 +54,8 @@ module hbf_tb_store;
   int unsigned across_word;
   int unsigned full_batches;
   bit take_seen[int unsigned];
+  int unsigned reset_length;
+  int unsigned slot_resets[SHORT_RESETS+1];
 
   hbf_timebase u_timebase (
       .clk  (clk),
@@ -147,9 +153,19 @@ module hbf_tb_store;
     end else begin
       engine_ring.req_valid <= '0;
       pending.delete();
+      if (sched.ring_write) slot_resets[reset_length]++;
     end
     cycle++;
   end
+
+  // rst_n low for the given number of cycles, called just after a rising edge
+  task automatic pulse_reset(input int unsigned length);
+    reset_length = length;
+    rst_n <= 1'b0;
+    repeat (length) @(posedge clk);
+    era++;
+    rst_n <= 1'b1;
+  endtask
 
   task automatic issue_requests();
     int signed row;
@@ -289,27 +305,46 @@ module hbf_tb_store;
     across_word = 0;
     full_batches = 0;
     foreach (seen[i]) seen[i] = 0;
+    foreach (slot_resets[i]) slot_resets[i] = 0;
     engine_ring.req_valid = '0;
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
+
+    // One- and two-cycle resets that meet the write slot, with no rows
+    // offered. The ring counter leaves reset 19 cycles before its write slot.
+    row_percent = 0;
+    for (int unsigned length = 1; length <= 2; length++) begin
+      pulse_reset(SHORT_RESETS);
+      repeat (19) @(posedge clk);
+      pulse_reset(length);
+      repeat (2 * SUPER_CYCLES) @(posedge clk);
+    end
+
+    // resets of 1 to 8 cycles at every phase of the super-frame, under traffic
+    for (int unsigned length = 1; length <= SHORT_RESETS; length++) begin
+      for (int unsigned phase = 0; phase < SUPER_CYCLES; phase++) begin
+        row_percent = (phase % 3 == 0) ? 100 : 12 + $urandom % 30;
+        repeat (SUPER_CYCLES + phase) @(posedge clk);
+        pulse_reset(length);
+      end
+    end
+    for (int unsigned length = 1; length <= SHORT_RESETS; length++) begin
+      $display("resets of %0d cycles that met the write slot: %0d", length,
+               slot_resets[length]);
+      if (slot_resets[length] == 0) $fatal(1, "no reset of %0d cycles met the write slot", length);
+    end
+    start_cycle = cycle;
 
     // rates from idle to full, then a reset under traffic
-    while (cycle < CYCLES) begin
+    while (cycle - start_cycle < CYCLES) begin
       @(posedge clk);
-      if (cycle % 5000 == 0) begin
+      if ((cycle - start_cycle) % 5000 == 0) begin
         case ($urandom % 4)
           0: row_percent = 4;
           1: row_percent = 100;
           default: row_percent = 12 + $urandom % 10;
         endcase
       end
-      if (cycle == RESET_AT) begin
-        rst_n <= 1'b0;
-        @(posedge clk);
-        @(posedge clk);
-        era++;
-        rst_n <= 1'b1;
+      if (cycle - start_cycle == RESET_AT) begin
+        pulse_reset(2);
       end
     end
 
@@ -339,7 +374,7 @@ module hbf_tb_store;
 
   // watchdog
   initial begin
-    repeat (CYCLES + 20000) @(posedge clk);
+    repeat (SWEEP_CYCLES + CYCLES + 20000) @(posedge clk);
     $fatal(1, "watchdog: store test did not finish");
   end
 
