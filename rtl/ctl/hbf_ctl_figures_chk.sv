@@ -18,6 +18,18 @@ module hbf_ctl_figures_chk (
     end
   end
 
+  // set when the last cycle was out of reset, because nothing is registered
+  // from a cycle in reset
+  logic out_of_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+    end
+  end
+
   a_entry_alone :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !busy && !we);
 
@@ -25,6 +37,6 @@ module hbf_ctl_figures_chk (
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> 32'(cycles) < FIGURE_CYCLES);
 
   a_write_after_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) we |-> $past(busy));
+  assert property (@(posedge clk) disable iff (!rst_n) we |-> out_of_reset && $past(busy));
 
 endmodule

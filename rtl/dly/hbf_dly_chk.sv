@@ -35,12 +35,25 @@ module hbf_dly_chk #(
     return resid >= 0 && resid < (RESID_W'({1'b0, distance}) <<< (SQUARE_SHIFT + 1));
   endfunction
 
+  // out_of_reset[i] is set when the last i + 1 cycles were out of reset. A
+  // command that meets a reset leaves the pipeline.
+  logic [DLY_LAT-1:0] out_of_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_of_reset <= '0;
+    end else begin
+      out_of_reset <= {out_of_reset[DLY_LAT-2:0], 1'b1};
+    end
+  end
+
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> ##DLY_LAT out_valid)
   else $error("hbf_dly: no result DLY_LAT cycles after a command");
 
   a_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(cmd_valid, DLY_LAT))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_of_reset[DLY_LAT-1] && $past(cmd_valid, DLY_LAT))
   else $error("hbf_dly: result without a command");
 
   a_seed_present :
@@ -68,11 +81,9 @@ module hbf_dly_chk #(
 
   for (genvar gap = 1; gap < REVISIT; gap++) begin : g_revisit
     a_revisit :
-    assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && $past(
-        cmd_valid, gap
-    ) |-> {cmd_slot, cmd_group} != $past(
-        {cmd_slot, cmd_group}, gap
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cmd_valid && out_of_reset[gap-1] && $past(cmd_valid, gap)
+        |-> {cmd_slot, cmd_group} != $past({cmd_slot, cmd_group}, gap))
     else $error("hbf_dly: state revisited within %0d cycles", gap);
   end
 

@@ -43,11 +43,23 @@ module hbf_engine_chk
 
   default disable iff (!rst_n);
 
+  // set when the last cycle was out of reset, because nothing is registered
+  // from a cycle in reset
+  logic out_of_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+    end
+  end
+
   // commands follow the read schedule, seen one cycle late by the sequencer
   a_cmd_read :
-  assert property (cmd_valid |-> $past(issue_read));
+  assert property (cmd_valid |-> out_of_reset && $past(issue_read));
   a_cmd_frame_start :
-  assert property (cmd_first |-> $past(issue_frame_start) && cmd_valid);
+  assert property (cmd_first |-> out_of_reset && $past(issue_frame_start) && cmd_valid);
   a_cmd_frame :
   assert property (cmd_first |-> cmd_valid [* GROUPS]);
 
@@ -75,13 +87,13 @@ module hbf_engine_chk
 
   // product frames
   a_prod_first :
-  assert property ($rose(prod_valid) |-> prod_first);
+  assert property (prod_valid && !(out_of_reset && $past(prod_valid)) |-> prod_first);
   a_prod_length :
   assert property (prod_valid && prod_first |=> (prod_valid && !prod_first) [* GROUPS - 1]);
   a_prod_last :
   assert property (prod_valid && prod_first |-> ##(GROUPS-1) prod_last);
   a_prod_stable :
-  assert property (prod_valid && !prod_first |-> $stable(
+  assert property (out_of_reset && prod_valid && !prod_first |-> $stable(
       {prod_ctx, prod_slot, prod_depth, prod_line_end, prod_tag_only, prod_flags}
   ));
   a_tag_only_end :

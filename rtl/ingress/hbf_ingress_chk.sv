@@ -27,6 +27,18 @@ module hbf_ingress_chk
   row_t rows_landed;
   logic row_staged;
 
+  // set when the last cycle was out of reset, because nothing is registered
+  // from a cycle in reset
+  logic out_of_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+    end
+  end
+
   // own count of rows popped and of rows that reached the batch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -71,15 +83,16 @@ module hbf_ingress_chk
 
   // events
   a_start_row :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> start_row == $past(rows_popped));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> out_of_reset && start_row == $past(rows_popped));
 
   a_data_end_row :
-  assert property (@(posedge clk) disable iff (!rst_n) data_end |-> data_end_row == $past(
-      rows_popped
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_end |-> out_of_reset && data_end_row == $past(rows_popped));
 
   a_data_end_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) data_end |-> $past(admitted) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_end |-> out_of_reset && $past(admitted) == '0);
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     a_held_port_leaves :
