@@ -347,6 +347,21 @@ gate-top: $(GATE_TOP_DIR)/hbf_tb_top
 		> $(GATE_TEST)-$(SEED).log 2>&1; status=$$?; tail -8 $(GATE_TEST)-$(SEED).log; \
 		grep -q "^TEST PASSED" $(GATE_TEST)-$(SEED).log && [ $$status -eq 0 ]
 
+# The reduced top laid out flat from the netlist of synth-top-reduced, with
+# constraint.sdc and one clock tree, so that the ports of the block are timed
+# with propagated clocks at both corners.
+TOP_LAYOUT_NICKNAME = hbf_top_reduced_layout
+TOP_LAYOUT_ORFS = $(ORFS) NUM_CORES=$(PNR_CORES) DESIGN_NICKNAME=$(TOP_LAYOUT_NICKNAME) \
+	HBF_REDUCED_DEFINES="$(REDUCED_SLANG_DEFS)" SYNTH_NETLIST_FILES=$(GATE_TOP_NETLIST)
+
+.PHONY: pnr-top-reduced
+
+pnr-top-reduced: synth-top-reduced
+	$(TOP_LAYOUT_ORFS) synth
+	$(TOP_LAYOUT_ORFS) floorplan place cts route finish
+	$(TOP_LAYOUT_ORFS) run RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=6_pnr_timing
+	python3 scripts/pnr_report.py $(SYN_WORK) $(TOP_LAYOUT_NICKNAME)
+
 # Murphi models of the output protocol with rumur, outside CI
 .PHONY: model
 

@@ -1,4 +1,4 @@
-# needs clk_period and core_clk; asap7 time unit is the picosecond
+# needs clocks.sdc and the core clocks
 set afe_period 25000
 set afe_input_max 5000
 set afe_input_min 1000
@@ -20,6 +20,8 @@ for {set port 0} {$port < $ports} {incr port} {
   set afe_clk afe_clk_$port
 
   create_clock -name $afe_clk -period $afe_period [afe_port_bit afe_clk $port]
+  set_clock_uncertainty -setup $afe_setup_uncertainty [get_clocks $afe_clk]
+  set_clock_uncertainty -hold $afe_hold_uncertainty [get_clocks $afe_clk]
 
   set afe_inputs [afe_port_bit afe_rst_n $port]
   for {set bit 0} {$bit < $port_bits} {incr bit} {
@@ -38,10 +40,11 @@ for {set port 0} {$port < $ports} {incr port} {
   # two-stage synchronizers; bound each crossing to one core period so the bits
   # of a gray pointer cannot skew past one sample of the synchronizer, and drop
   # the hold checks, which have no meaning between asynchronous clocks
-  set_max_delay $clk_period -from [get_clocks core_clk] -to [get_clocks $afe_clk]
-  set_max_delay $clk_period -from [get_clocks $afe_clk] -to [get_clocks core_clk]
-  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks $afe_clk]
-  set_false_path -hold -from [get_clocks $afe_clk] -to [get_clocks core_clk]
+  set core_clocks [get_clocks {core_clk core_io}]
+  set_max_delay $clk_period -from $core_clocks -to [get_clocks $afe_clk]
+  set_max_delay $clk_period -from [get_clocks $afe_clk] -to $core_clocks
+  set_false_path -hold -from $core_clocks -to [get_clocks $afe_clk]
+  set_false_path -hold -from [get_clocks $afe_clk] -to $core_clocks
 }
 
 # No logic joins two afe ports. These paths are cut only once every clock

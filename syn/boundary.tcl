@@ -1,8 +1,7 @@
 # maximum port delays by the register boundary of the signal, for a period of
-# clk_period
+# clk_period; the block's own port delays come from clocks.sdc
 set register_share 600
 set logic_share 1500
-set top_share 600
 
 # Ports whose signal has logic on the driving side, from the register boundary
 # table of the block design. Each row gives the port, the side of this unit
@@ -91,11 +90,16 @@ proc external_delay {own other} {
   return $::logic_share
 }
 
+# ports wired straight to a port of the block
+proc block_port {port} {
+  return [expr {[string match axil.* $port] || [string match axi.* $port] ||
+    $port == "irq" || $port == "rst_n"}]
+}
 
-# the block's own AXI ports and interrupt take the budget of the top
+# the block's own ports take the block's delays
 proc boundary_delay {unit port direction} {
-  if {[string match axil.* $port] || [string match axi.* $port] || $port == "irq"} {
-    return $::top_share
+  if {[block_port $port]} {
+    return [expr {$direction == "input" ? $::core_input_max : $::core_output_max}]
   }
   set own register
   set other [expr {$direction == "input" ? "register" : "logic"}]

@@ -71,6 +71,15 @@ export CORE_UTILIZATION = 20
 export HBF_TREE_LAG = 450
 endif
 
+# hbf_timebase has 14 registers, and its whole tree is 63 to 69 ps at WC.
+# Against the insertion of 200 ps, every registered output had to hold 135 ps
+# longer than on the block's tree, and the hold repair stopped at its buffer
+# limit. The block's tree reaches this unit's clock pin that much later, so
+# its ports are timed 135 ps sooner.
+ifeq ($(HBF_UNIT),hbf_timebase)
+export HBF_TREE_LAG = -135
+endif
+
 # hold is repaired 20 ps past zero, because detailed routing takes back a few
 # ps of the margin that clock tree synthesis and global routing leave on short
 # paths at the fast corner

@@ -1,13 +1,12 @@
-# asap7 time unit is the picosecond
-set clk_period 3000
+# the flow reads a copy of this file, so the shared parts are found through
+# the config
+source $::env(HBF_SYN_DIR)/clocks.sdc
 
-set core_input_max 600
-set core_input_min 50
-set core_output_max 600
-set core_output_min 50
-
-# core clock
-create_clock -name core_clk -period $clk_period [get_ports clk]
+# The port delays below are given against the clock at the block's
+# registers, tree_insertion after the clk port, which is what every unit
+# layout assumes. The integrator's registers on these ports must be clocked
+# from the same balanced tree, or the delays must be moved by the difference.
+create_core_clocks $tree_insertion
 
 set core_inputs [list]
 foreach input [all_inputs -no_clocks] {
@@ -18,11 +17,10 @@ foreach input [all_inputs -no_clocks] {
 }
 set core_outputs [all_outputs]
 
-set_input_delay -clock core_clk -max $core_input_max $core_inputs
-set_input_delay -clock core_clk -min $core_input_min $core_inputs
-set_output_delay -clock core_clk -max $core_output_max $core_outputs
-set_output_delay -clock core_clk -min $core_output_min $core_outputs
+set_core_input_delay $tree_insertion $core_input_max $core_input_min $core_inputs
+set_core_output_delay $tree_insertion $core_output_max $core_output_min $core_outputs
 
-# afe frame clocks, shared with hbf_ingress laid out alone; the flow reads a
-# copy of this file, so the shared part is found through the config
+# afe frame clocks, shared with hbf_ingress laid out alone
 source $::env(HBF_SYN_DIR)/afe.sdc
+
+set_port_loads

@@ -1,11 +1,12 @@
 set results $::env(RESULTS_DIR)
-set clk_period 3000
+source $::env(HBF_SYN_DIR)/clocks.sdc
 source $::env(HBF_SYN_DIR)/boundary.tcl
 
 # Each black-boxed unit becomes a liberty cell whose arcs carry its port
 # budgets. An input must arrive by the input delay that the unit's own run
 # assumed, and an output arrives when the unit's output delay leaves it the
-# rest of the period.
+# rest of the period. Both arcs give up the setup uncertainty, which the
+# unit's own run kept inside the unit.
 # OpenSTA keeps the brackets of an escaped Verilog name escaped
 proc liberty_name {name} {
   return [string map {\\ {} [ \\[ ] \\]} $name]
@@ -69,7 +70,7 @@ foreach {module ports} $cells {
     if {$name == "clk"} {
       puts $lib "      clock : true;"
     } elseif {![string match afe_* $name] && $name != "tx_trigger" && $name != "rst_n"} {
-      set arc [expr {$clk_period - [boundary_delay $unit $name $direction]}]
+      set arc [expr {$clk_period - $core_setup_uncertainty - [boundary_delay $unit $name $direction]}]
       puts $lib "      timing () \{"
       puts $lib "        related_pin : \"clk\";"
       if {$direction == "input"} {
@@ -102,6 +103,10 @@ read_sdc $::env(SDC_FILE)
 
 # resets stay unbuffered until placement, so only data pins are timed here
 set_false_path -from [get_ports {rst_n afe_rst_n*}]
+
+# A block port that meets a black box would count its driving cell twice,
+# because the unit's own run already timed it from the port.
+set_drive 0 [all_inputs]
 
 set corner_args {}
 source $::env(HBF_SYN_DIR)/timing_report.tcl

@@ -1,27 +1,22 @@
 # a unit synthesized or laid out alone sees the core clock, and hbf_ingress
-# also the afe frame clocks of the top
-set clk_period 3000
+# also the afe frame clocks of the top; the flow reads a copy of this file,
+# so the shared parts are found through the config
+source $::env(HBF_SYN_DIR)/clocks.sdc
 
-# The neighbouring units' registers hang on the same balanced core clock tree,
-# so a port's neighbour launches and captures about one tree insertion delay
-# after the ideal edge. The minimum delays carry that budget, or every
-# registered input fails hold once this unit's own tree is built.
-set tree_insertion 200
+# A neighbour's register launches no sooner than this after the clock edge
+# at the registers, or every registered input fails hold once the unit's own
+# tree is built.
 set io_min 50
 
-create_clock -name core_clk -period $clk_period [get_ports clk]
-
-# A unit whose own tree is longer than that budget by HBF_TREE_LAG has its
-# ports timed against a virtual clock late by the difference, because the
-# block's balanced tree delays its neighbours as much. The same latency on
-# core_clk keeps the timing before the tree is built unchanged, and the
-# propagated clock replaces it afterwards.
-set io_clock core_clk
-if {[info exists ::env(HBF_TREE_LAG)] && $::env(HBF_TREE_LAG) > 0} {
-  set io_clock core_io
-  create_clock -name $io_clock -period $clk_period
-  set_clock_latency $::env(HBF_TREE_LAG) [get_clocks [list core_clk $io_clock]]
+# A unit whose own tree is far from the insertion is given the difference as
+# HBF_TREE_LAG, and its ports are timed against its own tree. In the block,
+# the balanced tree reaches this unit's clock pin that much sooner or later,
+# and every register, the neighbours' included, at one time.
+set io_latency $tree_insertion
+if {[info exists ::env(HBF_TREE_LAG)] && $::env(HBF_TREE_LAG) != ""} {
+  set io_latency [expr {$tree_insertion + $::env(HBF_TREE_LAG)}]
 }
+create_core_clocks $io_latency
 
 source $::env(HBF_SYN_DIR)/boundary.tcl
 
@@ -34,23 +29,24 @@ if {[dict exists $boundary $unit]} {
   }
 }
 
-# the afe ports and the trigger are constrained by afe.sdc
+# the ports of the block keep the block's own delays; the afe ports and the
+# trigger are constrained by afe.sdc
 foreach port [all_inputs -no_clocks] {
   set name [get_full_name $port]
   if {[string match afe_* $name] || $name == "tx_trigger"} {
     continue
   }
-  set_input_delay -clock $io_clock -max [boundary_delay $unit $name input] $port
-  set_input_delay -clock $io_clock -min [expr {$tree_insertion + $io_min}] $port
+  set minimum [expr {[block_port $name] ? $core_input_min : $io_min}]
+  set_core_input_delay $io_latency [boundary_delay $unit $name input] $minimum $port
 }
 foreach port [all_outputs] {
   set name [get_full_name $port]
-  set_output_delay -clock $io_clock -max [boundary_delay $unit $name output] $port
-  set_output_delay -clock $io_clock -min [expr {$io_min - $tree_insertion}] $port
+  set minimum [expr {[block_port $name] ? $core_output_min : $io_min}]
+  set_core_output_delay $io_latency [boundary_delay $unit $name output] $minimum $port
 }
 
-# the flow reads a copy of this file, so the shared part is found through the
-# config
 if {[llength [get_ports -quiet afe_clk*]] > 0} {
   source $::env(HBF_SYN_DIR)/afe.sdc
 }
+
+set_port_loads
