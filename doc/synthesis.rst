@@ -44,8 +44,12 @@ arcs carry the same port budgets as ``syn/unit.sdc``, from
 ``syn/boundary.tcl``. An input of a unit must be
 reached by the input delay that the unit's own run assumed, and an output
 of a unit is reached when the unit's output delay leaves the rest of the
-period. A direct wire between two units therefore has a slack of exactly
-zero, and a negative slack there means that the two units' budgets disagree.
+period. Both arcs give up the setup uncertainty, which each unit's own run
+kept. A direct wire between two units therefore has a slack of exactly the
+setup uncertainty (150 ps), a wire between a port of the block and a unit a
+slack of exactly zero, and a negative slack there means that the budgets
+disagree. The block's inputs drive the shell without their driving cell,
+because the unit's own run timed it.
 ``make synth-top SIZE=reduced`` builds the top at the reduced size, with two
 engines, and ``make synth-unit-NAME SIZE=reduced`` builds a unit at the
 reduced size that its layout uses (see "Layout"), or else at the block's
@@ -124,7 +128,10 @@ Constraints
 -----------
 
 ``syn/constraint.sdc`` holds the clocks, port delays and exceptions of the
-top. ASAP7 time is given in picoseconds.
+block, and ``syn/unit.sdc`` those of a unit synthesized or laid out alone.
+Both read the shared values, clocks and port loads from ``syn/clocks.sdc``,
+and the AFE frame clocks from ``syn/afe.sdc``. ASAP7 time is given in
+picoseconds and capacitance in femtofarads.
 
 .. list-table::
    :header-rows: 1
@@ -135,9 +142,26 @@ top. ASAP7 time is given in picoseconds.
    * - ``core_clk``
      - ``clk``
      - 3,000 ps (333 MHz)
+   * - ``core_io``
+     - none (virtual, for the core ports)
+     - 3,000 ps
    * - ``afe_clk_0`` to ``afe_clk_7``
      - ``afe_clk[p]``
      - 25,000 ps (40 MHz), one clock per port
+
+Clock latency of the hand-off
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every register of the block hangs on one balanced core clock tree, which is
+taken to reach the registers 200 ps after the ``clk`` port
+(``tree_insertion``). The core port delays of the block are given against
+that edge at the registers, not against the edge at the port, and the unit
+layouts assume the same. The integrator's registers on the AXI4-Lite, AXI4,
+``rst_n`` and ``irq`` ports must therefore be clocked from the same balanced
+tree, or the delays must be moved by the difference. Before the tree is
+built, ``core_clk`` carries the 200 ps as its ideal latency. The flow drops
+every clock latency at clock tree synthesis, that of a virtual clock too, so
+the SDC adds the 200 ps to each port delay against ``core_io`` itself.
 
 .. list-table::
    :header-rows: 1
@@ -146,22 +170,71 @@ top. ASAP7 time is given in picoseconds.
      - Reference
      - Maximum
      - Minimum
+     - In the SDC, against ``core_io``
    * - core inputs (``rst_n``, AXI4-Lite and AXI4 inputs)
-     - ``core_clk``
+     - ``core_clk`` at the registers
      - 600 ps
      - 50 ps
-   * - core outputs
-     - ``core_clk``
+     - 800 ps and 250 ps
+   * - core outputs (AXI4-Lite and AXI4 outputs, ``irq``)
+     - ``core_clk`` at the registers
      - 600 ps
      - 50 ps
+     - 400 ps and -150 ps
    * - ``afe_data`` and ``afe_rst_n`` of port p
      - ``afe_clk_p``
      - 5,000 ps
      - 1,000 ps
+     -
    * - ``tx_trigger``
      - falling edge of every ``afe_clk_p``
      - 6,250 ps (a quarter period of skew)
      - 0 ps
+     -
+
+Margins and port loads
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every SDC applies the same margins and port loads, from the variables at
+the top of ``syn/clocks.sdc``. The clock uncertainty is the only margin
+besides the 20 ps of hold repair (``HOLD_SLACK_MARGIN``), because the flow
+times each corner with the NLDM libraries alone, without derates for
+on-chip variation and without crosstalk.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Setting
+     - Value
+     - Reason
+   * - setup uncertainty of ``core_clk`` and ``core_io``
+     - 150 ps
+     - 5% of the period: about 50 ps of cycle-to-cycle jitter of the
+       on-chip PLL, and 100 ps for on-chip variation and crosstalk on long
+       paths, which the flow does not analyse
+   * - hold uncertainty of ``core_clk`` and ``core_io``
+     - 30 ps
+     - a hold check compares one edge with itself, so it carries no jitter,
+       only the skew that on-chip variation adds between two branches of
+       the tree
+   * - setup uncertainty of each ``afe_clk_p``
+     - 250 ps
+     - 1% of the period. The frame clock comes from the ADC through an LVDS
+       receiver and carries more jitter than the core clock
+   * - hold uncertainty of each ``afe_clk_p``
+     - 50 ps
+     - the frame clock tree of a port is small, but its source is off chip
+   * - driving cell of every input, clocks included
+     - ``BUFx2_ASAP7_75t_R``
+     - a mid-size buffer, the platform's own choice for the driver of a
+       port, so that the first cell of a unit sees a real slew and a load
+       that depends on its fanout
+   * - load of every output
+     - 4.0 fF
+     - the input of such a buffer (0.51 fF) and about 20 um of signal wire
+       at the platform's 0.173 fF/um, the reach of a wire to a neighbouring
+       unit
 
 The exceptions and their reasons are:
 
@@ -170,8 +243,9 @@ The exceptions and their reasons are:
 
    * - Exception
      - Reason
-   * - maximum delay of one core period between ``core_clk`` and each
-       ``afe_clk_p``, both directions, and no hold check
+   * - maximum delay of one core period between ``core_clk`` (and
+       ``core_io``) and each ``afe_clk_p``, both directions, and no hold
+       check
      - every crossing goes through a two-stage ``hbf_sync`` (Gray pointers and
        reset handshake levels) or is a FIFO word read only after its pointer
        has been synchronized; the bound keeps the bits of a Gray pointer
@@ -186,11 +260,18 @@ The exceptions and their reasons are:
      - the reset nets are not buffered before placement, so only data pins
        are timed there
 
-A unit synthesized or laid out alone is constrained by ``syn/unit.sdc``.
-Its ports are timed against ``core_clk``, and ``hbf_ingress`` also gets the
-AFE frame clocks, port delays and exceptions of the top from
-``syn/afe.sdc``, which both SDC files read. The maximum delay of each port
-follows the register boundary of its signal (see the block design,
+Units alone
+~~~~~~~~~~~
+
+A unit synthesized or laid out alone has its ports timed against
+``core_io`` with the same 200 ps, because its neighbours' registers hang on
+the block's tree as its own do. ``hbf_ingress`` also gets the AFE frame
+clocks, port delays and exceptions of the block from ``syn/afe.sdc``. A port
+wired straight to a port of the block (``rst_n``, ``axil``, ``axi`` and
+``irq``, in ``hbf_ctl``, ``hbf_out`` and, for ``rst_n``, every unit) takes
+the block's own delays of the table above, so the unit layouts time these
+ports exactly as the hand-off states them. The maximum delay of every other
+port follows the register boundary of its signal (see the block design,
 "Register boundary"), which ``syn/boundary.tcl`` lists per unit. A side that
 registers the signal needs 600 ps and leaves the rest of the period to the
 other side, and a signal with logic on both sides gives each side half the
@@ -213,26 +294,32 @@ period. ``syn/unit.sdc`` stops with an error if a listed port is missing.
      - 600 ps
    * - output from logic, into logic of the neighbour
      - 1,500 ps
-   * - AXI4-Lite and AXI4 ports and ``irq`` of the block
-     - 600 ps, as at the top
+   * - ports of the block
+     - 600 ps, as in the hand-off
 
-The neighbours of a unit hang on the same balanced clock tree, so they
-launch and capture about one tree insertion delay after the ideal edge.
-Every port therefore keeps its own minimum delay with that budget (200 ps):
-250 ps on inputs (the budget plus 50 ps) and -150 ps on outputs (50 ps less
-the budget), or every registered input of a unit fails hold once its own
-clock tree is built. Before the tree is built, the synthesis timing checks
-setup only.
+The minimum delay of a port between units is 50 ps (``io_min``), the
+earliest a neighbour's register changes after its clock edge. Both delays
+are counted from the clock edge at the registers, 200 ps after the port, as
+for the block. Before the tree is built, the synthesis timing checks setup
+only.
 
-A unit whose own tree is much longer than the budget is given the
-difference as ``HBF_TREE_LAG`` in ``syn/config.mk``. Its ports are then
-timed against a virtual clock, ``core_io``, that lags ``core_clk`` by that
-amount, so every port delay, maximum and minimum, moves later with the
-unit's own tree, as the neighbours' registers would on the block's balanced
-tree. The same ideal latency is put on ``core_clk``, so the timing before
-the tree is built does not change. Once the clock is propagated, its ideal
-latency no longer counts and the lag of ``core_io`` stays. Only
-``hbf_store`` has a lag (450 ps, see "Layout").
+A unit whose own tree is far from 200 ps is given the difference as
+``HBF_TREE_LAG`` in ``syn/config.mk``. Its ports, those of the block
+included, are then timed against its own tree, because the block's balanced
+tree reaches the unit's clock pin that much sooner or later and every
+register, the neighbours' included, at one time. ``hbf_store`` has a lag of
+450 ps (see "Layout"). ``hbf_timebase`` has 14 registers and a tree of 63 to
+69 ps at WC, so it has a lag of -135 ps. Against 200 ps, every registered
+output of it had to hold 135 ps longer than on the block's tree, and the
+hold repair stopped at its buffer limit (``RSZ-0060``). Once the store is in
+the block, the block's tree reaches every register about 650 ps after the
+port, and the hand-off latency must follow it.
+
+One latency serves both corners, because OpenSTA takes no latency per
+corner. At the fast corner the tree is faster, so a registered input of a
+unit is checked at BC against a neighbour that launches later than one on
+the same tree would, by the difference between 200 ps and the unit's tree
+at BC. The hold uncertainty and the hold margin cover 50 ps of it.
 
 Because a registered output is given only 600 ps, the worst path of a unit
 whose logic is short is often the path from its output register to the
@@ -240,6 +327,12 @@ port.
 
 Results
 -------
+
+``make synth-unit-hbf_timebase`` on the present constraints gives 73 cells,
+11.0 um2 and +287.5 ps, from ``issue_cycle`` to the ``sched.issue_k``
+output (2 cells). Every other figure in this section was taken before the
+clock uncertainty, the port loads and the clock latency of the hand-off
+were added to the constraints, and none has been repeated since.
 
 ``make synth SYNTH_PARALLEL=3`` was run again from an empty build folder on
 commit e11e41b, at a load average of 6 to 14 on eight cores, and took 171
@@ -668,10 +761,9 @@ finished when these figures were taken.
 Results
 ~~~~~~~
 
-The layouts of ``hbf_timebase`` and ``hbf_engine_seq`` were run on the
-shared machine at a load average of 20 to 45, two at a time with 2 threads
-each (``PNR_CORES=2``). ``hbf_apod`` was run alone with 2 threads at a load
-average of 4 to 14, on the RTL of e11e41b.
+On the present constraints, ``hbf_timebase`` and then ``hbf_engine_seq``
+were laid out in this tree, one at a time with 4 threads (``PNR_CORES``) at
+a load average of 1 to 5.
 
 .. list-table::
    :header-rows: 1
@@ -679,44 +771,58 @@ average of 4 to 14, on the RTL of e11e41b.
    * - Figure
      - ``hbf_timebase``, full size
      - ``hbf_engine_seq``, full size
-     - ``hbf_apod``, full size
    * - Measured by
      - ``make pnr-unit-hbf_timebase``
      - ``make pnr-unit-hbf_engine_seq``
-     - ``make pnr-unit-hbf_apod``
    * - Cells after layout (buffers and clock tree included, fill and taps
        left out)
-     - 164
-     - 5,359
-     - 33,280 and 16 macros
+     - 83
+     - 5,411
    * - Cell area, core area, utilization
-     - 17.4 um2, 26.6 um2, 65.4%
-     - 641.1 um2, 1,416.6 um2, 45.3%
-     - 9,896.7 um2, 24,371.6 um2, 40.6%
-   * - Worst setup slack, WC and BC
-     - +1,803.9 ps, +2,126.5 ps
-     - +216.8 ps, +410.5 ps (``eng_ctx`` register to its port)
-     - +166.5 ps, +351.9 ps (an ``out_weight`` register to its port)
-   * - Worst hold slack, WC and BC
-     - +106.8 ps, +9.2 ps
-     - +65.1 ps, +6.1 ps
-     - +48.9 ps, +23.0 ps
+     - 11.5 um2, 26.6 um2, 43.2%
+     - 644.9 um2, 1,416.6 um2, 45.5%
+   * - Worst setup slack, WC
+     - +277.0 ps (``issue_cycle`` register to ``sched.issue_k``)
+     - +220.2 ps (``eng_ctx`` register to its port)
+   * - Worst setup slack, BC
+     - +407.1 ps (the same path)
+     - +297.7 ps (``sched.issue_frame_start`` to its register)
+   * - Worst hold slack, WC
+     - +61.2 ps (``rst_n`` to a ``ring_cycle`` register)
+     - +68.6 ps (register to register)
+   * - Worst hold slack, BC
+     - +22.9 ps (register to register)
+     - +4.2 ps (a ``release_pending_buf`` register to ``release_buf``)
+   * - Clock latency at the sinks, WC and BC
+     - 62.7 to 68.8 ps, 29.9 to 32.7 ps
+     - 161.6 to 186.1 ps, 77.3 to 91.2 ps
+   * - Hold buffers of clock tree synthesis
+     - none
+     - 136, for 50 endpoints
    * - Unrouted nets, router DRC violations
      - 0, 0
      - 0, 0
-     - 0, 0
-     - 0, 2
    * - Layout run time, floorplan to finish
-     - 12.6 min
-     - 56.4 min
-     - 175.2 min, of which detailed routing 139.7 min at 12.5 GB
+     - 1.1 min
+     - 7.6 min
    * - Result
      - clean, and ``make gate-timebase`` passes on the final netlist
      - clean, and ``make gate-engine_seq`` passes on the final netlist
-     - missed by the two DRC violations, so ``make gate-apod`` was not run
 
-The worst hold path of ``hbf_timebase`` at BC ends at the ``sched.ring_read``
-output, whose minimum delay asks for 150 ps after the ideal clock edge.
+Both layouts time ``rst_n`` with the block's own delays, and every slack
+above includes the clock uncertainty. The worst hold slack of
+``hbf_engine_seq`` at BC (+4.2 ps) is below the 20 ps to which hold was
+repaired, because detailed routing takes back a few picoseconds on the
+shortest paths after the repair.
+
+``hbf_apod`` was laid out on the earlier constraints, alone with 2 threads
+at a load average of 4 to 14, on the RTL of e11e41b (``make
+pnr-unit-hbf_apod``). It had 33,280 cells and 16 macros, 9,896.7 of
+24,371.6 um2 (40.6%). The worst setup slack was +166.5 ps at WC and
++351.9 ps at BC (an ``out_weight`` register to its port), the worst hold
+slack +48.9 ps and +23.0 ps, and no net was left unrouted. The layout took
+175.2 min, of which detailed routing 139.7 min at 12.5 GB. It missed by two
+router DRC violations, so ``make gate-apod`` was not run.
 
 Both DRC violations of ``hbf_apod`` are M5 spacing between the ``clk`` pin
 and the pins of ``ctl.ctx_cfg[1178]`` and ``ctl.ctx_cfg[1179]``, one track
@@ -744,6 +850,14 @@ The other layout runs, in this tree or in copies of it and of its earlier state:
      - routed with no DRC violation and all setup met, but -4.6 ps of hold
        slack at BC at ``sched.ring_read``. This run is the reason for
        ``HOLD_SLACK_MARGIN``
+   * - ``make pnr-unit-hbf_timebase`` on the present constraints without
+       its lag
+     - stopped in clock tree synthesis at the resizer's buffer limit
+       (``RSZ-0060``) after 102 hold buffers, with -6.1 ps of hold slack
+       left at ``sched.ring_k``. Every registered output had to hold until
+       150 ps after the edge, and the uncertainty and the margin besides,
+       on a tree of 65 ps. This run is the reason for the lag of
+       ``hbf_timebase``
    * - ``make pnr-unit-hbf_sum SIZE=reduced``, two engines and two groups,
        minimum port delays of 50 ps
      - stopped in clock tree synthesis. The hold repair found 1,139
@@ -791,7 +905,7 @@ the insertion budget. The same late clock launches the registered outputs,
 such as ``ring.rsp_valid``, which must reach their port 600 ps after the
 edge. No RTL change shortens either path. The block's balanced tree delays the store's neighbours as much as the
 store's own registers, so the second attempt times the store's ports 450 ps
-later (``HBF_TREE_LAG``). On the same tree this would take the worst hold
+later (``HBF_TREE_LAG``). On the same tree and the earlier constraints this would take the worst hold
 path to +46.1 ps and ``ring.rsp_valid`` to +246.5 ps, and it takes 450 ps
 from every path that starts at an input, compared with the first attempt.
 The outputs driven straight from a register (such as ``ring.rsp_valid``,
@@ -802,6 +916,30 @@ and latest clock arrival at both corners, against which the lag can be
 checked.
 ``hbf_ingress``, ``hbf_out``, ``hbf_interp``, ``hbf_iq``, ``hbf_dly``,
 ``hbf_ctl`` and ``hbf_geom`` have not been laid out at all.
+
+Only the layouts of ``hbf_timebase`` and ``hbf_engine_seq`` are of the
+present constraints. Every other unit must be laid out again for sign-off
+at both corners, and each report's clock latency must be checked against
+the unit's lag (200 ps with none).
+
+Assembled block
+~~~~~~~~~~~~~~~
+
+The unit layouts time every port of the block with the block's own delays,
+each unit against its own tree. They cannot show that the block's tree
+reaches every register at the latency that the hand-off states, because the
+tree above the units' clock pins exists only in a layout of the assembled
+block. ``make pnr-top-reduced`` makes one. It lays out the netlist of
+``make synth-top-reduced`` flat, with ``syn/constraint.sdc`` and one clock
+tree, and reports it with ``syn/pnr_timing.tcl`` and
+``scripts/pnr_report.py`` as for a unit. Its setup and hold slack at both
+corners then time the block's ports once with propagated clocks, and its
+clock latency is the figure to which ``tree_insertion`` must be set.
+
+``make pnr-top-reduced`` has not run. ``make synth-top-reduced`` has not
+written its netlist, and the reduced top holds at least the 175,833 cells of
+``hbf_ctl`` and the 273,802 of ``hbf_geom``, which have no size parameter.
+That is several times what the shared machine can route.
 
 Gate-level check
 ----------------
