@@ -82,11 +82,12 @@ head is not marked. It keeps a marked head until the head joins a marked row
 or is discarded as stale.
 
 A port that is not admitted accepts a mark only after it has delivered an
-unmarked entry since its core FIFO half was last held in reset or its write
-pointer last stood still for ``loss_cycles`` cycles. Until then a marked head
-is discarded like an unmarked one. A frame clock that restarts while the
-trigger is high would otherwise mark its first edge, because the port's
-trigger flip-flops still hold the low level from before the stop.
+unmarked entry since the latest of these: its core FIFO half was held in
+reset, it was declared lost by the timeout, or its write pointer stood still
+for ``rejoin_cycles`` cycles, where ``rejoin_cycles`` is nonzero. Until then
+a marked head is discarded like an unmarked one. A frame clock that restarts
+while the trigger is high would otherwise mark its first edge, because the
+port's trigger flip-flops still hold the low level from before the stop.
 
 Event start
 -----------
@@ -181,11 +182,27 @@ A lost port leaves the admitted set in the cycle it is declared lost,
 every later row. It takes no part in a row of that cycle. A lost port rejoins
 like any port that is not admitted, at a later marked row.
 
-``loss_cycles`` is the value of the newest event, so the timeout follows the
-event's sample rate. It must be longer than one sample period plus
-``SYNC_STAGES + 2`` core cycles, so that a running port is never declared
-lost, and short enough that the other ports' FIFOs do not fill while the
-lost port is still counted (see "Configuration limits").
+The sequencer supplies both timeouts (Registers and event sequencing, Data
+end and loss). ``loss_cycles`` belongs to the newest event and decides loss
+alone. It must be longer than one sample period plus ``SYNC_STAGES + 2`` core
+cycles, so that a running port is never declared lost, and short enough that
+the other ports' FIFOs do not fill while the lost port is still counted (see
+"Configuration limits"). A port that misses frame edges within an event is
+therefore declared lost from its first missing sample whenever its write
+pointer stands still for ``loss_cycles``, even if the next event has a longer
+timeout.
+
+``rejoin_cycles`` is never shorter than ``loss_cycles`` and also suits the
+entry that the next trigger would bind. It decides only when a port that is
+not admitted counts as stopped, because the frame clocks may change rate
+anywhere between the rows that an event needs and the mark of the next.
+After a drop of the rate every admitted port is declared lost at the first
+frame period longer than ``loss_cycles``, and when no port is left the data
+of the newest event ends there. Each port then accepts the next mark after
+one unmarked entry at the new rate, so a mark on its first edge at the new
+rate is discarded. A stop of a port that is not admitted is seen only if it
+lasts ``rejoin_cycles``, and a mark on the first edge after a shorter stop
+is accepted.
 
 ``evt.admitted`` shows the admitted set.
 

@@ -1720,9 +1720,14 @@ sets ``invalid`` of the newest triggered context while it is allocated, if the
 lost port has a channel whose ``CHAN_MASK`` bit is clear. A loss in the same
 cycle as a trigger flags the context that was newest before that trigger.
 
-``loss_cycles`` is the ``loss_cycles`` field of the newest triggered event,
-taken when it is bound, or ``TIMING.loss`` until the first event after reset
-has been bound.
+The ingress gets two loss timeouts, whose use is given in Front end, Loss
+and rejoin. ``loss_cycles`` is the ``loss_cycles`` field of the newest
+triggered event, taken when it is bound, or ``TIMING.loss`` until the first
+event after reset has been bound. ``rejoin_cycles`` is the larger of
+``loss_cycles`` and the ``loss_cycles`` field of the entry that the next
+trigger would bind, which is the context that waits for its trigger or, when
+none waits, the staged entry. While neither exists, ``rejoin_cycles`` equals
+``loss_cycles``. It is formed from the state of two cycles earlier.
 
 Reset
 -----
