@@ -51,6 +51,7 @@ module hbf_ctl_seq
     output event_cfg_t ctx_cfg[CONTEXTS],
     output ctx_run_t ctx_run[CONTEXTS],
     output logic [7:0] loss_cycles,
+    output logic [7:0] rejoin_cycles,
     output logic prep_valid,
     output ctx_t prep_ctx,
     input logic prep_start,
@@ -122,6 +123,8 @@ module hbf_ctl_seq
   logic [CONTEXTS-1:0] swap_first;
   logic [7:0] newest_loss;
   logic newest_seen;
+  logic [7:0] own_loss;
+  logic [7:0] next_loss;
   logic [ENGINES-1:0] eng_started;
   ctx_t eng_ctx_prev[ENGINES];
 
@@ -462,6 +465,26 @@ module hbf_ctl_seq
   assign prep_valid = prep_pending[prep_ptr];
   assign prep_ctx = prep_ptr;
   assign loss_cycles = newest_seen ? newest_loss : glb_loss_cycles;
+
+  // rejoin timeout, with the value a bind would take now
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      own_loss <= '0;
+      next_loss <= '0;
+      rejoin_cycles <= '0;
+    end else begin
+      own_loss <= loss_cycles;
+      if (waiting_valid) begin
+        next_loss <= ctx_cfg[waiting_ctx].loss_cycles;
+      end else if (staged_valid) begin
+        next_loss <= staged_cfg.loss_cycles;
+      end else begin
+        next_loss <= '0;
+      end
+      rejoin_cycles <= (next_loss > own_loss) ? next_loss : own_loss;
+    end
+  end
+
   assign table_busy = (swap_state != SWAP_IDLE) || check_busy;
 
   // engine progress against the newest context

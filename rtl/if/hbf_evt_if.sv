@@ -17,6 +17,9 @@ interface hbf_evt_if;
   logic [PORTS-1:0] admitted;
   logic core_trigger;
 
+  // stop timeout of ports that are not admitted, from hbf_ctl
+  logic [7:0] rejoin_cycles;
+
   modport ingress(
       output start,
       output start_row,
@@ -26,7 +29,8 @@ interface hbf_evt_if;
       output data_end_row,
       output port_lost,
       output admitted,
-      output core_trigger
+      output core_trigger,
+      input rejoin_cycles
   );
 
   modport ctl(
@@ -38,7 +42,8 @@ interface hbf_evt_if;
       input data_end_row,
       input port_lost,
       input admitted,
-      input core_trigger
+      input core_trigger,
+      output rejoin_cycles
   );
 
 endinterface

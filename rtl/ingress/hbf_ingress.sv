@@ -93,6 +93,7 @@ module hbf_ingress
       .head_pop       (head_pop),
       .gather_cycles  (ctl.glb.gather_cycles),
       .loss_cycles    (ctl.loss_cycles),
+      .rejoin_cycles  (evt.rejoin_cycles),
       .chan_mask      (ctl.chan_mask),
       .core_trigger   (core_trigger),
       .batch_room     (batch_room),

@@ -16,6 +16,7 @@ module hbf_ingress_align
     // configuration
     input logic [         7:0] gather_cycles,
     input logic [         7:0] loss_cycles,
+    input logic [         7:0] rejoin_cycles,
     input logic [CHANNELS-1:0] chan_mask,
     input logic                core_trigger,
 
@@ -47,6 +48,7 @@ module hbf_ingress_align
   logic [PORTS-1:0] fresh;
   logic [PORTS-1:0] false_mark;
   logic [PORTS-1:0] timed_out;
+  logic [PORTS-1:0] stood_still;
   logic [PORTS-1:0] lost_now;
   logic [PORTS-1:0] active;
   logic [PORTS-1:0] holding;
@@ -85,6 +87,7 @@ module hbf_ingress_align
   // head classes and loss
   for (genvar p = 0; p < PORTS; p++) begin : g_timeout
     assign timed_out[p] = (loss_cycles != '0) && (idle_count[p] >= loss_cycles);
+    assign stood_still[p] = (rejoin_cycles != '0) && (idle_count[p] >= rejoin_cycles);
   end
 
   assign plain = head_valid & ~head_mark;
@@ -193,7 +196,7 @@ module hbf_ingress_align
         stale_count[p] <= '0;
         fresh[p]       <= 1'b0;
       end else begin
-        if (!core_run[p] || timed_out[p]) begin
+        if (!core_run[p] || (admitted_q[p] && timed_out[p]) || stood_still[p]) begin
           fresh[p] <= 1'b0;
         end else if (head_pop[p] && plain[p]) begin
           fresh[p] <= 1'b1;

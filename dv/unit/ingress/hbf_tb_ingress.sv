@@ -21,6 +21,12 @@ module hbf_tb_ingress;
   } start_t;
 
   typedef struct {
+    int unsigned event_index;
+    int unsigned port;
+    int signed first_missing;
+  } dropout_t;
+
+  typedef struct {
     int signed mark;
     logic [PORTS-1:0] missing;
     logic [PORTS-1:0] realigned;
@@ -75,6 +81,8 @@ module hbf_tb_ingress;
   int unsigned pattern_errors[CHANNELS];
   int unsigned checked_samples;
   int unsigned checked_events;
+  int unsigned loss_plan[$];
+  dropout_t dropouts[$];
 
   // adc sample of a channel, never near zero so that a zeroed port stands out
   function automatic sample_t adc_value(input int unsigned port, input int unsigned lane,
@@ -193,6 +201,29 @@ module hbf_tb_ingress;
     end
   end
 
+  // The sequencer's timeouts: each event start binds the next entry of the
+  // plan, whose loss_cycles becomes the newest, and rejoin_cycles is the
+  // larger of that and the entry after it, or the newest alone at the end.
+  function automatic logic [7:0] rejoin_of(input int unsigned newest);
+    int unsigned next;
+    next = (loss_plan.size() > 0) ? loss_plan[0] : newest;
+    return 8'((next > newest) ? next : newest);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && evt.start && loss_plan.size() > 0) begin
+      int unsigned bound;
+      bound = loss_plan.pop_front();
+      ctl.loss_cycles <= 8'(bound);
+      evt.rejoin_cycles <= rejoin_of(bound);
+    end
+  end
+
+  task automatic set_loss(input int unsigned cycles);
+    ctl.loss_cycles = 8'(cycles);
+    evt.rejoin_cycles = rejoin_of(cycles);
+  endtask
+
   task automatic frames(input int unsigned count);
     repeat (count) @(adc_rise);
   endtask
@@ -237,7 +268,7 @@ module hbf_tb_ingress;
     for (int p = 0; p < PORTS; p++) begin
       skew[p] = $urandom % (period / 4 - 1000);
     end
-    ctl.loss_cycles = 8'((period * 5) / (2 * 2 * CORE_HALF));
+    set_loss((period * 5) / (2 * 2 * CORE_HALF));
     #($urandom % 3000);
     adc_running = 1'b1;
   endtask
@@ -328,6 +359,59 @@ module hbf_tb_ingress;
       end
     end
   endtask
+
+  // the frame clocks change rate at the next edge without stopping
+  task automatic change_rate(input int unsigned new_period);
+    @(adc_rise);
+    period = new_period;
+  endtask
+
+  // a port misses edges within the newest event
+  task automatic drop_edges(input int unsigned port, input int unsigned count);
+    @(adc_fall);
+    port_stopped[port] = 1'b1;
+    disturb(port, SKIP);
+    dropouts.push_back('{event_index: triggers.size() - 1, port: port,
+                        first_missing: adc_index + 1});
+    repeat (count) @(adc_fall);
+    port_stopped[port] = 1'b0;
+  endtask
+
+  // A port lost from its first missing sample holds its samples up to that
+  // one and zero from there to the end of the event.
+  task automatic check_dropouts();
+    foreach (dropouts[i]) begin
+      int unsigned e;
+      int unsigned p;
+      int signed first_zero;
+      int signed last;
+      e = dropouts[i].event_index;
+      p = dropouts[i].port;
+      first_zero = starts[e].base + dropouts[i].first_missing - triggers[e].mark;
+      last = starts[e+1].base;
+      for (int r = starts[e].base; r < last; r++) begin
+        for (int l = 0; l < LANES; l++) begin
+          sample_t want;
+          want = (r < first_zero) ? processed(p, l, triggers[e].mark + r - starts[e].base) : '0;
+          if (stored_rows[r][p*LANES+l] != want) begin
+            $fatal(1, "dropout event %0d row %0d (first missing %0d) port %0d lane %0d: %0d, expected %0d",
+                   e, r, first_zero, p, l, stored_rows[r][p*LANES+l], want);
+          end
+          checked_samples++;
+        end
+      end
+    end
+  endtask
+
+  function automatic void expect_losses(input string where, input int unsigned counted[PORTS],
+                                        input logic [PORTS-1:0] lost);
+    for (int p = 0; p < PORTS; p++) begin
+      if (lost_count[p] - counted[p] != (lost[p] ? 1 : 0)) begin
+        $fatal(1, "%s: port %0d lost %0d times, expected %0d", where, p, lost_count[p] - counted[p],
+               lost[p] ? 1 : 0);
+      end
+    end
+  endfunction
 
   task automatic run_event(input int unsigned samples);
     frames(samples);
@@ -456,7 +540,7 @@ module hbf_tb_ingress;
     // leave through the gap flag instead of slipping a sample
     trigger(none, none);
     run_event(60);
-    ctl.loss_cycles = 8'd255;
+    set_loss(255);
     for (int p = 0; p < PORTS; p++) begin
       disturb(p, LOSSY);
     end
@@ -466,7 +550,7 @@ module hbf_tb_ingress;
       $fatal(1, "%0d data ends after the overflow, expected 4", data_ends.size());
     end
     port_stopped[0] = 1'b0;
-    ctl.loss_cycles = 8'((period * 5) / (2 * 2 * CORE_HALF));
+    set_loss((period * 5) / (2 * 2 * CORE_HALF));
     frames(20);
 
     // 10 MS/s: rejoin, then a port that gains a sample
@@ -553,6 +637,64 @@ module hbf_tb_ingress;
     trigger(none, none);
     run_event(100);
     check_events();
+
+    // The rate drops from 40 to 10 MS/s six periods before a trigger while
+    // the newest event's loss_cycles of 20 is below the new period, and
+    // rises again before the next. Every port is lost once at the drop, the
+    // data end follows, and both later events have every port in full.
+    begin
+      int unsigned counted[PORTS];
+      int unsigned ends;
+      loss_plan = '{20, 200, 20};
+      set_loss(ctl.loss_cycles);
+      trigger(none, none);
+      run_event(126);
+      ends = data_ends.size();
+      counted = lost_count;
+      for (int p = 0; p < PORTS; p++) begin
+        disturb(p, LOSSY);
+      end
+      change_rate(100000);
+      frames(6);
+      expect_losses("rate drop", counted, '1);
+      if (data_ends.size() != ends + 1) $fatal(1, "no data end at the rate drop");
+      trigger(none, none);
+      run_event(126);
+      counted = lost_count;
+      change_rate(25000);
+      frames(6);
+      trigger(none, none);
+      run_event(126);
+      expect_losses("10 MS/s event and the rate rise", counted, '0);
+      if (data_ends.size() != ends + 1) $fatal(1, "data end after the rate drop");
+    end
+
+    // A port misses one, two and three edges within events whose
+    // loss_cycles of 13 is below the gap, while rejoin_cycles is the 66 of
+    // the clean event after each. The port is lost alone from its first
+    // missing sample, and the next event runs with it.
+    for (int edges = 1; edges <= 3; edges++) begin
+      int unsigned counted[PORTS];
+      int unsigned ends;
+      int unsigned dropped;
+      dropped = $urandom % PORTS;
+      loss_plan = '{13, 66};
+      set_loss(ctl.loss_cycles);
+      trigger(none, none);
+      run_event(40);
+      ends = data_ends.size();
+      counted = lost_count;
+      drop_edges(dropped, edges);
+      run_event(40);
+      expect_losses("dropout", counted, PORTS'(1) << dropped);
+      if (data_ends.size() != ends) $fatal(1, "data end at a dropout of one port");
+      trigger(none, none);
+      run_event(60);
+    end
+    trigger(none, none);
+    run_event(40);
+    check_events();
+    check_dropouts();
 
     if (checked_samples < 100000) $fatal(1, "only %0d samples checked", checked_samples);
     $display("checked %0d samples in %0d events, port losses %p", checked_samples, checked_events,
