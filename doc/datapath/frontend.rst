@@ -83,8 +83,8 @@ or is discarded as stale.
 
 A port that is not admitted accepts a mark only after it has delivered an
 unmarked entry since the latest of these: its core FIFO half was held in
-reset, it was declared lost by the timeout, or its write pointer stood still
-for ``rejoin_cycles`` cycles, where ``rejoin_cycles`` is nonzero. Until then
+reset, it was declared lost by the timeout, or its stillness count (see "Loss
+and rejoin") reached ``rejoin_cycles``, where ``rejoin_cycles`` is nonzero. Until then
 a marked head is discarded like an unmarked one. A frame clock that restarts
 while the trigger is high would otherwise mark its first edge, because the
 port's trigger flip-flops still hold the low level from before the stop.
@@ -169,18 +169,29 @@ Loss and rejoin
 ---------------
 
 The core watches the write pointer of every port as seen through its
-synchronizer. An admitted port is declared lost in any of these cases:
+synchronizer. A stillness count per port counts the core cycles since the
+pointer last changed. It restarts when the pointer changes, while the core
+FIFO half is held in reset, and in the cycle in which the port joins a marked
+row. An admitted port is declared lost in any of these cases:
 
-* its write pointer has not changed for ``loss_cycles`` consecutive core
-  cycles, where ``loss_cycles`` is nonzero (zero turns the timeout off),
+* its stillness count has reached ``loss_cycles``, where ``loss_cycles`` is
+  nonzero (zero turns the timeout off),
 * its core FIFO half is held in reset by the reset handshake,
 * its head carries the gap bit, which the AFE side sets on the first entry
   accepted after it had to drop a sample into a full FIFO.
 
-A lost port leaves the admitted set in the cycle it is declared lost,
-``evt.port_lost[p]`` is asserted for one cycle, and its channels are zero in
-every later row. It takes no part in a row of that cycle. A lost port rejoins
-like any port that is not admitted, at a later marked row.
+A lost port takes no part in a row of the cycle in which it is declared lost,
+and its channels are zero in every later row. In the next cycle it has left
+the admitted set and ``evt.port_lost[p]`` is asserted for one cycle. A lost
+port rejoins like any port that is not admitted, at a later marked row.
+
+The restart at the marked row gives a joining port the full timeout of the
+new event, although its count ran while the gather window was open and the
+new ``loss_cycles`` reaches the ingress only one cycle after ``evt.start``. A
+port that joins a marked row is declared lost in the ``evt.start`` cycle at
+the earliest, so its ``evt.port_lost`` comes at least one cycle after
+``evt.start`` and flags the new event. A port whose ``evt.port_lost``
+coincides with ``evt.start`` is not in the marked row.
 
 The sequencer supplies both timeouts (Registers and event sequencing, Data
 end and loss). ``loss_cycles`` belongs to the newest event and decides loss
@@ -188,21 +199,27 @@ alone. It must be longer than one sample period plus ``SYNC_STAGES + 2`` core
 cycles, so that a running port is never declared lost, and short enough that
 the other ports' FIFOs do not fill while the lost port is still counted (see
 "Configuration limits"). A port that misses frame edges within an event is
-therefore declared lost from its first missing sample whenever its write
-pointer stands still for ``loss_cycles``, even if the next event has a longer
+therefore declared lost from its first missing sample whenever its
+stillness count reaches ``loss_cycles``, even if the next event has a longer
 timeout.
 
 ``rejoin_cycles`` is never shorter than ``loss_cycles`` and also suits the
 entry that the next trigger would bind. It decides only when a port that is
 not admitted counts as stopped, because the frame clocks may change rate
 anywhere between the rows that an event needs and the mark of the next.
-After a drop of the rate every admitted port is declared lost at the first
-frame period longer than ``loss_cycles``, and when no port is left the data
-of the newest event ends there. Each port then accepts the next mark after
-one unmarked entry at the new rate, so a mark on its first edge at the new
-rate is discarded. A stop of a port that is not admitted is seen only if it
-lasts ``rejoin_cycles``, and a mark on the first edge after a shorter stop
-is accepted.
+A stop of a port that is not admitted is seen only if it lasts
+``rejoin_cycles``, and a mark on the first edge after a shorter stop is
+accepted.
+
+A drop of the rate between events is not told apart from a loss. Every
+admitted port is declared lost at the first frame period longer than
+``loss_cycles``, which sets ``STATUS.PORT_LOST`` and flags the newest event
+invalid while it is allocated, even when all of its rows were complete, and
+the data of that event ends there. Each port then accepts the next mark after
+one unmarked entry at the new rate. A mark on the first edge at the new rate
+is therefore discarded by every port, and that event starts by the fallback
+with no rows. The next event forms in full when at least one unmarked edge at
+the new rate comes before its marked edge.
 
 ``evt.admitted`` shows the admitted set.
 

@@ -1718,15 +1718,25 @@ newest triggered context if its end row is not yet set. When a data end and a
 trigger arrive in the same cycle, the data end row is used. ``evt.port_lost``
 sets ``invalid`` of the newest triggered context while it is allocated, if the
 lost port has a channel whose ``CHAN_MASK`` bit is clear. A loss in the same
-cycle as a trigger flags the context that was newest before that trigger.
+cycle as a trigger flags the context that was newest before that trigger. The
+lost port is then not in the marked row of that trigger, because a port in
+the marked row shows ``evt.port_lost`` one cycle after ``evt.start`` at the
+earliest (Front end, Loss and rejoin), so its loss flags the new context.
 
 The ingress gets two loss timeouts, whose use is given in Front end, Loss
 and rejoin. ``loss_cycles`` is the ``loss_cycles`` field of the newest
 triggered event, taken when it is bound, or ``TIMING.loss`` until the first
-event after reset has been bound. ``rejoin_cycles`` is the larger of
-``loss_cycles`` and the ``loss_cycles`` field of the entry that the next
-trigger would bind, which is the context that waits for its trigger or, when
-none waits, the staged entry. While neither exists, ``rejoin_cycles`` equals
+event after reset has been bound. A trigger that consumes an entry without
+binding it also takes the entry's ``loss_cycles``, from the staged entry if
+its copy is complete, and otherwise leaves ``loss_cycles`` unchanged, because
+the ingress forms the rows that follow at that entry's rate.
+
+``rejoin_cycles`` is the larger of ``loss_cycles`` and the ``loss_cycles``
+field of the entry that the next trigger would bind, which is the context
+that waits for its trigger or, when none waits, the staged entry. When
+neither exists while a table is active or a swap is pending, which is the
+case while a staging copy is in progress, the field used last is kept. While
+no table is active and no swap is pending, ``rejoin_cycles`` equals
 ``loss_cycles``. It is formed from the state of two cycles earlier.
 
 Reset
