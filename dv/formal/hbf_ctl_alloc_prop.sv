@@ -109,6 +109,7 @@ module hbf_ctl_alloc_prop
       .ctx_cfg            (ctx_cfg),
       .ctx_run            (ctx_run),
       .loss_cycles        (loss_cycles),
+      .rejoin_cycles      (),
       .prep_valid         (prep_valid),
       .prep_ctx           (prep_ctx),
       .prep_start         (prep_start),

@@ -454,6 +454,10 @@ module hbf_ctl_seq
         end
       end else if (trigger) begin
         skipped <= 1'b1;
+        if (consume && staged_valid) begin
+          newest_loss <= staged_cfg.loss_cycles;
+          newest_seen <= 1'b1;
+        end
         if (consume && flip_here) begin
           swap_done <= 1'b1;
           swap_trigger <= trigger_count;
@@ -478,7 +482,7 @@ module hbf_ctl_seq
         next_loss <= ctx_cfg[waiting_ctx].loss_cycles;
       end else if (staged_valid) begin
         next_loss <= staged_cfg.loss_cycles;
-      end else begin
+      end else if (!can_stage) begin
         next_loss <= '0;
       end
       rejoin_cycles <= (next_loss > own_loss) ? next_loss : own_loss;

@@ -202,7 +202,9 @@ module hbf_ingress_align
           fresh[p] <= 1'b1;
         end
 
-        if (wptr_moved[p] || !core_run[p]) begin
+        // a joining port restarts its count, because the count of the
+        // gather window would time out against the previous event
+        if (wptr_moved[p] || !core_run[p] || (close && joiners[p])) begin
           idle_count[p] <= '0;
         end else if (idle_count[p] != '1) begin
           idle_count[p] <= idle_count[p] + 1'b1;
