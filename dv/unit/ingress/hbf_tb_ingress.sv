@@ -83,6 +83,8 @@ module hbf_tb_ingress;
   int unsigned checked_events;
   int unsigned loss_plan[$];
   dropout_t dropouts[$];
+  int unsigned start_cycle;
+  int unsigned lost_cycle[PORTS];
 
   // adc sample of a channel, never near zero so that a zeroed port stands out
   function automatic sample_t adc_value(input int unsigned port, input int unsigned lane,
@@ -192,8 +194,17 @@ module hbf_tb_ingress;
       if (evt.data_end) begin
         data_ends.push_back(int'(evt.data_end_row));
       end
+      if (evt.start) start_cycle = core_cycle;
       for (int p = 0; p < PORTS; p++) begin
-        if (evt.port_lost[p]) lost_count[p]++;
+        if (evt.port_lost[p]) begin
+          lost_count[p]++;
+          lost_cycle[p] = core_cycle;
+        end
+
+        // the sequencer charges this loss to the event before the start
+        if (evt.start && evt.port_lost[p] && evt.admitted[p]) begin
+          $fatal(1, "port %0d of the marked row lost in the evt.start cycle", p);
+        end
       end
       for (int ch = 0; ch < CHANNELS; ch++) begin
         if (ctl.pattern_error[ch]) pattern_errors[ch]++;
@@ -667,6 +678,79 @@ module hbf_tb_ingress;
       run_event(126);
       expect_losses("10 MS/s event and the rate rise", counted, '0);
       if (data_ends.size() != ends + 1) $fatal(1, "data end after the rate drop");
+    end
+
+    // The same drop with a gather window of 24, longer than the old
+    // loss_cycles. The ports that join the 10 MS/s marked row must not be
+    // lost against the old timeout before the new one arrives.
+    begin
+      int unsigned counted[PORTS];
+      int unsigned ends;
+      loss_plan = '{20, 200, 20};
+      set_loss(ctl.loss_cycles);
+      trigger(none, none);
+      run_event(126);
+      ends = data_ends.size();
+      counted = lost_count;
+      for (int p = 0; p < PORTS; p++) begin
+        disturb(p, LOSSY);
+      end
+      change_rate(100000);
+      frames(6);
+      expect_losses("rate drop, gather 24", counted, '1);
+      if (data_ends.size() != ends + 1) $fatal(1, "no data end at the rate drop, gather 24");
+      ctl.glb.gather_cycles = 8'd24;
+      counted = lost_count;
+      trigger(none, none);
+      run_event(126);
+      ctl.glb.gather_cycles = 8'(GATHER);
+      expect_losses("10 MS/s event, gather 24", counted, '0);
+      if (data_ends.size() != ends + 1) $fatal(1, "data end in the 10 MS/s event, gather 24");
+      change_rate(25000);
+      frames(6);
+      trigger(none, none);
+      run_event(60);
+    end
+
+    // At 40 MS/s a port rejoins at a marked row and stops right after its
+    // marked entry, with loss_cycles 14 and rejoin_cycles 66 in the window.
+    // It must be in the marked row, be lost once after evt.start, so that
+    // the new event is flagged, and then rejoin the event after.
+    begin
+      int unsigned counted[PORTS];
+      int unsigned ends;
+      int unsigned rejoining;
+      rejoining = $urandom % PORTS;
+      loss_plan = '{14, 66, 14};
+      set_loss(ctl.loss_cycles);
+      trigger(none, none);
+      run_event(40);
+      drop_edges(rejoining, 4);
+      dropouts.pop_back();
+      disturb(rejoining, LOSSY);
+      run_event(20);
+      counted = lost_count;
+      ends = data_ends.size();
+      fork
+        trigger(none, none);
+        begin
+          @(adc_fall);
+          @(adc_fall);
+          port_stopped[rejoining] = 1'b1;
+        end
+      join
+      disturb(rejoining, LOSSY);
+      run_event(30);
+      expect_losses("rejoining port stopped after its mark", counted, PORTS'(1) << rejoining);
+      if (lost_cycle[rejoining] <= start_cycle) begin
+        $fatal(1, "rejoining port %0d lost in cycle %0d, not after the start in cycle %0d",
+               rejoining, lost_cycle[rejoining], start_cycle);
+      end
+      if (data_ends.size() != ends) $fatal(1, "data end at the loss of the rejoining port");
+      port_stopped[rejoining] = 1'b0;
+      run_event(20);
+      trigger(none, none);
+      run_event(40);
     end
 
     // A port misses one, two and three edges within events whose
