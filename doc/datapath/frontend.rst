@@ -83,11 +83,12 @@ or is discarded as stale.
 
 A port that is not admitted accepts a mark only after it has delivered an
 unmarked entry since the latest of these: its core FIFO half was held in
-reset, it was declared lost by the timeout, or its stillness count (see "Loss
-and rejoin") reached ``rejoin_cycles``, where ``rejoin_cycles`` is nonzero. Until then
-a marked head is discarded like an unmarked one. A frame clock that restarts
-while the trigger is high would otherwise mark its first edge, because the
-port's trigger flip-flops still hold the low level from before the stop.
+reset, it was declared lost by the timeout, or its stillness count (see
+"Loss and rejoin") reached ``rejoin_cycles``, where ``rejoin_cycles`` is
+nonzero. Until then a marked head is discarded like an unmarked one. A frame
+clock that restarts while the trigger is high would otherwise mark its first
+edge, because the port's trigger flip-flops still hold the low level from
+before the stop.
 
 Event start
 -----------
@@ -194,8 +195,8 @@ the earliest, so its ``evt.port_lost`` comes at least one cycle after
 coincides with ``evt.start`` is not in the marked row.
 
 The sequencer supplies both timeouts (Registers and event sequencing, Data
-end and loss). ``loss_cycles`` belongs to the newest event and decides loss
-alone. It must be longer than one sample period plus ``SYNC_STAGES + 2`` core
+end and loss). ``loss_cycles`` follows the newest triggered entry and
+decides loss alone. It must be longer than one sample period plus ``SYNC_STAGES + 2`` core
 cycles, so that a running port is never declared lost, and short enough that
 the other ports' FIFOs do not fill while the lost port is still counted (see
 "Configuration limits"). A port that misses frame edges within an event is
