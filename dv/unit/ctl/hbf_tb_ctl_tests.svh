@@ -833,12 +833,51 @@ task automatic test_swap_boundary();
         wait_waiting();
       end
       step_hold();
-      accept_swap(length);
-      repeat (30) @(negedge clk);
-      while (ref_swaps_done == done_before) begin
-        trigger(next_row, '0, '0);
-        next_row += 900;
-        if (ref_triggers > 100000) $fatal(1, "swap never took effect");
+
+      // the rejoin timeout keeps its figure while the accepted swap
+      // restarts the staging copy
+      begin
+        bit restaged = 0;
+        logic [7:0] held;
+        logic [7:0] restaged_loss;
+        held = ref_active[ref_ptr].loss_cycles;
+        restaged_loss = ref_active[ref_ptr].frame_first ? new_cfg[0].loss_cycles : held;
+        if (ref_loss > held) held = ref_loss;
+        if (ref_loss > restaged_loss) restaged_loss = ref_loss;
+        repeat (3) @(negedge clk);
+        fork
+          begin
+            accept_swap(length);
+            repeat (30) @(negedge clk);
+            restaged = 1;
+          end
+          while (!restaged) begin
+            @(negedge clk);
+            #2;
+            if (evt.rejoin_cycles != held && evt.rejoin_cycles != restaged_loss) begin
+              $fatal(1, "rejoin_cycles %0d during a restaged copy, expected %0d or %0d",
+                     evt.rejoin_cycles, held, restaged_loss);
+            end
+            checks++;
+          end
+        join
+      end
+
+      // a consumed entry gives its loss timeout
+      begin
+        bit first = 1;
+        while (ref_swaps_done == done_before) begin
+          logic [7:0] consumed_loss;
+          consumed_loss = (ref_pending && (!ref_valid || ref_active[ref_ptr].frame_first)) ?
+              ref_new[0].loss_cycles : ref_active[ref_ptr].loss_cycles;
+          trigger(next_row, '0, '0);
+          next_row += 900;
+          if (first) begin
+            expect_eq("loss_cycles of a consumed entry", 64'(ctl.loss_cycles), 64'(consumed_loss));
+            first = 0;
+          end
+          if (ref_triggers > 100000) $fatal(1, "swap never took effect");
+        end
       end
       for (int c = 0; c < CONTEXTS; c++) begin
         if (ref_alloc[c] && c != ref_newest) release_ctx(c);
