@@ -834,6 +834,20 @@ task automatic test_swap_boundary();
       end
       step_hold();
 
+      // consume entries until the staged one has a longer loss timeout than
+      // the newest, each consumed entry giving its own
+      for (int k = 0; ref_active[ref_ptr].loss_cycles <= ref_loss; k++) begin
+        logic [7:0] consumed_loss;
+        if (k > 64) $fatal(1, "no entry with a longer loss timeout");
+        repeat (30) @(negedge clk);
+        consumed_loss = ref_active[ref_ptr].loss_cycles;
+        trigger(next_row, '0, '0);
+        next_row += 900;
+        expect_eq("loss_cycles of a consumed entry", 64'(ctl.loss_cycles), 64'(consumed_loss));
+        ref_loss = consumed_loss;
+      end
+      repeat (30) @(negedge clk);
+
       // the rejoin timeout keeps its figure while the accepted swap
       // restarts the staging copy
       begin
@@ -844,7 +858,6 @@ task automatic test_swap_boundary();
         restaged_loss = ref_active[ref_ptr].frame_first ? new_cfg[0].loss_cycles : held;
         if (ref_loss > held) held = ref_loss;
         if (ref_loss > restaged_loss) restaged_loss = ref_loss;
-        repeat (3) @(negedge clk);
         fork
           begin
             accept_swap(length);
