@@ -477,6 +477,7 @@ void hbf_control_reset(void)
   }
 
   hbf.table_valid = 0;
+  hbf.active_bank = 0;
   hbf.active_len = 0;
   hbf.pointer = 0;
   hbf.waiting = 0;

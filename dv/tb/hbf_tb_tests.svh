@@ -892,6 +892,7 @@
   `include "hbf_tb_tests_geom.svh"
   `include "hbf_tb_tests_seq.svh"
   `include "hbf_tb_tests_holdoff.svh"
+  `include "hbf_tb_tests_corner.svh"
 
   initial begin
     bit found;
@@ -929,6 +930,7 @@
       "fast_trigger": test_fast_trigger();
       default: begin
         run_seq_test(test_name, found);
+        if (!found) run_corner_test(test_name, found);
         if (!found) $fatal(1, "unknown test %s", test_name);
       end
     endcase

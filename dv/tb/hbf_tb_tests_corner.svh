@@ -1,0 +1,382 @@
+  localparam int unsigned STATUS_PORT_LOST = 32'h2;
+  localparam int unsigned STATUS_PORT_MISSING = 32'h400;
+  localparam int unsigned TBL_WINDOW_ADDR = 32'h2000;
+  localparam int unsigned TBL_OFFSET_ADDR = 32'h3000;
+  localparam int unsigned TBL_PROBE_ADDR = 32'h4000;
+  localparam int unsigned TBL_IQ_ADDR = 32'h5000;
+  localparam int unsigned TBL_ELEMENT_ADDR = 32'h6000;
+  localparam int unsigned TBL_ELEMENT_END = 32'h8000;
+  localparam int PLANE_ENGINE_TIME = 586;
+
+  // the port status bits, after STATUS itself was compared with the model
+  task automatic check_port_status(string name, bit lost);
+    int unsigned value;
+    reg_read(addr_of("STATUS"), value);
+    check(((value & STATUS_PORT_LOST) != 0) == lost, $sformatf(
+          "%s: STATUS 0x%08h, PORT_LOST expected %0d", name, value, lost));
+    check((value & STATUS_PORT_MISSING) == 0, $sformatf(
+          "%s: STATUS 0x%08h with PORT_MISSING", name, value));
+  endtask
+
+  // The rate changes lead_periods sample periods of the new rate before the
+  // trigger, once the event before has its rows and its spacing, and no
+  // earlier than the hold-off allows for the trigger.
+  task automatic fire_rate_lead(int lead_periods);
+    int number = triggers.size();
+    int last = number - 1;
+    int fs_khz = hbf_model_event_fs_khz(number);
+    int spacing = hbf_model_event_rows(last) + gap_margin;
+    longint ready;
+    longint lead_cycles;
+    if (spacing < hbf_model_event_spacing(last)) spacing = hbf_model_event_spacing(last);
+    while (u_adc.edge_count < triggers[last].mark + longint'(spacing) - 2) @(posedge adc_clk);
+
+    ready = hbf_model_trigger_ready(number);
+    lead_cycles = longint'($ceil(real'(lead_periods + 1) * 1.0e6 / real'(fs_khz) / CLK_PERIOD_NS));
+    while (clk_edge_after($realtime) + lead_cycles < ready) @(posedge clk);
+    u_adc.set_rate(fs_khz);
+    repeat (lead_periods - 1) @(posedge adc_clk);
+    while (clk_edge_after($realtime) < ready) @(posedge clk);
+    trigger(2, 0);
+    $display("rate_drop: trigger %0d at %0d kHz, mark %0d, %0d edges after the last", number, fs_khz,
+             triggers[number].mark, triggers[number].mark - triggers[last].mark);
+  endtask
+
+  // 40 MS/s with a timeout of 20 cycles, then 10 MS/s six periods before the
+  // next trigger, then back to 40 MS/s
+  task automatic test_rate_drop();
+    prepare();
+    linear_fields(1, 40000, 120);
+    set_field("loss_cycles", 20);
+    write_current(0);
+    linear_fields(1, 10000, 120);
+    set_field("loss_cycles", 200);
+    set_field("delay_offset", 64);
+    write_current(1);
+    start(2);
+    fire();
+    fire_rate_lead(6);
+    fire_rate_lead(6);
+    settle();
+    for (int t = 0; t < 3; t++) begin
+      expect_lines(t, 1);
+      check(hbf_model_line_length(t, 0) == 120, $sformatf(
+            "rate_drop: trigger %0d model length %0d", t, hbf_model_line_length(t, 0)));
+    end
+    check_port_status("rate_drop", 1'b0);
+  endtask
+
+  // The port misses exactly edges rising edges. It is stopped and started
+  // at falling edges, where no frame edge is due.
+  task automatic miss_edges(int port, int edges);
+    int number = triggers.size() - 1;
+    @(negedge adc_clk);
+    u_adc.stop_port(port);
+    repeat (edges) @(negedge adc_clk);
+    u_adc.start_port(port);
+    hbf_model_port_lost(number, port, int'(u_adc.port_edge[port] + 1 - triggers[number].mark));
+    $display("dropout_short: trigger %0d port %0d missed %0d edges after row %0d", number, port, edges,
+             u_adc.port_edge[port] - triggers[number].mark);
+  endtask
+
+  // One port misses one edge at 10 MS/s with a timeout of 40 cycles, then
+  // two and three edges at 40 MS/s with 20 cycles. Each gap is longer than
+  // the timeout, so the port is lost, and the event after it runs with the
+  // port. The slow events come first, so that no event at 40 MS/s is the
+  // newest while the clocks run at 10 MS/s.
+  task automatic test_dropout_short();
+    int rate[6] = '{10000, 10000, 40000, 40000, 40000, 40000};
+    int loss[6] = '{40, 40, 20, 20, 20, 20};
+    int missed[6] = '{1, 0, 2, 0, 3, 0};
+    int port = PORTS - 1;
+    prepare();
+    for (int entry = 0; entry < 6; entry++) begin
+      linear_fields(ENGINES, rate[entry], 256);
+      set_field("loss_cycles", loss[entry]);
+      write_current(entry);
+    end
+    start(6);
+    for (int t = 0; t < 6; t++) begin
+      fire();
+      if (missed[t] > 0) begin
+        wait_rows(100);
+        miss_edges(port, missed[t]);
+      end
+      if (t > 0) expect_lines(t - 1, missed[t-1] == 0);
+    end
+    settle();
+    expect_lines(5, 1);
+    check_port_status("dropout_short", 1'b1);
+  endtask
+
+  // core resets
+
+  localparam int RESET_SWEEP = 2 * int'(SUPER_CYCLES);
+  localparam int RESET_ACCESSES = 3;
+
+  // resets between the events of the sweep, and the clock edge that issued
+  // the last release
+  int reset_event_every = 13;
+  longint release_edge;
+  int pulses;
+
+  function automatic longint edge_now();
+    return clk_edge_after($realtime) - 1;
+  endfunction
+
+  // Core reset of cycles clock edges from the edge just passed. The access
+  // is a read presented with the release (0), a read held through the reset
+  // (1) or a write presented with the release (2), and it must be accepted
+  // at the second edge after the release.
+  task automatic core_pulse(int cycles, int access);
+    int unsigned mask_value = 32'h0000_02aa;
+    logic [31:0] data;
+    logic [1:0] resp;
+    int edges = 0;
+    int unsigned value;
+    pulses++;
+    $display("short_reset: reset %0d of %0d cycles after edge %0d, phase %0d, access %0d", pulses,
+             cycles, edge_now(), (edge_now() - release_edge - 1) % longint'(SUPER_CYCLES), access);
+    fork
+      watch_axi_reset();
+    join_none
+    rst_n <= 1'b0;
+    u_axil.drop();
+    if (access == 1) begin
+      u_axil.araddr  <= AXIL_ADDR_W'(addr_of("ID"));
+      u_axil.arprot  <= 3'b000;
+      u_axil.arvalid <= 1'b1;
+    end
+    repeat (cycles) @(posedge clk);
+    hbf_model_core_reset();
+    reset_contexts(triggers.size());
+    rst_n <= 1'b1;
+    release_edge = edge_now();
+    u_axil.max_gap = 0;
+    fork
+      begin
+        if (access == 2) u_axil.write(AXIL_ADDR_W'(addr_of("IRQ_MASK")), mask_value, resp);
+        else u_axil.read(AXIL_ADDR_W'(addr_of("ID")), data, resp);
+      end
+      begin
+        do begin
+          @(posedge clk);
+          edges++;
+        end while (edges < 16 && !((access == 2) ? s_axil_awvalid && s_axil_awready :
+                                   s_axil_arvalid && s_axil_arready));
+      end
+    join
+    u_axil.max_gap = 3;
+    check(edges == 2, $sformatf("short_reset: reset %0d of %0d cycles, access %0d accepted at edge %0d",
+                                pulses, cycles, access, edges));
+    check(resp == 2'b00, $sformatf("short_reset: reset %0d, response %0d", pulses, resp));
+    if (access == 2) hbf_model_reg_write(addr_of("IRQ_MASK"), mask_value);
+    else
+      check(data == HBF_ID_VALUE, $sformatf("short_reset: reset %0d, ID 0x%08h", pulses, data));
+  endtask
+
+  // registers that a core reset returns to their reset values
+  task automatic check_reset_state();
+    int unsigned value;
+    reg_read(addr_of("STATUS"), value);
+    reg_read(addr_of("IRQ_MASK"), value);
+    reg_read(addr_of("TRIGGER_COUNT"), value);
+    reg_read(addr_of("SEQ_STATUS"), value);
+    reg_read(addr_of("SWAP_STATUS"), value);
+    reg_read(addr_of("CTX_STATE"), value);
+  endtask
+
+  // Core reset whose first low edge ends cycle phase of the super-frame,
+  // counted from the release before it.
+  task automatic phase_reset(int phase, int cycles, int access);
+    @(posedge clk);
+    while (int'((edge_now() - release_edge - 1) % longint'(SUPER_CYCLES)) != phase) @(posedge clk);
+    core_pulse(cycles, access);
+  endtask
+
+  // What a core reset clears is written again: the registers, the event
+  // table, the interpolator sets, the offsets and the probe table. The
+  // element, window and I/Q tables are kept through the reset.
+  task automatic setup_after_reset();
+    int count;
+    int gap = u_axil.max_gap;
+    hbf_tb_sw_tables(3);
+    hbf_tb_sw_frames(FB_BASE, SLOT_STRIDE, LINE_STRIDE, 16, DESC_BASE);
+    u_axil.max_gap = 0;
+    count = hbf_tb_sw_count();
+    for (int i = 0; i < count; i++) begin
+      int unsigned addr;
+      int unsigned data;
+      hbf_tb_sw_get(i, addr, data);
+      if (addr >= TBL_WINDOW_ADDR && addr < TBL_OFFSET_ADDR) continue;
+      if (addr >= TBL_OFFSET_ADDR + 4 * CHANNELS && addr < TBL_PROBE_ADDR) continue;
+      if (addr >= TBL_IQ_ADDR && addr < TBL_ELEMENT_END) continue;
+      reg_write(addr, data);
+    end
+    hbf_tb_sw_clear();
+    u_axil.max_gap = gap;
+  endtask
+
+  // a short event from a fresh setup, compared in full
+  task automatic event_after_short_reset();
+    hbf_model_expect_clear();
+    u_dram.forget_writes();
+    setup_after_reset();
+    event_linear(0, ENGINES, 40000, 64);
+    start(1);
+    fire();
+    drain(1000);
+    compare_image();
+    check_counters();
+    expect_lines(triggers.size() - 1, 1);
+  endtask
+
+  // a trigger whose event is cut by the next reset, in its rows or in its
+  // output
+  task automatic start_cut_event(bit in_output);
+    int waited = 0;
+    int last;
+    fire();
+    last = triggers.size() - 1;
+    if (in_output) begin
+      wait_rows(hbf_model_event_rows(last));
+      while (u_dram.writes_out() == 0 && !m_axi_awvalid && waited < 3000) begin
+        @(posedge clk);
+        waited++;
+      end
+    end else begin
+      wait_rows(24);
+    end
+    report(last);
+  endtask
+
+  // Resets of 8 cycles, 19 high and 1 or 2 low with every frame clock
+  // stopped, then one or two cycles at every phase of the super-frame. A
+  // reset is made in mid-traffic, between events with the clocks running,
+  // or with them stopped. Every reset ends with an access in its first
+  // cycle and a check of the reset registers, and every reset_event_every
+  // resets, and after the last, the block is set up and runs an event.
+  task automatic test_short_reset();
+    bit in_reset_state;
+    void'($value$plusargs("reset_event_every=%d", reset_event_every));
+    if (reset_event_every < 1) reset_event_every = 1;
+    prepare();
+    event_linear(0, ENGINES, 40000, 64);
+    start(1);
+    fire();
+    settle();
+
+    for (int second = 1; second <= 2; second++) begin
+      report(triggers.size() - 1);
+      u_adc.stop_all();
+      @(posedge clk);
+      core_pulse(8, 0);
+      while (edge_now() - release_edge < 19) @(posedge clk);
+      core_pulse(second, second);
+      check_reset_state();
+      repeat (100) @(posedge clk);
+      u_adc.start_all();
+      repeat (40) @(posedge adc_clk);
+      event_after_short_reset();
+    end
+
+    // the sweep, starting in mid-traffic
+    start_cut_event(1'b0);
+    in_reset_state = 1'b0;
+    for (int i = 0; i < RESET_SWEEP; i++) begin
+      int phase = (i * 9) % int'(SUPER_CYCLES);
+      int cycles = 1 + (i % 2);
+      bit stopped = in_reset_state && (i % 3 == 1);
+      if (stopped) u_adc.stop_all();
+      phase_reset(phase, cycles, i % RESET_ACCESSES);
+      check_reset_state();
+      if (stopped) begin
+        repeat (20) @(posedge clk);
+        u_adc.start_all();
+      end
+      in_reset_state = 1'b1;
+      if ((i + 1) % reset_event_every == 0 || i == RESET_SWEEP - 1) begin
+        repeat (40) @(posedge adc_clk);
+        event_after_short_reset();
+        if (i != RESET_SWEEP - 1) begin
+          start_cut_event((i / reset_event_every) % 2 == 1);
+          in_reset_state = 1'b0;
+        end
+      end
+    end
+    $display("short_reset: %0d core resets, %0d triggers", pulses, triggers.size());
+  endtask
+
+  // The plane-wave line off the end of a wide probe whose engine time E is
+  // 586 cycles by the rule of the hold-off figures, and a trigger after it
+  // at the spacing of both trigger rules, which must be bound.
+  task automatic test_holdoff_plane();
+    int engine;
+    int headroom;
+    int prep;
+    int change;
+    int spacing;
+    longint ready;
+    int unsigned value;
+    hbf_tb_sw_probe(3, int'(PROBE_LINEAR), 128, 3.0, 0.0);
+    prepare();
+    hbf_tb_sw_tables(4);
+    u_axil.max_gap = 0;
+    apply_writes();
+    u_axil.max_gap = 3;
+
+    hbf_tb_sw_event_default();
+    set_field("probe", 3);
+    set_field("lines", 1);
+    set_field("line_pos0", -48 * 256);
+    set_field("tx_mode", int'(TX_PLANE));
+    set_field("tx_origin_x", 822640);
+    set_field("tx_angle", 7852);
+    set_field("delay_offset", -179);
+    set_field("fs_khz", 33566);
+    set_field("sound_mps", 1560);
+    set_field("fnum", 34);
+    set_field("dir_cos", 16384);
+    set_field("samples", 32);
+    write_current(0);
+    linear_fields(1, 33566, 100);
+    write_current(1);
+    start(2);
+    check_active_figures(2);
+
+    fire();
+    void'(hbf_model_event_figures(0, engine, headroom, prep, change));
+    check(engine == PLANE_ENGINE_TIME, $sformatf(
+          "holdoff_plane: model engine time %0d, the rule gives %0d", engine, PLANE_ENGINE_TIME));
+
+    // rows of the event and the least AFE spacing, then the hold-off's ready cycle
+    spacing = hbf_model_event_rows(0);
+    if (spacing < 32) spacing = 32;
+    while (u_adc.edge_count < triggers[0].mark + longint'(spacing) - 2) @(posedge adc_clk);
+    ready = hbf_model_trigger_ready(1);
+    fire_at(ready);
+    $display(
+        "holdoff_plane: E %0d H %0d Q %0d W %0d, rows %0d, trigger 1 at cycle %0d, %0d after trigger 0, ready %0d",
+        engine, headroom, prep, change, hbf_model_event_rows(0), trigger_cycle[1],
+        trigger_cycle[1] - trigger_cycle[0], ready - trigger_cycle[0]);
+    wait_outcome(1);
+`ifndef HBF_TB_GATE
+    check(trigger_outcome.exists(1) && trigger_outcome[1] == OUTCOME_BOUND,
+          "holdoff_plane: trigger 1 not bound");
+`endif
+    reg_read(addr_of("HOLD_DELAY"), value);
+    settle();
+    expect_lines(0, 1);
+    expect_lines(1, 1);
+  endtask
+
+  task automatic run_corner_test(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "rate_drop": test_rate_drop();
+      "dropout_short": test_dropout_short();
+      "short_reset": test_short_reset();
+      "holdoff_plane": test_holdoff_plane();
+      default: found = 1'b0;
+    endcase
+  endtask
