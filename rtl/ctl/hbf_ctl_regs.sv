@@ -196,7 +196,9 @@ module hbf_ctl_regs
   endfunction
 
   // write channel
-  assign aw_fire = live && axil.awvalid && axil.wvalid && !wr_stage && !axil.bvalid;
+  // the readies also take rst_n itself, because live still holds its value
+  // from before the reset in the first cycle that rst_n is low
+  assign aw_fire = rst_n && live && axil.awvalid && axil.wvalid && !wr_stage && !axil.bvalid;
   assign axil.awready = aw_fire;
   assign axil.wready = aw_fire;
 
@@ -442,7 +444,7 @@ module hbf_ctl_regs
   end
 
   // read channel
-  assign ar_fire = live && axil.arvalid && !rd_stage && !rd_ram && !axil.rvalid;
+  assign ar_fire = rst_n && live && axil.arvalid && !rd_stage && !rd_ram && !axil.rvalid;
   assign axil.arready = ar_fire;
 
   assign rd_window_ok = window_mapped(rd_addr, table_busy);
