@@ -1023,3 +1023,78 @@ the bind update, rate changes in both directions, a swap from 1-line to
 8-line entries in a steady run, a long stop with no triggers, the saturation
 of the figures, and the same-cycle meetings with a data end, a swap request
 and the backstop were worked through with no fault.
+
+Loss and rejoin timeouts
+------------------------
+
+A drop of the frame clocks from 40 to 10 MHz between events made every port
+time out against the 40 MS/s event's ``loss_cycles``, and each timeout cleared
+the port's fresh state, so no port accepted the next mark and the 10 MS/s
+event started by the fallback with no rows. The front end was given a second
+timeout, ``rejoin_cycles``, for the mark acceptance of ports that are not
+admitted (Front end, Loss and rejoin). That text was given with the
+requirements to one reviewer who had no part in it, and rows R1 to R6 are its
+findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - R1
+     - The drop to 10 MHz still declares every port lost at the first period
+       longer than the 40 MS/s event's ``loss_cycles`` of 20. That sets
+       ``STATUS.PORT_LOST``, ends the data of event 0 at the drop and flags
+       it invalid while it is allocated, although its rows can be complete.
+     - high
+     - None yet. Loss needs the rows that the newest event reads to switch to
+       the longer timeout, which the sequencer does not keep. Listed among the
+       known defects.
+     - ``top-rate_drop`` (fails, listed)
+   * - R2
+     - With a gather window of 24 cycles, or ``loss_cycles`` 17 and the
+       default window, the ports of the marked row reach the old timeout in
+       the ``evt.start`` cycle, and the loss is charged to event 0. One port
+       lost a cycle early leaves event 1 without its 16 channels and with no
+       flag.
+     - high
+     - The stillness count of every port restarts when the port joins a
+       marked row, so a loss of a port of that row comes after ``evt.start``
+       and flags the new event.
+     - ``unit-ingress``
+   * - R3
+     - A trigger on the first edge at the new rate. Every port was declared
+       lost at the drop, so every port discards that mark and the event
+       starts by the fallback.
+     - high
+     - None yet, it follows from R1. Stated in Front end, Loss and rejoin.
+     - none
+   * - R4
+     - A trigger that finds no context consumes its entry without a bind, so
+       ``loss_cycles`` stays at the earlier event's value while that entry's
+       rate runs.
+     - medium
+     - A consumed entry sets ``loss_cycles`` as a bind does.
+     - ``unit-ctl``
+   * - R5
+     - A swap that restarts the staging copy while no context waits drops
+       ``rejoin_cycles`` to ``loss_cycles`` for the 14 cycles of the copy.
+     - low
+     - The entry value used last is held while a staging copy runs.
+     - ``unit-ctl``
+   * - R6
+     - After a rise from 10 to 40 MHz a port that stops before the next
+       trigger is declared lost only after the 10 MS/s timeout, and the other
+       ports' FIFOs can fill meanwhile.
+     - low
+     - None. The event after it is flagged either way. Listed with R1.
+     - none
+
+The event itself after the drop, a rise of the rate with every port running,
+a hold-off skip, a port that stops between events or in mid-event, a short
+dropout in mid-event with a longer timeout in the next entry, and a core reset
+between events were worked through with no fault.

@@ -28,6 +28,14 @@ below fail.
        focused speckle case at fs/4 and 10 MS/s reach 39.2 dB against 40 dB
        (see "Missed targets"). ``make -C dv/model accuracy`` gives the same
        figures from the model alone.
+   * - ``top-rate_drop``
+     - The frame clocks drop from 40 to 10 MHz between an event with a
+       ``loss_cycles`` of 20 and one of 10 MS/s. Event 1 now forms in full,
+       but every port is still declared lost at the drop (see "rate drop
+       between events" under "Known defects"), so ``STATUS.PORT_LOST`` is set
+       and the data of event 0 ends 149 rows after its base. At the reduced
+       size, seed 1, 22 of the 480 image words of event 0 differ from the
+       model.
 
 Surviving planted faults
 ------------------------
@@ -216,6 +224,22 @@ Known defects
        outcome for a trigger whose outcome changes inside that range. The
        unit testbench of ``hbf_ctl`` drives ``evt.start`` itself and checks
        every trigger exactly
+   * - rate drop between events
+     - loss is decided with the newest event's ``loss_cycles`` until the
+       next bind, so a drop of the frame clocks to a rate whose period is
+       longer declares every port lost (Front end, Loss and rejoin). That
+       sets ``STATUS.PORT_LOST``, ends the data of the newest event at the
+       drop, and flags it invalid while it is allocated, although its rows
+       can be complete (``top-rate_drop``). A mark on the first edge at the
+       new rate is then discarded, so an event whose trigger comes on that
+       edge starts by the fallback with no rows. The next event forms in full
+       when one unmarked edge at the new rate comes before its mark. A
+       figure per entry of the rows that the event reads (``R_k`` of the
+       trigger spacing), kept by the sequencer, would let loss take the
+       longer timeout once those rows are in. After a rise of the rate the
+       longer timeout of the slower event stays in force until the next
+       bind, so a port that stops then is declared lost later, while the
+       other ports' FIFOs can fill. Found by a review of the loss rule
    * - reset handshake of an AFE FIFO
      - an AFE domain reset alone drops its ready level for ``SYNC_STAGES +
        1`` frame edges and then runs again without waiting for the core's
@@ -286,18 +310,39 @@ runs side by side. What is open:
    * - Part
      - Reason
    * - ``hbf_ctl``
-     - stopped at the flow's memory check, because the token pipeline of
-       ``hbf_ctl_span_cone`` (50 stages of 81 bits, an unpacked array) was
-       taken for a memory over the limit of 4,096 bits. The pipeline is now
-       a packed array, and the memory check of a later run passed, but the
-       unit has no timing figures of its present RTL
+     - misses 3.0 ns after two attempts (``make synth-unit-hbf_ctl``). On
+       166c901 it gave 714,556 cells and -261.0 ps from the focal products of
+       the checker's line setup (``hbf_ctl_span_setup``) through three adds
+       into a squaring multiplier. With that pair registered a slot ahead,
+       and with the clock uncertainty of ``syn/clocks.sdc``, 957cbea gives
+       715,023 cells, 112,734 um2 and -188.0 ps, from the ``line`` register
+       through the subtract and slot multiplexer of the other pairs into the
+       first stage of ``u_square_u``. A register between the pair and the
+       squaring multipliers, with the valid and slot chain one stage longer,
+       would remove the path. The rest of the unit meets the period, the
+       block's own ports with 12.1 ps
    * - units changed since
-     - ``hbf_ctl`` (hold-off, packed cone pipeline), and ``hbf_sum`` and
+     - ``hbf_sum`` and
        ``hbf_iq`` (queues built from ``hbf_fifo``) have not been
        synthesized on their present RTL. ``hbf_geom`` with the shared line
        setup meets 3.0 ns on 8e9fbdd (``make synth-unit-hbf_geom``, 259,291
        cells, +383.6 ps in the iterated CORDIC stage), before the one
-       condition that skips the preparation of a skipped context
+       condition that skips the preparation of a skipped context. Every
+       figure before 957cbea was taken without clock uncertainty, input
+       drive or output load, and ``make synth`` has not run on those
+       constraints
+   * - constraints against the layouts
+     - only ``hbf_timebase`` and ``hbf_engine_seq`` are laid out on the
+       constraints of ``syn/clocks.sdc``, and every other unit must be laid
+       out again for sign-off. ``make pnr-top-reduced``, which times the
+       block's ports with propagated clocks, has not run, because the
+       reduced top holds all of ``hbf_ctl`` and ``hbf_geom``, which have no
+       size parameter. OpenSTA takes one clock latency for both corners, so
+       at the fast corner the hold of registered inputs is checked about
+       100 ps too optimistically where the tree there is shorter than the
+       200 ps of the hand-off, against 50 ps of hold uncertainty and repair
+       margin. The first layout of ``hbf_store`` put its tree at about
+       650 ps, and if that holds the hand-off latency must be raised to it
    * - per-block list of ``make synth-top``
      - the timing step lists the worst 20,000 endpoints, which at full size
        are all direct wires between units at 0.0 ps, so the list names only
@@ -323,6 +368,15 @@ seed 1 for the reasons given there. Every passing test except
 ``span_limit``, which checks only the configuration checker, compared the
 DRAM image with the model and found it bit-exact. ``entry_step`` and
 ``mixed64`` are run at full size by CI.
+
+Each test of ``dv/tests/top_tests.txt`` was also run at seed 1 at the size
+at which CI does not run it, on 166c901 and again on 957cbea (``make
+top-NAME SIZE=...``). Every test passed except the eleven listed below as
+not expressible at the reduced size, which stop when the checker refuses
+their events (``ring_span`` finds no transmit angle that reaches 2,048
+rows at 32 channels, 659 at most). The front-end and reset changes after
+957cbea were run only at the sizes of the list and in the tests named in
+their commits.
 
 .. list-table::
    :header-rows: 1

@@ -376,6 +376,32 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
        from depth 1,250 its only lane inside the aperture is element 31 on
        the aperture edge, with window entry 0. Triggers keep the spacing of
        the other tests, and the image must be bit-exact with no line flagged
+   * - ``rate_drop``
+     - a 40 MS/s event with ``loss_cycles`` 20, the frame clocks dropped to
+       10 MHz six sample periods before the trigger of a 10 MS/s event with
+       ``loss_cycles`` 200, and back to 40 MHz for a third trigger. Every
+       event must form in full with no flag, ``STATUS.PORT_LOST`` and
+       ``PORT_MISSING`` must stay clear, and the image must be bit-exact
+   * - ``dropout_short``
+     - one port misses one frame edge at 10 MS/s and two and three edges at
+       40 MS/s, each gap longer than the event's legal ``loss_cycles``. The
+       port must be declared lost, the event's lines flagged invalid, and the
+       next event must run with the port and be bit-exact
+   * - ``short_reset``
+     - core resets of 8 cycles, 19 high and 1 or 2 low with the frame clocks
+       stopped, then resets of one and two cycles at every phase of the
+       super-frame, in mid-traffic, between events and with the clocks
+       stopped. Each reset ends with a register access in its first cycle and
+       a check of the reset values, and every 13 resets the block is set up
+       again and an event runs bit-exact. The bound assertions are on
+   * - ``holdoff_plane``
+     - the checker case of a linear probe of 3 mm pitch with a plane-wave
+       line whose transmit term at the line origin exceeds 2^16 u
+       (``line_pos0`` -48 x 256, ``tx_origin_x`` 822,640, ``tx_angle``
+       7,852, ``delay_offset`` -179, 33,566 kHz), followed by a 100-sample
+       entry at the spacing of the rules. ``FIGURE_ENGINE`` must be the
+       model's 586, the second trigger must be bound, and the image
+       bit-exact
 
 Event-switch idle cycles
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -79,6 +79,7 @@ make pnr-unit-NAME # one unit through the whole flow (SIZE=reduced for its reduc
 make gate-NAME     # a laid-out unit's netlist from X under Icarus
 make synth-top-reduced  # the whole reduced top synthesized, for gate-top, outside CI
 make gate-top      # a top-level test (GATE_TEST, smoke by default) on the reduced top's netlist under Verilator
+make pnr-top-reduced  # the reduced top laid out whole with constraint.sdc and propagated clocks, outside CI
 ```
 
 `make model` needs rumur (Debian package `rumur`), and the synthesis and
@@ -105,7 +106,9 @@ Figures at seed 1 from the simulations, proofs and runs named in the last
 column. Synthesis figures are for single units at full size and for the top with
 its units as black boxes (ASAP7, slow corner, 3.0 ns, before placement, with
 the port budgets of the design page's register-boundary table), each on the
-RTL of the commit named.
+RTL of the commit named. Runs on commits before 957cbea had no clock
+uncertainty, input drive or output load (synthesis page, "Clock and port
+margins").
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
@@ -142,11 +145,11 @@ RTL of the commit named.
 | `hbf_interp` alone, RTL of e11e41b | 492,079 cells, 57,017 um2, +502.0 ps, 60 min | no negative slack | `make synth` |
 | the top at full size with its units as black boxes, RTL of e11e41b | 350,887 cells, 58,205 um2 without the black boxes; +0.0 ps on the wire from `u_ctl` to `irq` and on the context wires into the engines, whose two budgets fill the period; 47 min at 1.2 GB | no negative slack | `make synth` (`make synth-top`) |
 | `hbf_store` alone, RTL of e11e41b | 271,868 cells, 379,124 um2, 1,024 macros, +472.1 ps (`ring.committed_row` register to its port, and +1,797.9 ps from `row.count` into the banks), 21 min at 2.5 GB and 43 min of timing | no negative slack | `make synth` |
-| `hbf_ctl` alone, RTL of e11e41b | stopped at the memory check after 1.4 min (the token pipeline of `hbf_ctl_span_cone`, now packed) | no negative slack | `make synth` |
+| `hbf_ctl` alone, RTL and constraints of 957cbea (second attempt) | missed: 715,023 cells, 112,734 um2, 73 macros, -188.0 ps from the `line` register of the checker's line setup into its squaring multiplier (first attempt on 166c901: -261.0 ps without clock uncertainty); 36 min at 2.2 GB | no negative slack | `make synth-unit-hbf_ctl` |
 | the top at the reduced size with its units as 17 black boxes, RTL of 360a5af (changed since) | 85,275 cells; worst path +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; worst path into logic +1,034.2 ps in the engine's weight product | no negative slack | `make synth-top SIZE=reduced` |
-| layout of `hbf_timebase` at full size | 164 cells, 17.4 of 26.6 um2; setup +1,803.9 ps (slow) and +2,126.5 ps (fast), hold +106.8 and +9.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_timebase`, `make gate-timebase` |
-| layout of `hbf_engine_seq` at full size | 5,359 cells, 641 of 1,417 um2; setup +216.8 ps (slow) and +410.5 ps (fast), hold +65.1 and +6.1 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_engine_seq`, `make gate-engine_seq` |
-| layout of `hbf_apod` at full size, RTL of e11e41b | missed by 2 router DRC violations (M5 spacing between the `clk` pin and its two neighbouring pins at the die edge); 33,280 cells and 16 macros, 9,897 of 24,372 um2; setup +166.5 ps (slow) and +351.9 ps (fast), hold +48.9 and +23.0 ps; no unrouted net; 175 min at 12.5 GB; `make gate-apod` not run | no negative slack, no DRC violation | `make pnr-unit-hbf_apod` |
+| layout of `hbf_timebase` at full size, clock uncertainty and port loads of `syn/clocks.sdc` | 83 cells, 11.5 of 26.6 um2; setup +277.0 ps (slow) and +407.1 ps (fast), hold +61.2 and +22.9 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_timebase`, `make gate-timebase` |
+| layout of `hbf_engine_seq` at full size, clock uncertainty and port loads of `syn/clocks.sdc` | 5,411 cells, 645 of 1,417 um2; setup +220.2 ps (slow) and +297.7 ps (fast), hold +68.6 and +4.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_engine_seq`, `make gate-engine_seq` |
+| layout of `hbf_apod` at full size, RTL and constraints of e11e41b (no clock uncertainty or port loads) | missed by 2 router DRC violations (M5 spacing between the `clk` pin and its two neighbouring pins at the die edge); 33,280 cells and 16 macros, 9,897 of 24,372 um2; setup +166.5 ps (slow) and +351.9 ps (fast), hold +48.9 and +23.0 ps; no unrouted net; 175 min at 12.5 GB; `make gate-apod` not run | no negative slack, no DRC violation | `make pnr-unit-hbf_apod` |
 
 ## Layout sizes
 
@@ -178,14 +181,19 @@ This is not release 1.0. What stands between it and 1.0:
 - The walk of the configuration checker has its own pipelined units for every
   step, far more arithmetic than one time-shared datapath needs (known
   issues, "checker arithmetic").
-- `make synth` completed from an empty build folder for every unit but
-  `hbf_ctl`, which has no synthesis figures of its present RTL (figures
-  above).
-- `make pnr` has clean layouts of `hbf_timebase` and `hbf_engine_seq` only.
-  `hbf_apod` meets timing at both corners but ends with two router DRC
-  violations at its clock pin.
-  `hbf_ctl` and `hbf_geom` have no size parameter that brings them near
-  40,000 cells, and the reduced top has not run a test as a netlist.
+- A drop of the frame clocks' rate between events declares every port lost,
+  which flags the event before it and can cut its data (known issues, "rate
+  drop between events", and `top-rate_drop`).
+- `hbf_ctl` misses 3.0 ns by 188.0 ps in the squaring multipliers of the
+  checker's line setup (`make synth-unit-hbf_ctl`, two attempts), and
+  `make synth` has not run on the constraints with clock uncertainty and
+  port loads.
+- `make pnr` has clean layouts of `hbf_timebase` and `hbf_engine_seq` only,
+  both on the present constraints. Every other unit must be laid out again
+  on them. `hbf_ctl` and `hbf_geom` have no size parameter that brings them
+  near 40,000 cells, the block's ports have not been timed with propagated
+  clocks (`make pnr-top-reduced`), and the reduced top has not run a test as
+  a netlist.
 - CI on two cores took about 85 minutes, against the aim of 30 (verification
   page, "Continuous integration").
 
