@@ -1509,8 +1509,9 @@ wall-clock time. Each stage counts its checks, and the last line gives the
 passed and failed totals.
 
 A run of ``bash .ci/run`` in a clean clone of this tree, with an empty
-``HOME`` and all eight cores of the development machine, took 1,971 s and
-reported 99 passed and 0 failed, with ``top-accuracy`` failing as listed. The
+``HOME`` and all eight cores of the development machine, took 1,148 s and
+reported 103 passed and 0 failed, with ``top-accuracy`` and ``top-rate_drop``
+failing as listed. The
 two-core run below is of an earlier tree and was not repeated.
 
 Two-core run
