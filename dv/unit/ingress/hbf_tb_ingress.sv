@@ -428,6 +428,25 @@ module hbf_tb_ingress;
     frames(samples);
   endtask
 
+  // a 40 MS/s event with loss_cycles 20, then a drop to 10 MS/s six periods
+  // before the next trigger, which must lose every port once with a data end
+  task automatic drop_rate(input string where, output int unsigned ends);
+    int unsigned counted[PORTS];
+    loss_plan = '{20, 200, 20};
+    set_loss(ctl.loss_cycles);
+    trigger('0, '0);
+    run_event(126);
+    ends = data_ends.size();
+    counted = lost_count;
+    for (int p = 0; p < PORTS; p++) begin
+      disturb(p, LOSSY);
+    end
+    change_rate(100000);
+    frames(6);
+    expect_losses(where, counted, '1);
+    if (data_ends.size() != ends + 1) $fatal(1, "no data end at the %s", where);
+  endtask
+
   initial begin
     logic [PORTS-1:0] none;
     none = '0;
@@ -656,19 +675,7 @@ module hbf_tb_ingress;
     begin
       int unsigned counted[PORTS];
       int unsigned ends;
-      loss_plan = '{20, 200, 20};
-      set_loss(ctl.loss_cycles);
-      trigger(none, none);
-      run_event(126);
-      ends = data_ends.size();
-      counted = lost_count;
-      for (int p = 0; p < PORTS; p++) begin
-        disturb(p, LOSSY);
-      end
-      change_rate(100000);
-      frames(6);
-      expect_losses("rate drop", counted, '1);
-      if (data_ends.size() != ends + 1) $fatal(1, "no data end at the rate drop");
+      drop_rate("rate drop", ends);
       trigger(none, none);
       run_event(126);
       counted = lost_count;
@@ -686,19 +693,7 @@ module hbf_tb_ingress;
     begin
       int unsigned counted[PORTS];
       int unsigned ends;
-      loss_plan = '{20, 200, 20};
-      set_loss(ctl.loss_cycles);
-      trigger(none, none);
-      run_event(126);
-      ends = data_ends.size();
-      counted = lost_count;
-      for (int p = 0; p < PORTS; p++) begin
-        disturb(p, LOSSY);
-      end
-      change_rate(100000);
-      frames(6);
-      expect_losses("rate drop, gather 24", counted, '1);
-      if (data_ends.size() != ends + 1) $fatal(1, "no data end at the rate drop, gather 24");
+      drop_rate("rate drop, gather 24", ends);
       ctl.glb.gather_cycles = 8'd24;
       counted = lost_count;
       trigger(none, none);
