@@ -167,6 +167,7 @@ module hbf_ctl_span_setup
   logic signed [PRODUCT_W-1:0] plane_product[2];
   logic signed [AXIS_W-1:0] plane_in[2];
   logic signed [AXIS_W-1:0] plane_weight[2];
+  logic signed [AXIS_W-1:0] plane_held[2];
 
   hbf_geom_mul #(
       .A_W(DEPTH_MUL_W),
@@ -193,13 +194,19 @@ module hbf_ctl_span_setup
   assign plane_weight[0] = AXIS_W'(tx_sine);
   assign plane_weight[1] = AXIS_W'(tx_cosine);
 
+  // the plane term is needed only in the last slot, so its subtract gets a
+  // register of its own ahead of the multiplier
+  always_ff @(posedge clk) begin
+    plane_held <= plane_in;
+  end
+
   for (genvar k = 0; k < 2; k++) begin : g_plane
     hbf_geom_mul #(
         .A_W(AXIS_W),
         .B_W(AXIS_W)
     ) u_mul (
         .clk    (clk),
-        .a      (plane_in[k]),
+        .a      (plane_held[k]),
         .b      (plane_weight[k]),
         .product(plane_product[k])
     );
@@ -251,21 +258,30 @@ module hbf_ctl_span_setup
   end
 
   // squares and the operand of each slot
+  logic signed [AXIS_W-1:0] held_u;
+  logic signed [AXIS_W-1:0] held_v;
   logic signed [PRODUCT_W-1:0] square_u;
   logic signed [PRODUCT_W-1:0] square_v;
-  logic valid_q[3];
-  logic [SLOT_INDEX_W-1:0] slot_q[3];
-  line_t tag_q[3];
+  logic valid_q[4];
+  logic [SLOT_INDEX_W-1:0] slot_q[4];
+  line_t tag_q[4];
   logic [SUM_W-1:0] square_sum;
   logic [SUM_W-1:0] operand;
+
+  // the pair is registered ahead of the squaring multipliers, because the
+  // subtract and slot multiplexer do not fit in their first stage at 3.0 ns
+  always_ff @(posedge clk) begin
+    held_u <= pair_u;
+    held_v <= pair_v;
+  end
 
   hbf_geom_mul #(
       .A_W(AXIS_W),
       .B_W(AXIS_W)
   ) u_square_u (
       .clk    (clk),
-      .a      (pair_u),
-      .b      (pair_u),
+      .a      (held_u),
+      .b      (held_u),
       .product(square_u)
   );
 
@@ -274,8 +290,8 @@ module hbf_ctl_span_setup
       .B_W(AXIS_W)
   ) u_square_v (
       .clk    (clk),
-      .a      (pair_v),
-      .b      (pair_v),
+      .a      (held_v),
+      .b      (held_v),
       .product(square_v)
   );
 
@@ -283,30 +299,33 @@ module hbf_ctl_span_setup
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int k = 0; k < 3; k++) valid_q[k] <= 1'b0;
+      for (int k = 0; k < 4; k++) valid_q[k] <= 1'b0;
     end else begin
       valid_q[0] <= busy;
       valid_q[1] <= valid_q[0];
       valid_q[2] <= valid_q[1];
+      valid_q[3] <= valid_q[2];
     end
     slot_q[0] <= slot;
     slot_q[1] <= slot_q[0];
+    slot_q[2] <= slot_q[1];
     tag_q[0]  <= tag;
     tag_q[1]  <= tag_q[0];
-    case (slot_q[1])
+    tag_q[2]  <= tag_q[1];
+    case (slot_q[2])
       SLOT_INDEX_W'(S_BASE): operand <= square_sum;
       SLOT_INDEX_W'(S_SPEED): operand <= (square_sum >> S2_SHIFT) + SUM_W'(1);
       default: operand <= square_sum >> TRACK_SHIFT;
     endcase
-    slot_q[2] <= slot_q[1];
-    tag_q[2]  <= tag_q[1];
+    slot_q[3] <= slot_q[2];
+    tag_q[3]  <= tag_q[2];
   end
 
   // an operand past the root range saturates
-  assign root_valid = valid_q[2];
+  assign root_valid = valid_q[3];
   assign root_operand = (operand[SUM_W-1:ROOT_IN_W] != '0) ? '1 : operand[ROOT_IN_W-1:0];
   assign root_tag.kind = ROOT_SETUP;
-  assign root_tag.line = LINE_W'(slot_q[2]);
+  assign root_tag.line = LINE_W'(slot_q[3]);
 
   // lines wait here for their roots
   pending_t pending_in;
@@ -317,7 +336,7 @@ module hbf_ctl_span_setup
   logic finish;
 
   always_ff @(posedge clk) begin
-    if (busy && slot_q[1] == SLOT_INDEX_W'(S_SPEED) && valid_q[1]) begin
+    if (busy && slot_q[2] == SLOT_INDEX_W'(S_SPEED) && valid_q[2]) begin
       speed2 <= SPEED_W'((square_sum >> S2_SHIFT) + SUM_W'(1));
     end
   end
