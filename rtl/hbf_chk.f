@@ -1,3 +1,4 @@
+rtl/lib/hbf_reset_history.sv
 -f rtl/ingress/ingress_chk.f
 -f rtl/store/store_chk.f
 -f rtl/xbar/xbar_chk.f

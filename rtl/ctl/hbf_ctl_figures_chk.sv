@@ -22,13 +22,11 @@ module hbf_ctl_figures_chk (
   // from a cycle in reset
   logic out_of_reset;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_of_reset <= 1'b0;
-    end else begin
-      out_of_reset <= 1'b1;
-    end
-  end
+  hbf_reset_history u_reset_history (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   a_entry_alone :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !busy && !we);

@@ -39,13 +39,13 @@ module hbf_dly_chk #(
   // command that meets a reset leaves the pipeline.
   logic [DLY_LAT-1:0] out_of_reset;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_of_reset <= '0;
-    end else begin
-      out_of_reset <= {out_of_reset[DLY_LAT-2:0], 1'b1};
-    end
-  end
+  hbf_reset_history #(
+      .CYCLES(DLY_LAT)
+  ) u_reset_history (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid |-> ##DLY_LAT out_valid)

@@ -47,13 +47,11 @@ module hbf_engine_chk
   // from a cycle in reset
   logic out_of_reset;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_of_reset <= 1'b0;
-    end else begin
-      out_of_reset <= 1'b1;
-    end
-  end
+  hbf_reset_history u_reset_history (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   // commands follow the read schedule, seen one cycle late by the sequencer
   a_cmd_read :

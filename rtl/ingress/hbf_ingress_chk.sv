@@ -31,13 +31,11 @@ module hbf_ingress_chk
   // from a cycle in reset
   logic out_of_reset;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_of_reset <= 1'b0;
-    end else begin
-      out_of_reset <= 1'b1;
-    end
-  end
+  hbf_reset_history u_reset_history (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   // own count of rows popped and of rows that reached the batch
   always_ff @(posedge clk) begin

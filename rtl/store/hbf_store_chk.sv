@@ -85,13 +85,13 @@ module hbf_store_chk
   // reset clears the write slot in flight, so a look-back into reset finds none.
   logic [1:0] out_of_reset;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_of_reset <= '0;
-    end else begin
-      out_of_reset <= {out_of_reset[0], 1'b1};
-    end
-  end
+  hbf_reset_history #(
+      .CYCLES(2)
+  ) u_reset_history (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .out_of_reset(out_of_reset)
+  );
 
   // schedule
   a_request_after_read_cycle :

@@ -9,6 +9,7 @@ rtl/if/hbf_ctl_if.sv
 rtl/if/hbf_axil_if.sv
 rtl/lib/hbf_ram_1r1w.sv
 rtl/lib/hbf_fifo.sv
+rtl/lib/hbf_reset_history.sv
 rtl/geom/hbf_geom_mul.sv
 rtl/geom/hbf_geom_div.sv
 rtl/geom/hbf_geom_cordic.sv

@@ -8,6 +8,7 @@ rtl/if/hbf_dly_if.sv
 rtl/if/hbf_ring_if.sv
 rtl/if/hbf_prod_if.sv
 rtl/lib/hbf_ram_1rw.sv
+rtl/lib/hbf_reset_history.sv
 rtl/top/hbf_timebase.sv
 dv/unit/engine/hbf_lane_ref_pkg.sv
 dv/unit/engine/hbf_dly.sv

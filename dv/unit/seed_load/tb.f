@@ -6,6 +6,7 @@ rtl/if/hbf_ctl_if.sv
 rtl/if/hbf_seed_if.sv
 rtl/if/hbf_dly_if.sv
 rtl/lib/hbf_ram_1r1w.sv
+rtl/lib/hbf_reset_history.sv
 -f rtl/geom/geom.f
 -f rtl/geom/geom_chk.f
 -f rtl/dly/dly.f

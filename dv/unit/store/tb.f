@@ -7,6 +7,7 @@ rtl/if/hbf_sched_if.sv
 rtl/if/hbf_row_if.sv
 rtl/if/hbf_ring_if.sv
 rtl/lib/hbf_ram_1rw.sv
+rtl/lib/hbf_reset_history.sv
 rtl/top/hbf_timebase.sv
 -f rtl/store/store.f
 -f rtl/xbar/xbar.f
