@@ -310,17 +310,17 @@ runs side by side. What is open:
    * - Part
      - Reason
    * - ``hbf_ctl``
-     - misses 3.0 ns after two attempts (``make synth-unit-hbf_ctl``). On
-       166c901 it gave 714,556 cells and -261.0 ps from the focal products of
-       the checker's line setup (``hbf_ctl_span_setup``) through three adds
-       into a squaring multiplier. With that pair registered a slot ahead,
-       and with the clock uncertainty of ``syn/clocks.sdc``, 957cbea gives
-       715,023 cells, 112,734 um2 and -188.0 ps, from the ``line`` register
-       through the subtract and slot multiplexer of the other pairs into the
-       first stage of ``u_square_u``. A register between the pair and the
-       squaring multipliers, with the valid and slot chain one stage longer,
-       would remove the path. The rest of the unit meets the period, the
-       block's own ports with 12.1 ps
+     - misses 3.0 ns after three attempts (``make synth-unit-hbf_ctl``). The
+       first two missed by 261.0 ps (166c901) and 188.0 ps (957cbea) in the
+       checker's line setup (``hbf_ctl_span_setup``), whose pairs now have a
+       register ahead of the squaring multipliers. On a975a28, with the
+       clock uncertainty of ``syn/clocks.sdc``, it gives 714,581 cells,
+       112,717 um2 and -79.0 ps, from ``current_meta.order.first`` of
+       ``hbf_ctl_span_interval`` through the first-station select and the
+       source subtract into the first stage of the ``g_along[4]`` multiplier
+       of ``hbf_ctl_span_sets``. A register between the subtracts and those
+       multipliers would remove the path. The block's own ports meet the
+       period with 12.1 ps
    * - units changed since
      - ``hbf_sum`` and
        ``hbf_iq`` (queues built from ``hbf_fifo``) have not been

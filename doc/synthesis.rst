@@ -330,7 +330,8 @@ Results
 
 ``make synth-unit-hbf_timebase`` on the present constraints gives 73 cells,
 11.0 um2 and +287.5 ps, from ``issue_cycle`` to the ``sched.issue_k``
-output (2 cells). Every other figure in this section was taken before the
+output (2 cells). Apart from this and the ``hbf_ctl`` row of the table of
+single-unit runs below, every figure in this section was taken before the
 clock uncertainty, the port loads and the clock latency of the hand-off
 were added to the constraints, and none has been repeated since.
 
@@ -511,8 +512,9 @@ the load on the machine, not of one step that stalls.
 Figures of earlier single-unit runs, for the units whose run had not
 finished. The RTL of ``hbf_dly``, ``hbf_iq`` and ``hbf_ingress``, and the shared packages, interfaces and
 libraries, are unchanged from the commit named to this tree, and so are
-``syn/unit.sdc`` and ``syn/boundary.tcl``. The RTL of ``hbf_ctl`` and
-``hbf_interp`` has changed since.
+``syn/unit.sdc`` and ``syn/boundary.tcl``. The RTL of ``hbf_interp`` has
+changed since. The ``hbf_ctl`` row is of ``make synth-unit-hbf_ctl`` on the
+present constraints.
 
 .. list-table::
    :header-rows: 1
@@ -544,11 +546,17 @@ libraries, are unchanged from the commit named to this tree, and so are
        register driving its port
      - 9013a8f, unchanged
    * - ``hbf_ctl``
-     - 299,133
-     - 45,377.4
-     - 24 ``fakeregfile_128x64``, 5 ``fakeregfile_32x46``
-     - +425.3 ps, a table data register to ``ctl.tbl_data``
-     - d50b2f2, changed since
+     - 714,581
+     - 112,716.8
+     - 58 ``fakeregfile_128x64``, 11 ``fakeregfile_32x46``, 4
+       ``fakeregfile_64x64``
+     - missed, -79.0 ps, from ``current_meta.order.first`` of
+       ``hbf_ctl_span_interval`` through the first-station select and the
+       source subtract into the first stage of the ``g_along[4]`` multiplier
+       of ``hbf_ctl_span_sets`` (69 cells). The two attempts before missed
+       by 261.0 ps (166c901) and 188.0 ps (957cbea) in the line setup. 48
+       minutes at 2.2 GB
+     - a975a28
    * - ``hbf_interp``
      - 492,079
      - 57,017.4

@@ -145,7 +145,7 @@ margins").
 | `hbf_interp` alone, RTL of e11e41b | 492,079 cells, 57,017 um2, +502.0 ps, 60 min | no negative slack | `make synth` |
 | the top at full size with its units as black boxes, RTL of e11e41b | 350,887 cells, 58,205 um2 without the black boxes; +0.0 ps on the wire from `u_ctl` to `irq` and on the context wires into the engines, whose two budgets fill the period; 47 min at 1.2 GB | no negative slack | `make synth` (`make synth-top`) |
 | `hbf_store` alone, RTL of e11e41b | 271,868 cells, 379,124 um2, 1,024 macros, +472.1 ps (`ring.committed_row` register to its port, and +1,797.9 ps from `row.count` into the banks), 21 min at 2.5 GB and 43 min of timing | no negative slack | `make synth` |
-| `hbf_ctl` alone, RTL and constraints of 957cbea (second attempt) | missed: 715,023 cells, 112,734 um2, 73 macros, -188.0 ps from the `line` register of the checker's line setup into its squaring multiplier (first attempt on 166c901: -261.0 ps without clock uncertainty); 36 min at 2.2 GB | no negative slack | `make synth-unit-hbf_ctl` |
+| `hbf_ctl` alone, RTL of a975a28 (third attempt) | missed: 714,581 cells, 112,717 um2, 73 macros, -79.0 ps from `current_meta` of the checker's interval stage through the first-station select and a subtract into a multiplier of `hbf_ctl_span_sets`; the two earlier attempts missed by 261.0 ps (166c901) and 188.0 ps (957cbea) in the line setup; 48 min at 2.2 GB | no negative slack | `make synth-unit-hbf_ctl` |
 | the top at the reduced size with its units as 17 black boxes, RTL of 360a5af (changed since) | 85,275 cells; worst path +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; worst path into logic +1,034.2 ps in the engine's weight product | no negative slack | `make synth-top SIZE=reduced` |
 | layout of `hbf_timebase` at full size, clock uncertainty and port loads of `syn/clocks.sdc` | 83 cells, 11.5 of 26.6 um2; setup +277.0 ps (slow) and +407.1 ps (fast), hold +61.2 and +22.9 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_timebase`, `make gate-timebase` |
 | layout of `hbf_engine_seq` at full size, clock uncertainty and port loads of `syn/clocks.sdc` | 5,411 cells, 645 of 1,417 um2; setup +220.2 ps (slow) and +297.7 ps (fast), hold +68.6 and +4.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_engine_seq`, `make gate-engine_seq` |
@@ -184,8 +184,8 @@ This is not release 1.0. What stands between it and 1.0:
 - A drop of the frame clocks' rate between events declares every port lost,
   which flags the event before it and can cut its data (known issues, "rate
   drop between events", and `top-rate_drop`).
-- `hbf_ctl` misses 3.0 ns by 188.0 ps in the squaring multipliers of the
-  checker's line setup (`make synth-unit-hbf_ctl`, two attempts), and
+- `hbf_ctl` misses 3.0 ns by 79.0 ps in a multiplier of the checker's
+  interval sets (`make synth-unit-hbf_ctl`, three attempts), and
   `make synth` has not run on the constraints with clock uncertainty and
   port loads.
 - `make pnr` has clean layouts of `hbf_timebase` and `hbf_engine_seq` only,
