@@ -305,9 +305,13 @@ Interfaces between units
      - global registers, channel mask, contexts, table writes, preparation
        handshake, engine progress, context release, status causes
    * - ``hbf_evt_if``
-     - ``hbf_ingress``
-     - ``hbf_ctl``
-     - marked rows with missing and realigned ports, data end, port loss
+     - ``hbf_ingress``, ``hbf_ctl``
+     - ``hbf_ctl``, ``hbf_ingress``
+     - marked rows with missing and realigned ports, data end and port loss
+       to ``hbf_ctl``, and back to ``hbf_ingress`` the rejoin timeout
+       (``rejoin_cycles``, 8 bits) and the reach of the newest event
+       (``reach_rows``, 17 bits), which is driven from a register and changes
+       with ``loss_cycles`` of ``hbf_ctl_if``
    * - ``hbf_sched_if``
      - ``hbf_timebase``
      - engines, ``hbf_xbar``, ``hbf_store``

@@ -1098,3 +1098,171 @@ The event itself after the drop, a rise of the rate with every port running,
 a hold-off skip, a port that stops between events or in mid-event, a short
 dropout in mid-event with a longer timeout in the next entry, and a core reset
 between events were worked through with no fault.
+
+Loss timeout after the rows of an event
+---------------------------------------
+
+Timing every admitted port against the newest event's ``loss_cycles`` made
+a drop of the frame clocks after the rows of a 40 MS/s event a loss of every
+port (R1). The specification therefore gives each entry a fifth figure, the
+reach ``Z``, and times an admitted port against ``rejoin_cycles`` once it has
+delivered its entry of row ``B + Z - 1`` of the newest event (Front end, Loss
+timeout, and Registers and event sequencing, Hold-off figures and Data end
+and loss). The rows below are the cases that the review of this text must
+work through, each with the outcome that the text gives. Their findings are
+not yet recorded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 42 16 8 14 14
+
+   * - Row
+     - Case to work through
+     - Finding
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - Z1
+     - Every port running, default probe and tables, entry 0 of 1 line, 120
+       samples, 40,000 kHz, ``loss_cycles`` 20, entry 1 of 1 line, 120
+       samples, 10,000 kHz, ``loss_cycles`` 200, ``delay_offset`` 64. Trigger
+       0 at 40 MHz, the clocks to 10 MHz six periods before trigger 1 and no
+       earlier than ``F + 14`` rows after mark 0, back to 40 MHz six periods
+       before trigger 2 (entry 0). Form ``Z`` of both entries, the cycle at
+       which each port's rows are in, and the stillness count at the first
+       long period against ``rejoin_cycles`` of 200. The text gives three
+       events of 120 samples with no flag and ``STATUS.PORT_LOST`` and
+       ``PORT_MISSING`` clear.
+     -
+     -
+     -
+     - ``top-rate_drop`` (fails, listed)
+   * - Z2
+     - A port that misses one, two or three frame edges at row 100 of an
+       8-line event of 256 samples at 40 MS/s with ``loss_cycles`` 20, once
+       with a next entry of the same rate and once with a next entry of 10
+       MS/s and ``loss_cycles`` 200. The rows are not in, so the port is lost
+       from its first missing sample, the event is flagged and the next event
+       runs with the port.
+     -
+     -
+     -
+     - ``top-dropout_short``, in part
+   * - Z3
+     - A port whose first missing sample is row ``B + Z - 2``, ``B + Z - 1``
+       or ``B + Z``, at 40 MS/s with a batch held for room so that popped
+       rows trail the delivered entries. The text gives a loss for the first
+       two and none for the third, whose gap is timed against
+       ``rejoin_cycles``.
+     -
+     -
+     -
+     - planned
+   * - Z4
+     - A drop to 10 MHz whose first long period starts at the frame edge of
+       row ``B + Z - 1``, and one that starts an edge earlier, with a skew of
+       a quarter period between ports. The first is no loss and the second
+       is a loss of every port. Check each port on its own, and that every
+       change of the registered choice meets a stillness count of at most 2.
+     -
+     -
+     -
+     - planned
+   * - Z5
+     - A rise from 10 to 40 MHz after the rows of a 10 MS/s event with
+       ``loss_cycles`` 200 and a next entry with 20. No loss, and
+       ``rejoin_cycles`` stays 200 until the bind. Then a port that stops
+       after the rise, against the limit of ``rejoin_cycles`` in
+       Configuration limits and the FIFO backlog of the gather window.
+     -
+     -
+     -
+     - planned
+   * - Z6
+     - A port that stops for good after the rows of a 40 MS/s event, with
+       ``rejoin_cycles`` 20 and with 200. The text gives, for 20, a loss after
+       20 cycles that flags the complete event and a next event without the
+       port, and for 200, gap losses of the other ports, a data end after ``B
+       + Z`` and a next event that depends on where its marked edge falls.
+       Decide whether a loss after the rows are in should flag the event.
+     -
+     -
+     -
+     - planned
+   * - Z7
+     - A port that misses one edge after its rows are in, with
+       ``rejoin_cycles`` 200. It stays admitted, and the next event is
+       realigned and flagged invalid with aligned data, where the timeout of
+       the newest event alone would have flagged the newest event instead.
+     -
+     -
+     -
+     - planned
+   * - Z8
+     - A fallback start while every frame clock is stopped, then the clocks
+       run and the next trigger comes. ``event_rows`` is 0, no port is
+       admitted, and the fallback entry's reach is never used beyond the two
+       cycles after the next marked row.
+     -
+     -
+     -
+     - planned
+   * - Z9
+     - A trigger that finds no context, once with the staged copy complete and
+       once within the 14 cycles of a staging copy, between entries of 40 and
+       10 MS/s. The first takes the staged entry's ``loss_cycles`` and reach,
+       the second keeps both and counts the old reach from the new base. A
+       trigger while ``CTRL.enable`` is clear does the same.
+     -
+     -
+     -
+     - planned
+   * - Z10
+     - A core reset of 1 to 8 cycles between events with the ports running,
+       and one in the cycle after ``evt.start`` when ``reach_rows`` would
+       change. After it ``reach_rows`` is ``REACH_NONE``, ``event_rows`` 0,
+       ``loss_cycles`` is ``TIMING.loss``, no port is admitted before a
+       marked row, and the first event after the reset is not bound.
+     -
+     -
+     -
+     - planned, beside ``top-short_reset``
+   * - Z11
+     - A swap that takes effect at an allocation between two triggers, and a
+       staging copy restarted while no context waits. The reach of the new
+       table's entry travels with its figures, and a staging copy changes
+       neither ``loss_cycles`` nor ``reach_rows``.
+     -
+     -
+     -
+     - planned
+   * - Z12
+     - ``Z`` against the exact furthest window end of the model for the
+       events of ``make -C dv/model span``, ``lag_zero_entries`` and a
+       negative ``delay_offset``. ``Z`` must be at or above the exact figure
+       and at most ``F + 4`` in every event. Its margin decides how long
+       after the true rows a rate change is still a loss.
+     -
+     -
+     -
+     - planned
+   * - Z13
+     - An entry with ``loss_cycles`` 0 followed by one with 40 at the same
+       rate, and an idle stretch of more than 2^17 rows without a trigger.
+       The timeout is off until the rows are in and 40 after, and the
+       saturated ``event_rows`` keeps the rows in.
+     -
+     -
+     -
+     - planned
+   * - Z14
+     - A port that slipped one sample after its rows were in, so that the
+       next trigger's gather window discards entries of the other ports while
+       the clocks run at 10 MHz, with the trigger at the least spacing of the
+       engine rule. The discards, at most 5 per port, must leave
+       ``event_rows + fill[p]`` at or above ``Z``, so no port is timed against
+       ``loss_cycles`` again before the marked row.
+     -
+     -
+     -
+     - planned

@@ -225,21 +225,21 @@ Known defects
        unit testbench of ``hbf_ctl`` drives ``evt.start`` itself and checks
        every trigger exactly
    * - rate drop between events
-     - loss is decided with the newest event's ``loss_cycles`` until the
-       next bind, so a drop of the frame clocks to a rate whose period is
-       longer declares every port lost (Front end, Loss and rejoin). That
-       sets ``STATUS.PORT_LOST``, ends the data of the newest event at the
-       drop, and flags it invalid while it is allocated, although its rows
-       can be complete (``top-rate_drop``). A mark on the first edge at the
-       new rate is then discarded, so an event whose trigger comes on that
-       edge starts by the fallback with no rows. The next event forms in full
-       when one unmarked edge at the new rate comes before its mark. A
-       figure per entry of the rows that the event reads (``R_k`` of the
-       trigger spacing), kept by the sequencer, would let loss take the
-       longer timeout once those rows are in. After a rise of the rate the
-       longer timeout of the slower event stays in force until the next
-       bind, so a port that stops then is declared lost later, while the
-       other ports' FIFOs can fill. Found by a review of the loss rule
+     - the reach ``Z`` of an entry (Registers and event sequencing, Hold-off
+       figures) and the loss timeout that it selects (Front end, Loss
+       timeout) are not built. The checker does not form ``Z``, the figure
+       table and ``FIGURE_REACH`` do not hold it, ``hbf_evt_if`` has no
+       ``reach_rows``, the model forms no reach, and ``hbf_ingress`` times
+       every admitted port against ``loss_cycles`` alone. Until then a drop
+       of the frame clocks to a rate whose period is longer than the newest
+       event's ``loss_cycles`` declares every port lost, even after the rows
+       of that event. That sets ``STATUS.PORT_LOST``, ends the data of the
+       newest event at the drop and flags it invalid while it is allocated,
+       although its rows can be complete (``top-rate_drop``). A mark on the
+       first edge at the new rate is then discarded, so an event whose
+       trigger comes on that edge starts by the fallback with no rows. No
+       test covers the cases of rows Z1 to Z14 of the design review
+       beyond those named there
    * - reset handshake of an AFE FIFO
      - an AFE domain reset alone drops its ready level for ``SYNC_STAGES +
        1`` frame edges and then runs again without waiting for the core's

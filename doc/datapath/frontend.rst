@@ -175,8 +175,8 @@ pointer last changed. It restarts when the pointer changes, while the core
 FIFO half is held in reset, and in the cycle in which the port joins a marked
 row. An admitted port is declared lost in any of these cases:
 
-* its stillness count has reached ``loss_cycles``, where ``loss_cycles`` is
-  nonzero (zero turns the timeout off),
+* its stillness count has reached its loss timeout (see "Loss timeout"),
+  where that timeout is nonzero (zero turns it off),
 * its core FIFO half is held in reset by the reset handshake,
 * its head carries the gap bit, which the AFE side sets on the first entry
   accepted after it had to drop a sample into a full FIFO.
@@ -194,35 +194,128 @@ the earliest, so its ``evt.port_lost`` comes at least one cycle after
 ``evt.start`` and flags the new event. A port whose ``evt.port_lost``
 coincides with ``evt.start`` is not in the marked row.
 
-The sequencer supplies both timeouts (Registers and event sequencing, Data
-end and loss). ``loss_cycles`` follows the newest triggered entry and
-decides loss alone. It must be longer than one sample period plus ``SYNC_STAGES + 2`` core
-cycles, so that a running port is never declared lost, and short enough that
-the other ports' FIFOs do not fill while the lost port is still counted (see
-"Configuration limits"). A port that misses frame edges within an event is
-therefore declared lost from its first missing sample whenever its
-stillness count reaches ``loss_cycles``, even if the next event has a longer
-timeout.
+``evt.admitted`` shows the admitted set.
 
-``rejoin_cycles`` is never shorter than ``loss_cycles`` and also suits the
-entry that the next trigger would bind. It decides only when a port that is
-not admitted counts as stopped, because the frame clocks may change rate
-anywhere between the rows that an event needs and the mark of the next.
-A stop of a port that is not admitted is seen only if it lasts
+Loss timeout
+~~~~~~~~~~~~
+
+The sequencer supplies two timeouts and a row figure with the newest event
+(Registers and event sequencing, Data end and loss). ``loss_cycles`` suits the
+sample rate of the newest event. ``rejoin_cycles`` is never shorter and also
+suits the entry that the next trigger would bind. ``reach_rows`` is the reach
+``Z`` of the newest event's entry (Registers and event sequencing, Hold-off
+figures), which bounds the number of rows from the base row ``B`` to the end
+of the event's furthest window. No window of the event reads row ``B + Z`` or
+a later row.
+
+An admitted port is timed against ``loss_cycles`` until the rows of the
+newest event are in for it, and against ``rejoin_cycles`` from then on. The
+rows are in for port ``p`` when
+
+.. code-block:: text
+
+   reach_rows != REACH_NONE  and  event_rows + fill[p] >= reach_rows
+
+with the values below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Value
+     - Meaning
+   * - ``REACH_NONE``
+     - 2\ :sup:`17` - 1, a ``reach_rows`` that never switches, so that
+       ``loss_cycles`` decides alone
+   * - ``event_rows``
+     - rows popped since the latest event start, the marked row included,
+       17 bits, saturating at ``REACH_NONE``. A marked row sets it to 1 and a
+       fallback start to 0. It is zero after a core reset.
+   * - ``fill[p]``
+     - entries of port ``p`` that the core sees through the synchronizer and
+       has not yet read, 0 to ``AFE_FIFO_DEPTH``, and 0 while the core FIFO
+       half is held in reset
+
+Because an admitted port takes part in every row, ``event_rows + fill[p]`` is
+the number of entries that the port has delivered since its marked entry,
+less those it discarded in a gather window. The rows are therefore in for ``p`` from the cycle in which its entry of row ``B +
+Z - 1`` becomes visible to the core, which is the cycle in which its
+stillness count restarts for that entry, whether or not the row has been
+popped. The choice is registered and follows the values by one cycle. It
+changes only after a new entry, a marked row or a new ``reach_rows``, which
+arrives two cycles after the marked row, so every change meets a stillness
+count of at most 2. The register therefore never changes whether or when a
+port is declared lost, because ``loss_cycles`` is longer than that. A gather
+window discards at most 5 entries of a port, because it lasts at most ``4 T``,
+while a trigger spacing that keeps the engine rule (Registers and event
+sequencing, Trigger spacing) puts at least 11 entries between row ``B + Z -
+1`` and the marked entry, so the discards of the next trigger's window leave
+the rows in.
+
+The figure applies to the rows from the latest event start of the ingress.
+When a start brings no new figure (a trigger while ``CTRL.enable`` is clear,
+or an entry consumed while its staging copy is incomplete), the figure in
+force is counted from the new base. A fallback start has no rows and leaves
+no port admitted, and the next marked row restarts ``event_rows``, so its
+figure is never used.
+
+Rows stop while an admitted port has no head, so ``event_rows`` cannot pass a
+port that has stopped delivering. A port whose first missing sample is row
+``B + Z - 1`` or an earlier row is therefore timed against ``loss_cycles`` and
+is declared lost from that sample whenever its stillness count
+reaches ``loss_cycles``, even if the next event has a longer timeout. The
+event is flagged invalid (Registers and event sequencing, Data end and loss)
+and the port rejoins at the next marked row.
+
+Rate changes
+~~~~~~~~~~~~
+
+The frame clocks may change rate between events, that is after every port has
+delivered its entry of row ``B + Z - 1`` of the newest event and before the
+marked edge of the next trigger. A longer frame period is then timed against
+``rejoin_cycles`` and is not a loss, so the newest event keeps its rows and is
+not flagged, and a mark on the first edge at the new rate is accepted. A
+trigger spacing that keeps the engine rule (Registers and event sequencing,
+Trigger spacing) leaves at least 11 sample periods of the newest event's rate
+between the frame edge of row ``B + Z - 1`` and the next marked edge.
+
+A drop of the rate that comes before the ports have delivered their entries of
+row ``B + Z - 1`` is not told apart from a loss. Every admitted port is declared lost at the first frame period longer than
+``loss_cycles``, which sets ``STATUS.PORT_LOST`` and flags the newest event
+invalid while it is allocated, and the data of that event ends there. Each
+port then accepts the next mark after one unmarked entry at the new rate, so
+a mark on the first edge at the new rate is discarded by every port and that
+event starts by the fallback with no rows.
+
+A port that is not admitted is timed against ``rejoin_cycles`` alone. It
+decides only when such a port counts as stopped, because the frame clocks may
+change rate anywhere between the rows that an event needs and the mark of the
+next. A stop of a port that is not admitted is seen only if it lasts
 ``rejoin_cycles``, and a mark on the first edge after a shorter stop is
 accepted.
 
-A drop of the rate between events is not told apart from a loss. Every
-admitted port is declared lost at the first frame period longer than
-``loss_cycles``, which sets ``STATUS.PORT_LOST`` and flags the newest event
-invalid while it is allocated, even when all of its rows were complete, and
-the data of that event ends there. Each port then accepts the next mark after
-one unmarked entry at the new rate. A mark on the first edge at the new rate
-is therefore discarded by every port, and that event starts by the fallback
-with no rows. The next event forms in full when at least one unmarked edge at
-the new rate comes before its marked edge.
+Stops after the rows of an event
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``evt.admitted`` shows the admitted set.
+Once the rows are in, a port that misses frame edges is declared lost only if
+the gap reaches ``rejoin_cycles``. A shorter gap leaves the port admitted, and
+its later entries are late by the samples it missed. No window of the newest
+event reads those rows. At the next trigger the port shows its mark early and
+the other ports are realigned in the gather window. They are reported in
+``evt.start_realigned``, so the next event is flagged invalid, although its
+data are aligned.
+
+A port that stops for good after its rows are in is declared lost
+``rejoin_cycles`` cycles after its last entry became visible. Rows stop
+meanwhile, so the entries of the other ports wait in their FIFOs. While
+``rejoin_cycles`` is within the limit of "Configuration limits", no FIFO
+fills, the loss flags the newest event while it is allocated, although its
+rows are complete, and the next event runs without the stopped port. Beyond
+that limit the other ports drop samples into full FIFOs and are declared lost
+through the gap bit when the gap entry reaches their head. Every port is then
+lost, ``evt.data_end`` reports a row after ``B + Z``, so no window of the
+newest event is blocked, and a mark that met a full FIFO is lost, so the next
+event can start without those ports or by the fallback.
 
 Data end
 --------
@@ -508,6 +601,8 @@ limits keep it from filling. ``T`` is the sample period in core cycles
        ``4 T``
    * - ``loss_cycles``
      - more than ``T + SYNC_STAGES + 2``, and at most ``8 T``
+   * - ``rejoin_cycles``
+     - at most ``8 T`` of the faster of two consecutive entries
    * - trigger spacing
      - at least 32 sample periods
 
@@ -516,3 +611,11 @@ row. One that is long holds the rows back, and at 40 MS/s the backlog drains
 slowly. A loss timeout that is too long lets the other ports' FIFOs fill, and
 they are then declared lost through the gap bit. A single setting of 16 for
 ``gather_cycles`` covers a skew of a quarter period at every rate.
+
+``rejoin_cycles`` is the larger ``loss_cycles`` of the newest entry and the
+next, and it times a port that stops after the rows of the newest event at
+either rate, because the rate may change there. Its limit keeps a stop
+between events from costing the other ports (see "Stops after the rows of an
+event"). Both limits can be met for every pair of rates, since ``T + SYNC_STAGES
++ 2`` at 10 MS/s (37.3 cycles) is below ``8 T`` at 40 MS/s (66.7 cycles). A
+``loss_cycles`` of 38 to 66 therefore suits an entry at any rate.

@@ -42,7 +42,8 @@ Timing
 All eight frame clocks are derived from one ADC sample clock. Within an event
 they have the same frequency, between 10 and 40 MHz, and the skew between any
 two of them is fixed and below a quarter of the sample period. The frequency
-may change between events. The core clock ``clk`` (333 MHz) is asynchronous
+may change between events, after the rows that the newest event reads (Front
+end, Rate changes). The core clock ``clk`` (333 MHz) is asynchronous
 to every frame clock.
 
 ``afe_data[p]`` is sampled on the rising edge of ``afe_clk[p]``, and the
@@ -153,9 +154,9 @@ Error cases
    * - Case
      - Result
    * - frame clock of an admitted port stops
-     - the port is declared lost after ``loss_cycles`` core cycles without a
-       new entry, its channels are written as zero and it rejoins at a later
-       marked row
+     - the port is declared lost after its loss timeout without a new entry
+       (Front end, Loss timeout), its channels are written as zero and it
+       rejoins at a later marked row
    * - every frame clock stops
      - every port is lost and ``evt.data_end`` reports the next row
    * - a port's FIFO is full when a sample arrives

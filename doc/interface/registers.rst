@@ -192,6 +192,10 @@ zero). Unlisted bits read as zero and ignore writes.
      - ``FIGURE_TERMS``
      - RO
      - preparation term and change time of the selected entry
+   * - 0x00E4
+     - ``FIGURE_REACH``
+     - RO
+     - reach of the selected entry, rows, bits 16:0
 
 Counters are 32 bits wide, wrap at 2^32 and are cleared only by reset. In a
 build with fewer than 128 channels, the bits of ``CHAN_MASK`` and
@@ -1154,10 +1158,12 @@ Hold-off figures
 ~~~~~~~~~~~~~~~~
 
 For every entry that the second walk completes without a break, the checker
-stores four figures in the figure table of the shadow bank, at the entry's
-index. The trigger hold-off (`Trigger hold-off`_) uses them. All four are in
-core cycles and are formed exactly, with integer arithmetic, from the entry's
-fields and from figures of the engine-lag rule, with the constants below.
+stores five figures in the figure table of the shadow bank, at the entry's
+index. The trigger hold-off (`Trigger hold-off`_) uses four of them, which
+are in core cycles, and the loss timeout of the ingress uses the reach, which
+is in rows (`Data end and loss`_). All five are formed exactly, with integer
+arithmetic, from the entry's fields and from figures of the delay-span and
+engine-lag rules, with the constants below.
 
 .. list-table::
    :header-rows: 1
@@ -1175,12 +1181,17 @@ fields and from figures of the engine-lag rule, with the constants below.
    * - ``FIGURE_MAX``
      - 2^24 - 1
      - saturation value of the engine time and the headroom
+   * - ``REACH_NONE``
+     - 2^17 - 1
+     - saturation value of the reach, read by the ingress as no figure
 
 The engine-lag rule of the entry gives ``g0``, the value of ``g`` before the
 first interval, ``g_end``, its value after the last interval, and the
 largest ``lag(n)`` over every end of the walk that has a weighted line. That
 largest lag is written ``lag_max``, and it is taken as 9 when it is below 9
-or when no end has a weighted line.
+or when no end has a weighted line. The largest ``max(H_w)`` over every end
+of the walk that has a weighted line (`Span over an interval`_) is written
+``h_max``.
 
 .. code-block:: text
 
@@ -1190,6 +1201,7 @@ or when no end has a weighted line.
    Q      = 283 + 71 * (lines - 1)
    rows_h = RING_DEPTH - 24 - entry_step - lag_max
    H      = min(FIGURE_MAX, floor(rows_h * CORE_KHZ / fs_khz))
+   Z      = min(REACH_NONE, max(0, ((h_max + delay_offset * 2^10) >> 14) + 5))
 
 ``F`` is the figure of `Trigger spacing`_, because ``g0 = 40984 * (16 * 2^14 -
 delay_offset * 2^10)``, so the larger term of that figure is the one formed. ``E`` is the engine
@@ -1205,14 +1217,29 @@ beyond the engine-lag rule's own schedule, rounded down to whole cycles.
 ``rows_h`` is at least zero for every accepted entry, because the entry
 passed the engine-lag rule, and ``entry_step`` is that of the line setup.
 
+``Z`` is the reach, a bound on the number of rows from the base row to the end
+of the event's furthest window. ``>>`` is an arithmetic shift right, and
+``Z`` is 0 when no end of the walk has a weighted line. The guard in ``H_w``
+makes ``(H_w + delay_offset * 2^10) >> 14`` at least the integer delay ``I``
+of every weighted lane, and its window ends at ``I + 5`` (Beam engine and
+lanes, Start conditions). Between checkpoints the weighted window ends lie
+below the chord of ``max(H_w)`` (`Bound between checkpoints`_, with its
+caveats on convex probes), so the largest value over the ends bounds every
+depth. Lanes whose window entry is zero count as weighted, as in the
+span rule, although they read no window. ``Z`` needs no divide, and it is
+below ``REACH_NONE`` for every entry within the limits of the delay
+computation, whose delays stay below 2^16 samples plus the delay offset.
+Because ``g`` after the last interval is at least ``40984 * h_max``, ``Z`` is
+at most ``F + 4``, so ``E`` holds at least ``Z + 12`` sample periods.
+
 The figures are formed beside the walk of the next entry, and those of the
 last entry add at most 400 cycles to the walk before ``SWAP_STATUS`` shows
 the result. The figures of the shadow bank are valid only after an accepted
 request, and the figure table is undefined after reset, like the RAM banks.
 
-``FIGURE_ENGINE``, ``FIGURE_HEADROOM`` and ``FIGURE_TERMS`` show the figures
-of entry ``FIGURE_INDEX.entry`` of the copy that ``FIGURE_INDEX.shadow``
-selects. The figures are loaded when ``FIGURE_INDEX`` is written, from the
+``FIGURE_ENGINE``, ``FIGURE_HEADROOM``, ``FIGURE_TERMS`` and
+``FIGURE_REACH`` show the figures of entry ``FIGURE_INDEX.entry`` of the copy
+that ``FIGURE_INDEX.shadow`` selects. The figures are loaded when ``FIGURE_INDEX`` is written, from the
 bank that holds that copy at that moment, and they are not loaded again when
 a swap takes effect or the checker writes the table. A read accepted 5 or
 more cycles after the write of ``FIGURE_INDEX`` was accepted returns the
@@ -1222,7 +1249,7 @@ return either, because the load waits one cycle when it meets the staging
 read of the next entry. A read of the shadow copy while the checker runs returns the table as
 it stood at the load, so an entry that the current walk has already passed
 shows its new figures and any other entry shows those of the request before.
-The three registers reset to zero.
+The four registers reset to zero.
 
 Margin
 ~~~~~~
@@ -1466,10 +1493,14 @@ readiness bound of lines without a counted lane, so a line that never reaches
 the array keeps ``F`` at least ``first_bound + N - 5``.
 
 Software must fire the trigger of event ``k + 1`` at least ``R_k`` sample
-periods after that of event ``k``, where ``R_k`` is the number of rows from
-the base row to the end of the event's furthest window, so that no line meets
-the data end. With the figures of `Hold-off figures`_, the triggers must also
-keep, in core cycles,
+periods after that of event ``k``, so that no line meets the data end.
+``R_k`` is the reach ``Z`` of event ``k``'s entry (`Hold-off figures`_), the
+checker's bound on the number of rows from the base row to the end of the
+event's furthest window. The ingress uses the same figure to decide when the
+frame clocks may change rate (Front end, Rate changes), so a spacing that
+keeps this rule also leaves the rows of event ``k`` in before a rate change.
+With the figures of `Hold-off figures`_, the triggers must also keep, in core
+cycles,
 
 .. code-block:: text
 
@@ -1479,8 +1510,9 @@ keep, in core cycles,
 
 where ``T`` is the time of a trigger as defined under `Trigger hold-off`_ and
 ``Y(k)`` is the time at which the seeds of event ``k`` are ready. The first
-is the engine rule. ``E(k)`` holds the 16 sample periods of the change of
-event in the engines, so every engine starts event ``k + 1`` within 16 sample
+is the engine rule, and it keeps the ``R_k`` rule as well, because ``E(k)``
+holds at least ``R_k + 12`` sample periods. ``E(k)`` holds the 16 sample
+periods of the change of event in the engines, so every engine starts event ``k + 1`` within 16 sample
 periods of its trigger, which the engine-lag rule assumes. The second is the
 preparation rule. ``hbf_geom`` prepares one event at a time, and it starts the
 seeds of event ``k + 1`` only after every engine has left event ``k - 1``
@@ -1538,8 +1570,9 @@ Figures of a trigger
 
 A trigger that finds a context waiting, or that allocates one in the same
 cycle, is tested against the figures ``E'``, ``Q'``, ``H'`` and ``W'`` of
-that context's entry. The figures are read from the figure table when the
-entry is staged, from the bank that it is staged from, and travel with the
+that context's entry, and the reach ``Z`` of the entry goes to the ingress
+when the trigger binds it (`Data end and loss`_). The figures are read from
+the figure table when the entry is staged, from the bank that it is staged from, and travel with the
 entry to its context. An entry staged from the new table when a swap takes
 effect therefore brings the new table's figures, and the figures of the
 event bound last stay in ``hbf_ctl`` whatever table is active.
@@ -1726,21 +1759,55 @@ lost port is then not in the marked row of that trigger, because a port in
 the marked row shows ``evt.port_lost`` one cycle after ``evt.start`` at the
 earliest (Front end, Loss and rejoin), so its loss flags the new context.
 
-The ingress gets two loss timeouts, whose use is given in Front end, Loss
-and rejoin. ``loss_cycles`` is the ``loss_cycles`` field of the newest
-triggered event, taken when it is bound, or ``TIMING.loss`` until the first
-event after reset has been bound. A trigger that consumes an entry without
-binding it also takes the entry's ``loss_cycles``, from the staged entry if
-its copy is complete, and otherwise leaves ``loss_cycles`` unchanged, because
-the ingress forms the rows that follow at that entry's rate.
+The ingress gets two loss timeouts and a row figure, whose use is given in
+Front end, Loss and rejoin.
 
-``rejoin_cycles`` is the larger of ``loss_cycles`` and the ``loss_cycles``
-field of the entry that the next trigger would bind, which is the context
-that waits for its trigger or, when none waits, the staged entry. When
-neither exists while a table is active or a swap is pending, which is the
-case while a staging copy is in progress, the field used last is kept. While
-no table is active and no swap is pending, ``rejoin_cycles`` equals
-``loss_cycles``. It is formed from the state of two cycles earlier.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Signal
+     - Bits
+     - Value
+   * - ``loss_cycles``
+     - 8
+     - the ``loss_cycles`` field of the newest triggered event, taken when it
+       is bound, or ``TIMING.loss`` until the first event after reset has
+       been bound
+   * - ``rejoin_cycles``
+     - 8
+     - the larger of ``loss_cycles`` and the ``loss_cycles`` field of the
+       entry that the next trigger would bind
+   * - ``reach_rows``
+     - 17
+     - the reach ``Z`` of the newest triggered event's entry, taken when it is
+       bound, or ``REACH_NONE`` until the first event after reset has been
+       bound
+
+``loss_cycles`` and ``reach_rows`` change together, at the clock edge at the
+end of the ``evt.start`` cycle of the trigger that binds the entry, so the
+ingress sees both from the cycle after ``evt.start``. ``reach_rows`` is
+driven from a register. The reach travels with the entry's other figures
+(`Figures of a trigger`_), and a trigger that the hold-off or the backstop
+skips takes both values from its context as a bound trigger does. A trigger
+that consumes an entry without binding it also takes the entry's
+``loss_cycles`` and reach, from the staged entry and its figures if its copy
+is complete, and otherwise leaves both unchanged, because the ingress forms
+the rows that follow at that entry's rate. A staging copy, a swap, a refused
+or accepted request, a disable of the block, a data end and a release leave
+both unchanged. A core
+reset sets ``reach_rows`` to ``REACH_NONE``, and ``loss_cycles`` follows
+``TIMING.loss`` again, so until the first bind after the reset
+``loss_cycles`` decides loss alone.
+
+``rejoin_cycles`` follows the context that waits for its trigger or, when
+none waits, the staged entry. When neither exists while a table is active or
+a swap is pending, which is the case while a staging copy is in progress, the
+field used last is kept. While no table is active and no swap is pending,
+``rejoin_cycles`` equals ``loss_cycles``. It is formed from the state of two
+cycles earlier. A newest entry whose ``loss_cycles`` is zero turns the
+timeout off only until the rows of its event are in, after which the next
+entry's field applies through ``rejoin_cycles``.
 
 Reset
 -----
