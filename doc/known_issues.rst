@@ -228,7 +228,8 @@ Known defects
      - the reach ``Z`` of an entry (Registers and event sequencing, Hold-off
        figures) and the loss timeout that it selects (Front end, Loss
        timeout) are not built. The checker does not form ``Z``, the figure
-       table and ``FIGURE_REACH`` do not hold it, ``hbf_evt_if`` has no
+       table does not hold it, neither the RTL nor the register header has
+       ``FIGURE_REACH``, ``hbf_evt_if`` has no
        ``reach_rows``, the model forms no reach, and ``hbf_ingress`` times
        every admitted port against ``loss_cycles`` alone. Until then a drop
        of the frame clocks to a rate whose period is longer than the newest
