@@ -17,8 +17,9 @@ interface hbf_evt_if;
   logic [PORTS-1:0] admitted;
   logic core_trigger;
 
-  // stop timeout of ports that are not admitted, from hbf_ctl
+  // timeout once a port's rows are in, and the newest event's reach, from hbf_ctl
   logic [7:0] rejoin_cycles;
+  reach_t reach_rows;
 
   modport ingress(
       output start,
@@ -30,7 +31,8 @@ interface hbf_evt_if;
       output port_lost,
       output admitted,
       output core_trigger,
-      input rejoin_cycles
+      input rejoin_cycles,
+      input reach_rows
   );
 
   modport ctl(
@@ -43,7 +45,8 @@ interface hbf_evt_if;
       input port_lost,
       input admitted,
       input core_trigger,
-      output rejoin_cycles
+      output rejoin_cycles,
+      output reach_rows
   );
 
 endinterface

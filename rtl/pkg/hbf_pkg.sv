@@ -58,6 +58,7 @@ package hbf_pkg;
   // widths
   localparam int unsigned SAMPLE_W = 14;
   localparam int unsigned ROW_W = 24;
+  localparam int unsigned REACH_W = 17;
   localparam int unsigned DEPTH_W = 15;
   localparam int unsigned PHASE_W = 4;
   localparam int unsigned SUBPHASE_W = 3;
@@ -108,6 +109,10 @@ package hbf_pkg;
 
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic [ROW_W-1:0] row_t;
+  typedef logic [REACH_W-1:0] reach_t;
+
+  // a reach that never ends the rows of an event
+  localparam reach_t REACH_NONE = '1;
   typedef logic [DEPTH_W-1:0] depth_t;
   typedef logic [CTX_W-1:0] ctx_t;
   typedef logic [LINE_W-1:0] line_t;
