@@ -201,12 +201,15 @@ Loss timeout
 
 The sequencer supplies two timeouts and a row figure with the newest event
 (Registers and event sequencing, Data end and loss). ``loss_cycles`` suits the
-sample rate of the newest event. ``rejoin_cycles`` is never shorter and also
-suits the entry that the next trigger would bind. ``reach_rows`` is the reach
-``Z`` of the newest event's entry (Registers and event sequencing, Hold-off
-figures), which bounds the number of rows from the base row ``B`` to the end
-of the event's furthest window. No window of the event reads row ``B + Z`` or
-a later row.
+sample rate of the newest event. ``rejoin_cycles`` is longer than a sample
+period plus ``SYNC_STAGES + 2`` cycles at the rates of both the newest entry
+and the entry that the next trigger would bind, and short enough at the
+faster of the two that the other ports' FIFOs do not fill while a stopped
+port is still counted. ``reach_rows`` is the reach ``Z`` of the newest
+event's entry (Registers and event sequencing, Hold-off figures). No window
+of the event reads row ``B + Z`` or a later row. An event that reads no rows,
+because its trigger was skipped or consumed its entry without binding it,
+has a reach of 0.
 
 An admitted port is timed against ``loss_cycles`` until the rows of the
 newest event are in for it, and against ``rejoin_cycles`` from then on. The
@@ -238,34 +241,44 @@ with the values below.
 
 Because an admitted port takes part in every row, ``event_rows + fill[p]`` is
 the number of entries that the port has delivered since its marked entry,
-less those it discarded in a gather window. The rows are therefore in for ``p`` from the cycle in which its entry of row ``B +
-Z - 1`` becomes visible to the core, which is the cycle in which its
-stillness count restarts for that entry, whether or not the row has been
-popped. The choice is registered and follows the values by one cycle. It
-changes only after a new entry, a marked row or a new ``reach_rows``, which
-arrives two cycles after the marked row, so every change meets a stillness
-count of at most 2. The register therefore never changes whether or when a
-port is declared lost, because ``loss_cycles`` is longer than that. A gather
-window discards at most 5 entries of a port, because it lasts at most ``4 T``,
-while a trigger spacing that keeps the engine rule (Registers and event
-sequencing, Trigger spacing) puts at least 11 entries between row ``B + Z -
-1`` and the marked entry, so the discards of the next trigger's window leave
-the rows in.
+less those it discarded in a gather window. The rows are therefore in for
+``p`` from the cycle in which its entry of row ``B + Z - 1`` becomes visible
+to the core, which is the cycle in which its stillness count restarts for
+that entry, whether or not the row has been popped. With a reach of 0 they
+are in from the start of the event. The choice is registered and follows the
+values by one cycle. It changes only after a new entry, a marked row or a new
+``reach_rows``, which arrives two cycles after the marked row, so every
+change meets a stillness count of at most 2. The register therefore never
+changes whether or when a port is declared lost, because both timeouts are
+longer than that.
 
-The figure applies to the rows from the latest event start of the ingress.
-When a start brings no new figure (a trigger while ``CTRL.enable`` is clear,
-or an entry consumed while its staging copy is incomplete), the figure in
-force is counted from the new base. A fallback start has no rows and leaves
-no port admitted, and the next marked row restarts ``event_rows``, so its
-figure is never used.
+The admitted ports hold the same number of entries ahead of their marks
+unless one of them has missed samples. The gather window of the next trigger
+therefore discards entries of an admitted port only when another admitted
+port shows its mark early, and then as many entries as that port missed. The
+discarding port is left with the count of the port that missed samples,
+which has delivered every entry up to its mark, so the rows stay in for the
+discarding port as long as they are in for the port that missed samples.
+
+The figure applies to the rows from the latest event start of the ingress. A
+trigger while ``CTRL.enable`` is clear brings no new figure, and the figure
+in force is counted from the new base. A fallback start has no rows and
+leaves no port admitted, and the next marked row restarts ``event_rows``, so
+its figure is never used.
 
 Rows stop while an admitted port has no head, so ``event_rows`` cannot pass a
 port that has stopped delivering. A port whose first missing sample is row
 ``B + Z - 1`` or an earlier row is therefore timed against ``loss_cycles`` and
-is declared lost from that sample whenever its stillness count
-reaches ``loss_cycles``, even if the next event has a longer timeout. The
-event is flagged invalid (Registers and event sequencing, Data end and loss)
-and the port rejoins at the next marked row.
+is declared lost from that sample whenever its stillness count reaches
+``loss_cycles``, even if the next event has a longer timeout. The event is
+flagged invalid (Registers and event sequencing, Data end and loss) and the
+port rejoins at the next marked row. A gap that ends before the count
+reaches ``loss_cycles`` is not a loss. The port stays admitted, its later
+samples sit in earlier rows to the end of the event with no flag, and the
+next trigger realigns the ports (see "Stops after the rows of an event"). At
+40 MS/s one missed edge keeps the pointer still for 16 or 17 cycles, so it is
+a loss at every phase of the core clock only when ``loss_cycles`` is 16 or
+less.
 
 Rate changes
 ~~~~~~~~~~~~
@@ -273,19 +286,21 @@ Rate changes
 The frame clocks may change rate between events, that is after every port has
 delivered its entry of row ``B + Z - 1`` of the newest event and before the
 marked edge of the next trigger. A longer frame period is then timed against
-``rejoin_cycles`` and is not a loss, so the newest event keeps its rows and is
-not flagged, and a mark on the first edge at the new rate is accepted. A
-trigger spacing that keeps the engine rule (Registers and event sequencing,
-Trigger spacing) leaves at least 11 sample periods of the newest event's rate
-between the frame edge of row ``B + Z - 1`` and the next marked edge.
+``rejoin_cycles``, which is longer than the new period plus the synchronizer
+delay, so it is not a loss. The newest event keeps its rows and is not
+flagged, and a mark on the first edge at the new rate is accepted. A trigger
+spacing that keeps the engine rule (Registers and event sequencing, Trigger
+spacing) leaves at least 11 sample periods of the newest event's rate between
+the frame edge of row ``B + Z - 1`` and the next marked edge.
 
-A drop of the rate that comes before the ports have delivered their entries of
-row ``B + Z - 1`` is not told apart from a loss. Every admitted port is declared lost at the first frame period longer than
-``loss_cycles``, which sets ``STATUS.PORT_LOST`` and flags the newest event
-invalid while it is allocated, and the data of that event ends there. Each
-port then accepts the next mark after one unmarked entry at the new rate, so
-a mark on the first edge at the new rate is discarded by every port and that
-event starts by the fallback with no rows.
+A drop of the rate that comes before the ports have delivered their entries
+of row ``B + Z - 1`` is not told apart from a loss. Every admitted port is
+declared lost at the first frame period longer than ``loss_cycles``, which
+sets ``STATUS.PORT_LOST`` and flags the newest event invalid while it is
+allocated, and the data of that event ends there. Each port then accepts the
+next mark after one unmarked entry at the new rate, so a mark on the first
+edge at the new rate is discarded by every port and that event starts by the
+fallback with no rows.
 
 A port that is not admitted is timed against ``rejoin_cycles`` alone. It
 decides only when such a port counts as stopped, because the frame clocks may
@@ -307,15 +322,12 @@ data are aligned.
 
 A port that stops for good after its rows are in is declared lost
 ``rejoin_cycles`` cycles after its last entry became visible. Rows stop
-meanwhile, so the entries of the other ports wait in their FIFOs. While
-``rejoin_cycles`` is within the limit of "Configuration limits", no FIFO
-fills, the loss flags the newest event while it is allocated, although its
-rows are complete, and the next event runs without the stopped port. Beyond
-that limit the other ports drop samples into full FIFOs and are declared lost
-through the gap bit when the gap entry reaches their head. Every port is then
-lost, ``evt.data_end`` reports a row after ``B + Z``, so no window of the
-newest event is blocked, and a mark that met a full FIFO is lost, so the next
-event can start without those ports or by the fallback.
+meanwhile, so the entries of the other ports wait in their FIFOs, and no FIFO
+fills, because ``rejoin_cycles`` is at most 8 sample periods of the faster
+entry. The
+loss flags the newest event while it is allocated, as every loss does,
+although its rows are complete, and the next event runs without the stopped
+port.
 
 Data end
 --------
@@ -601,8 +613,6 @@ limits keep it from filling. ``T`` is the sample period in core cycles
        ``4 T``
    * - ``loss_cycles``
      - more than ``T + SYNC_STAGES + 2``, and at most ``8 T``
-   * - ``rejoin_cycles``
-     - at most ``8 T`` of the faster of two consecutive entries
    * - trigger spacing
      - at least 32 sample periods
 
@@ -612,10 +622,7 @@ slowly. A loss timeout that is too long lets the other ports' FIFOs fill, and
 they are then declared lost through the gap bit. A single setting of 16 for
 ``gather_cycles`` covers a skew of a quarter period at every rate.
 
-``rejoin_cycles`` is the larger ``loss_cycles`` of the newest entry and the
-next, and it times a port that stops after the rows of the newest event at
-either rate, because the rate may change there. Its limit keeps a stop
-between events from costing the other ports (see "Stops after the rows of an
-event"). Both limits can be met for every pair of rates, since ``T + SYNC_STAGES
-+ 2`` at 10 MS/s (37.3 cycles) is below ``8 T`` at 40 MS/s (66.7 cycles). A
-``loss_cycles`` of 38 to 66 therefore suits an entry at any rate.
+``rejoin_cycles`` has no setting of its own. The sequencer forms it from the
+``loss_cycles`` and the rates of the newest entry and the next (Registers and
+event sequencing, Data end and loss), more than ``T + SYNC_STAGES + 2`` at
+both rates and at most ``8 T`` at the faster one.

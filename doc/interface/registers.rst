@@ -1162,8 +1162,8 @@ stores five figures in the figure table of the shadow bank, at the entry's
 index. The trigger hold-off (`Trigger hold-off`_) uses four of them, which
 are in core cycles, and the loss timeout of the ingress uses the reach, which
 is in rows (`Data end and loss`_). All five are formed exactly, with integer
-arithmetic, from the entry's fields and from figures of the delay-span and
-engine-lag rules, with the constants below.
+arithmetic, from the entry's fields and from figures of the engine-lag rule,
+with the constants below.
 
 .. list-table::
    :header-rows: 1
@@ -1189,9 +1189,7 @@ The engine-lag rule of the entry gives ``g0``, the value of ``g`` before the
 first interval, ``g_end``, its value after the last interval, and the
 largest ``lag(n)`` over every end of the walk that has a weighted line. That
 largest lag is written ``lag_max``, and it is taken as 9 when it is below 9
-or when no end has a weighted line. The largest ``max(H_w)`` over every end
-of the walk that has a weighted line (`Span over an interval`_) is written
-``h_max``.
+or when no end has a weighted line.
 
 .. code-block:: text
 
@@ -1201,7 +1199,7 @@ of the walk that has a weighted line (`Span over an interval`_) is written
    Q      = 283 + 71 * (lines - 1)
    rows_h = RING_DEPTH - 24 - entry_step - lag_max
    H      = min(FIGURE_MAX, floor(rows_h * CORE_KHZ / fs_khz))
-   Z      = min(REACH_NONE, max(0, ((h_max + delay_offset * 2^10) >> 14) + 5))
+   Z      = min(REACH_NONE, F + 4)
 
 ``F`` is the figure of `Trigger spacing`_, because ``g0 = 40984 * (16 * 2^14 -
 delay_offset * 2^10)``, so the larger term of that figure is the one formed. ``E`` is the engine
@@ -1218,19 +1216,20 @@ beyond the engine-lag rule's own schedule, rounded down to whole cycles.
 passed the engine-lag rule, and ``entry_step`` is that of the line setup.
 
 ``Z`` is the reach, a bound on the number of rows from the base row to the end
-of the event's furthest window. ``>>`` is an arithmetic shift right, and
-``Z`` is 0 when no end of the walk has a weighted line. The guard in ``H_w``
-makes ``(H_w + delay_offset * 2^10) >> 14`` at least the integer delay ``I``
-of every weighted lane, and its window ends at ``I + 5`` (Beam engine and
-lanes, Start conditions). Between checkpoints the weighted window ends lie
-below the chord of ``max(H_w)`` (`Bound between checkpoints`_, with its
-caveats on convex probes), so the largest value over the ends bounds every
-depth. Lanes whose window entry is zero count as weighted, as in the
-span rule, although they read no window. ``Z`` needs no divide, and it is
-below ``REACH_NONE`` for every entry within the limits of the delay
-computation, whose delays stay below 2^16 samples plus the delay offset.
-Because ``g`` after the last interval is at least ``40984 * h_max``, ``Z`` is
-at most ``F + 4``, so ``E`` holds at least ``Z + 12`` sample periods.
+of the event's last window. A sample period after the trigger is a row after
+the base row, and ``F`` is the time at which the engines leave the event on
+the schedule of the engine-lag rule, which forms a depth only once the ring
+holds the rows that the depth waits for. ``g`` holds ``max(H_a)``, which
+bounds the delay of every counted lane, the lanes that the directivity cutoff
+removes included, and the readiness term of every line without a counted
+lane, so ``F`` bounds every row that the engines wait for on that schedule.
+The guard in ``H_a`` makes the integer delay ``I`` of every lane that reads a
+window less than ``F``, and the window ends at ``I + 5`` (Beam engine and
+lanes, Start conditions), so no window of the event reads row ``B + Z`` or a
+later row. ``E`` holds ``Z + 12`` sample periods. An accepted entry never
+reaches ``REACH_NONE``, because its delays stay below 2^16 samples plus the
+delay offset. The checker stores ``Z`` beside ``E`` and needs no further
+running figure.
 
 The figures are formed beside the walk of the next entry, and those of the
 last entry add at most 400 cycles to the walk before ``SWAP_STATUS`` shows
@@ -1496,7 +1495,7 @@ Software must fire the trigger of event ``k + 1`` at least ``R_k`` sample
 periods after that of event ``k``, so that no line meets the data end.
 ``R_k`` is the reach ``Z`` of event ``k``'s entry (`Hold-off figures`_), the
 checker's bound on the number of rows from the base row to the end of the
-event's furthest window. The ingress uses the same figure to decide when the
+event's last window. The ingress uses the same figure to decide when the
 frame clocks may change rate (Front end, Rate changes), so a spacing that
 keeps this rule also leaves the rows of event ``k`` in before a rate change.
 With the figures of `Hold-off figures`_, the triggers must also keep, in core
@@ -1776,38 +1775,66 @@ Front end, Loss and rejoin.
        been bound
    * - ``rejoin_cycles``
      - 8
-     - the larger of ``loss_cycles`` and the ``loss_cycles`` field of the
-       entry that the next trigger would bind
+     - formed from the ``loss_cycles`` fields and change times of the newest
+       entry and the entry that the next trigger would bind, as below
    * - ``reach_rows``
      - 17
-     - the reach ``Z`` of the newest triggered event's entry, taken when it is
-       bound, or ``REACH_NONE`` until the first event after reset has been
-       bound
+     - the reach ``Z`` of the newest event's entry when its trigger binds it
+       without a skip, 0 after a trigger that is skipped by the hold-off or
+       the backstop or that consumes an entry, and ``REACH_NONE`` after a
+       core reset
 
 ``loss_cycles`` and ``reach_rows`` change together, at the clock edge at the
-end of the ``evt.start`` cycle of the trigger that binds the entry, so the
-ingress sees both from the cycle after ``evt.start``. ``reach_rows`` is
-driven from a register. The reach travels with the entry's other figures
-(`Figures of a trigger`_), and a trigger that the hold-off or the backstop
-skips takes both values from its context as a bound trigger does. A trigger
-that consumes an entry without binding it also takes the entry's
-``loss_cycles`` and reach, from the staged entry and its figures if its copy
-is complete, and otherwise leaves both unchanged, because the ingress forms
-the rows that follow at that entry's rate. A staging copy, a swap, a refused
-or accepted request, a disable of the block, a data end and a release leave
-both unchanged. A core
-reset sets ``reach_rows`` to ``REACH_NONE``, and ``loss_cycles`` follows
-``TIMING.loss`` again, so until the first bind after the reset
-``loss_cycles`` decides loss alone.
+end of the ``evt.start`` cycle of the trigger, so the ingress sees both from
+the cycle after ``evt.start``. ``reach_rows`` is driven from a register. The
+reach travels with the entry's other figures (`Figures of a trigger`_). A
+trigger that the hold-off or the backstop skips takes ``loss_cycles`` from its
+context as a bound trigger does, and sets ``reach_rows`` to 0, because its
+event reads no rows. A trigger that consumes an entry without binding it
+also sets ``reach_rows`` to 0. It takes the entry's ``loss_cycles`` from the
+staged entry if its copy is complete, and otherwise leaves ``loss_cycles``
+unchanged, because the ingress forms the rows that follow at that entry's
+rate. A trigger that consumes nothing, a staging copy, a swap, a refused or
+accepted request, a disable of the block, a data end and a release leave
+both unchanged. A core reset sets ``reach_rows`` to ``REACH_NONE``, and
+``loss_cycles`` follows ``TIMING.loss`` again, so until a trigger sets
+``reach_rows`` ``loss_cycles`` decides loss alone.
 
-``rejoin_cycles`` follows the context that waits for its trigger or, when
-none waits, the staged entry. When neither exists while a table is active or
-a swap is pending, which is the case while a staging copy is in progress, the
-field used last is kept. While no table is active and no swap is pending,
-``rejoin_cycles`` equals ``loss_cycles``. It is formed from the state of two
-cycles earlier. A newest entry whose ``loss_cycles`` is zero turns the
-timeout off only until the rows of its event are in, after which the next
-entry's field applies through ``rejoin_cycles``.
+Once the first trigger after a core reset has been bound, ``rejoin_cycles``
+is
+
+.. code-block:: text
+
+   rejoin_cycles = min(255, max0(loss_newest, loss_next),
+                       floor((min(W_newest, W_next) - 1) / 2))
+
+where ``loss_newest`` and ``W_newest`` are the ``loss_cycles`` field and the
+change time ``W`` (`Hold-off figures`_) of the entry that ``loss_cycles`` was
+last taken from, and ``loss_next`` and ``W_next`` those of the entry that the
+next trigger would bind. ``max0`` is the larger of its two values, with a
+value of zero, which turns the timeout off, counted as larger than every
+other. Until that first bind, ``rejoin_cycles`` is the larger of
+``loss_cycles`` and ``loss_next``, and while no table is active and no swap
+is pending it equals ``loss_cycles``. The entry that the next trigger would
+bind is the context that waits for its trigger or, when none waits, the
+staged entry. When neither exists while a table is active or a swap is
+pending, which is the case while a staging copy is in progress, the values
+used last are kept. ``rejoin_cycles`` is formed from the state of two cycles
+earlier.
+
+The last term is at most 8 sample periods of the faster entry, so a port
+that stops for good after its rows are in is declared lost before the other
+ports' FIFOs fill. It is at least 66 cycles, more than a sample period plus
+``SYNC_STAGES + 2`` cycles at 10 MS/s (37.3 cycles), so a drop to the slower
+rate is not a loss. With the limits of ``loss_cycles`` (Front end,
+Configuration limits), ``rejoin_cycles`` is therefore more than a sample
+period plus ``SYNC_STAGES + 2`` cycles at the rates of both entries and at
+most 8 sample periods at the faster one, and it can be shorter than the
+``loss_cycles`` of either entry. For a 40 MS/s entry with ``loss_cycles`` 20
+and a 10 MS/s entry with 200 it is 66. A ``loss_cycles`` of zero in either
+entry leaves the last term to decide, capped at 255, so a newest entry whose
+``loss_cycles`` is zero turns the timeout off only until the rows of its
+event are in.
 
 Reset
 -----
