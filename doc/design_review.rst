@@ -1104,20 +1104,37 @@ Loss timeout after the rows of an event
 
 Timing every admitted port against the newest event's ``loss_cycles`` made
 a drop of the frame clocks after the rows of a 40 MS/s event a loss of every
-port (R1). The specification therefore gives each entry a fifth figure, the
-reach ``Z``, and times an admitted port against ``rejoin_cycles`` once it has
-delivered its entry of row ``B + Z - 1`` of the newest event (Front end, Loss
-timeout, and Registers and event sequencing, Hold-off figures and Data end
-and loss). The rows below are the cases that the review of this text must
-work through, each with the outcome that the text gives. Their findings are
-not yet recorded.
+port (R1). The specification was changed to give each entry a fifth figure,
+the reach ``Z``, and to time an admitted port against ``rejoin_cycles`` once
+it has delivered its entry of row ``B + Z - 1`` of the newest event (Front
+end, Loss timeout, and Registers and event sequencing, Hold-off figures and
+Data end and loss). That text was given to one reviewer who had no part in
+it, and rows Z1 to Z14 are the cases it worked through with its findings. The
+reach was then formed from the largest ``max(H_w)`` of the span walk and
+``rejoin_cycles`` was the larger ``loss_cycles`` of the newest entry and the
+next, under a configuration limit of 8 sample periods of the faster entry.
+
+The cases were worked from the text. For Z1 and Z12 a copy of the C model
+formed that reach and the exact end of every weighted window, over the
+testbench's linear, convex and phased probes, 36 chosen entries and 1,500
+random accepted entries, at full size only. No RTL or top-level test was run,
+and no other element table or the reduced size was tried. The review found
+that the configuration limit made the customer's rate-drop sequence illegal,
+and that without it a port that stops after a rise of the rate costs the
+other ports their FIFOs (Z5), that a next entry with a zero ``loss_cycles``
+made ``rejoin_cycles`` too short for 10 MS/s (Z13), that the engines wait for
+rows past a reach formed from the weighted windows (Z12), and that a consumed
+entry kept the old reach (Z9). The reach is now ``F + 4``, ``rejoin_cycles``
+is clamped by the change times of both entries with a zero ``loss_cycles``
+counted as off, the limit is gone, and a skipped or consumed event has a
+reach of 0. Figures of ``Z`` in the findings are those of the reviewed rule.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 42 16 8 14 14
+   :widths: 5 29 26 7 19 14
 
    * - Row
-     - Case to work through
+     - Case
      - Finding
      - Severity
      - Fix or reason for none
@@ -1128,94 +1145,123 @@ not yet recorded.
        samples, 10,000 kHz, ``loss_cycles`` 200, ``delay_offset`` 64. Trigger
        0 at 40 MHz, the clocks to 10 MHz six periods before trigger 1 and no
        earlier than ``F + 14`` rows after mark 0, back to 40 MHz six periods
-       before trigger 2 (entry 0). Form ``Z`` of both entries, the cycle at
-       which each port's rows are in, and the stillness count at the first
-       long period against ``rejoin_cycles`` of 200. The text gives three
-       events of 120 samples with no flag and ``STATUS.PORT_LOST`` and
-       ``PORT_MISSING`` clear.
-     -
-     -
-     -
+       before trigger 2 (entry 0). Three events of 120 samples with no flag
+       and ``STATUS.PORT_LOST`` and ``PORT_MISSING`` clear are expected.
+     - No fault. Entry 0 has ``Z`` 125 (exact 125), ``F`` 134 and ``E``
+       1,250 cycles, entry 1 ``Z`` 130 (exact 129), ``F`` 127 and ``E``
+       4,767 cycles. The three events form with no flag, and the stillness
+       count stays at about 34 or below. At the least spacing the drop comes
+       one or two edges after row ``B + 124``. With a ``delay_offset`` of 64
+       in entry 0 (``Z`` 129) the six-period lead comes before the rows are
+       in, and every port is lost.
+     - none
+     - ``Z`` is ``F + 4`` (138 and 131 here), and ``E`` holds ``Z + 12``
+       sample periods, so by the manual's rules a lead of six periods at the
+       least spacing comes after row ``B + Z - 1``. ``rejoin_cycles`` is 66
+       between the two entries (Z5). The review asks for a run at the least
+       spacing as well.
      - ``top-rate_drop`` (fails, listed)
    * - Z2
-     - A port that misses one, two or three frame edges at row 100 of an
-       8-line event of 256 samples at 40 MS/s with ``loss_cycles`` 20, once
-       with a next entry of the same rate and once with a next entry of 10
-       MS/s and ``loss_cycles`` 200. The rows are not in, so the port is lost
-       from its first missing sample, the event is flagged and the next event
-       runs with the port.
-     -
-     -
-     -
+     - A port that misses frame edges at row 100 of an 8-line event of 256
+       samples at 40 MS/s, once with a next entry of the same rate and once
+       with a next entry of 10 MS/s and ``loss_cycles`` 200. One missed edge
+       with ``loss_cycles`` 13 to 16, and two or three with 20. The rows are
+       not in, so the port is lost from its first missing sample, the event
+       is flagged and the next event runs with the port.
+     - The case first gave ``loss_cycles`` 20 for one edge as well. At 40
+       MS/s the pointer changes 16 or 17 cycles apart across one missed
+       edge, so the stillness count peaks at 17 and the port is never lost.
+       Its samples sit one row early to the end of the event with no flag,
+       and the next event is realigned and flagged. Two and three edges
+       behave as stated.
+     - low
+     - The case is corrected as above, and Front end, Loss timeout states
+       the outcome of a gap shorter than ``loss_cycles``.
      - ``top-dropout_short``, in part
    * - Z3
      - A port whose first missing sample is row ``B + Z - 2``, ``B + Z - 1``
        or ``B + Z``, at 40 MS/s with a batch held for room so that popped
-       rows trail the delivered entries. The text gives a loss for the first
+       rows trail the delivered entries. A loss is expected for the first
        two and none for the third, whose gap is timed against
        ``rejoin_cycles``.
-     -
-     -
-     -
+     - No fault.
+     - none
+     - None needed.
      - planned
    * - Z4
      - A drop to 10 MHz whose first long period starts at the frame edge of
        row ``B + Z - 1``, and one that starts an edge earlier, with a skew of
-       a quarter period between ports. The first is no loss and the second
-       is a loss of every port. Check each port on its own, and that every
-       change of the registered choice meets a stillness count of at most 2.
-     -
-     -
-     -
+       a quarter period between ports. No loss for the first and a loss of
+       every port for the second are expected, port by port, and every
+       change of the registered choice must meet a stillness count of at
+       most 2.
+     - No fault. The registered choice meets a stillness count of at most 2.
+     - none
+     - None needed.
      - planned
    * - Z5
      - A rise from 10 to 40 MHz after the rows of a 10 MS/s event with
-       ``loss_cycles`` 200 and a next entry with 20. No loss, and
-       ``rejoin_cycles`` stays 200 until the bind. Then a port that stops
-       after the rise, against the limit of ``rejoin_cycles`` in
-       Configuration limits and the FIFO backlog of the gather window.
-     -
-     -
-     -
+       ``loss_cycles`` 200 and a next entry with 20, then a port that stops
+       after the rise, against the FIFO backlog of the other ports.
+     - The limit of ``rejoin_cycles`` at 8 sample periods of the faster of
+       two consecutive entries made the customer's sequence illegal
+       (``rejoin_cycles`` 200 against 66.7). Without it, in events 1 to 2 of
+       that sequence with the clocks raised 50 cycles before trigger 2 and
+       port 7 stopping at the rise, port 7 is lost only after 200 cycles,
+       while the other FIFOs fill after about 133 cycles with mark 2 in
+       them. Samples from about row 10 of event 2 are dropped, the gap
+       entries take out every port, and event 2 ends after about 10 rows
+       instead of running with ports 0 to 6.
+     - high
+     - ``rejoin_cycles`` is clamped to ``floor((min(W_newest, W_next) - 1) /
+       2)``, at most 8 sample periods of the faster entry and at least 66
+       cycles, 66 for this pair. The configuration limit is removed.
      - planned
    * - Z6
      - A port that stops for good after the rows of a 40 MS/s event, with
-       ``rejoin_cycles`` 20 and with 200. The text gives, for 20, a loss after
-       20 cycles that flags the complete event and a next event without the
-       port, and for 200, gap losses of the other ports, a data end after ``B
-       + Z`` and a next event that depends on where its marked edge falls.
-       Decide whether a loss after the rows are in should flag the event.
-     -
-     -
-     -
+       ``rejoin_cycles`` 20 and with 200. Should a loss after the rows are in
+       flag the event?
+     - The outcomes are as the text gave them. With 20 the port is lost 20
+       cycles after its last entry, the complete event is flagged and the
+       next event runs without the port. With 200 the other ports are lost
+       through the gap bit, as in Z5. The review recommended that such a
+       loss set ``STATUS.PORT_LOST`` without flagging the event.
+     - note
+     - Kept, so that every loss of a port while the newest event is
+       allocated flags that event. The clamp of Z5 rules out the case with
+       200.
      - planned
    * - Z7
      - A port that misses one edge after its rows are in, with
-       ``rejoin_cycles`` 200. It stays admitted, and the next event is
-       realigned and flagged invalid with aligned data, where the timeout of
-       the newest event alone would have flagged the newest event instead.
-     -
-     -
-     -
+       ``rejoin_cycles`` 66. It stays admitted, and the next event is
+       realigned and flagged invalid with aligned data.
+     - No fault. With ``rejoin_cycles`` of 66 or less a slip is at most 7
+       entries, the other ports hold the backlog, and they reach their
+       marks within a gather window of 16 cycles.
+     - none
+     - None needed.
      - planned
    * - Z8
      - A fallback start while every frame clock is stopped, then the clocks
        run and the next trigger comes. ``event_rows`` is 0, no port is
        admitted, and the fallback entry's reach is never used beyond the two
        cycles after the next marked row.
-     -
-     -
-     -
+     - No fault.
+     - none
+     - None needed.
      - planned
    * - Z9
      - A trigger that finds no context, once with the staged copy complete and
        once within the 14 cycles of a staging copy, between entries of 40 and
-       10 MS/s. The first takes the staged entry's ``loss_cycles`` and reach,
-       the second keeps both and counts the old reach from the new base. A
-       trigger while ``CTRL.enable`` is clear does the same.
-     -
-     -
-     -
+       10 MS/s, and a trigger while ``CTRL.enable`` is clear.
+     - A consumed entry whose copy is incomplete kept the old
+       ``loss_cycles`` and reach. With a consumed 10 MS/s entry after a 40
+       MS/s event with ``loss_cycles`` 20, every port is lost at the first
+       period after the marked row and ``STATUS.PORT_LOST`` is set.
+     - medium
+     - A trigger that is skipped by the hold-off or the backstop or that
+       consumes an entry sets ``reach_rows`` to 0, because its event reads
+       no rows, so the rows are in at once.
      - planned
    * - Z10
      - A core reset of 1 to 8 cycles between events with the ports running,
@@ -1223,46 +1269,76 @@ not yet recorded.
        change. After it ``reach_rows`` is ``REACH_NONE``, ``event_rows`` 0,
        ``loss_cycles`` is ``TIMING.loss``, no port is admitted before a
        marked row, and the first event after the reset is not bound.
-     -
-     -
-     -
+     - No fault, from the text alone.
+     - none
+     - None needed.
      - planned, beside ``top-short_reset``
    * - Z11
      - A swap that takes effect at an allocation between two triggers, and a
        staging copy restarted while no context waits. The reach of the new
        table's entry travels with its figures, and a staging copy changes
        neither ``loss_cycles`` nor ``reach_rows``.
-     -
-     -
-     -
+     - No fault, from the text alone.
+     - none
+     - None needed.
      - planned
    * - Z12
-     - ``Z`` against the exact furthest window end of the model for the
-       events of ``make -C dv/model span``, ``lag_zero_entries`` and a
-       negative ``delay_offset``. ``Z`` must be at or above the exact figure
-       and at most ``F + 4`` in every event. Its margin decides how long
-       after the true rows a rate change is still a loss.
-     -
-     -
-     -
+     - ``Z`` against the exact furthest window end of the model and against
+       ``F``, over the events of ``make -C dv/model span``,
+       ``lag_zero_entries`` and a negative ``delay_offset``. ``Z`` must be at or above the exact figure and at most ``F +
+       4`` in every event.
+     - The reach of the weighted windows was at or above the exact figure in
+       all 1,536 entries (``delay_offset`` down to -2048, the directivity
+       cutoff, lines off the array) and at most ``F + 4``, with ``F + 3`` for
+       plane waves, and it exceeded the exact figure by up to 204 rows. The
+       engines wait for rows beyond it, up to 2,092 rows in the random
+       entries. One line of 300 samples, f-number code 16, ``dir_cos``
+       32767 at 40 MS/s has ``Z`` 0, a furthest counted window end of 362
+       and ``F`` 365. With the clocks at 10 MHz right after the mark, about
+       95 rows are in at trigger ``k + 1`` (3,175 cycles), and event ``k +
+       1`` starts about 66 periods at 10 MHz after its trigger, where the
+       engine rule and the hold-off assume 16. An event ``k + 1`` with less
+       than about 50 rows of headroom would then lose windows, although no
+       such event was sought.
+     - medium
+     - ``Z = min(REACH_NONE, F + 4)``. ``F`` already bounds the rows that the
+       engines wait for on the schedule of the engine-lag rule, and ``E``
+       holds ``Z + 12`` sample periods.
      - planned
    * - Z13
      - An entry with ``loss_cycles`` 0 followed by one with 40 at the same
-       rate, and an idle stretch of more than 2^17 rows without a trigger.
-       The timeout is off until the rows are in and 40 after, and the
-       saturated ``event_rows`` keeps the rows in.
-     -
-     -
-     -
+       rate, the two the other way round, and an idle stretch of more than 2^17 rows without
+       a trigger.
+     - 0 then 40 has no fault, and the saturated ``event_rows`` keeps the
+       rows in. With a 40 MS/s entry of ``loss_cycles`` 20 before a 10 MS/s
+       entry of 0, ``rejoin_cycles`` is 20. Every port is lost at the first
+       long period after event 0's rows and event 0 is flagged, then every
+       port that is not admitted reaches ``rejoin_cycles`` before each 10
+       MHz edge and discards every mark, so no 10 MS/s event gets rows. The
+       ports that are not admitted have the same fault under the rule that
+       preceded the reach.
+     - high
+     - A ``loss_cycles`` of zero counts as larger than every value in
+       ``rejoin_cycles``, so the clamp of Z5 decides, 66 for this pair.
      - planned
    * - Z14
      - A port that slipped one sample after its rows were in, so that the
        next trigger's gather window discards entries of the other ports while
        the clocks run at 10 MHz, with the trigger at the least spacing of the
-       engine rule. The discards, at most 5 per port, must leave
-       ``event_rows + fill[p]`` at or above ``Z``, so no port is timed against
-       ``loss_cycles`` again before the marked row.
-     -
-     -
-     -
+       engine rule. The discards must leave ``event_rows + fill[p]`` at or
+       above ``Z``.
+     - The argument that the spacing leaves at least 11 entries after row
+       ``B + Z - 1`` counted periods at the old rate. A 40 MS/s plane-wave
+       entry (``Z`` 1,537, ``F`` 1,534) at the least spacing with the drop
+       right after row ``B + Z - 1`` has about 3 entries left before the next
+       mark. The outcome still holds, because a port discards only as many
+       entries as the slipping port missed.
+     - low
+     - Front end, Loss timeout states the argument in those terms.
      - planned
+
+The sharing of the synchronized pointer between ``fill[p]`` and the stillness
+count, ``fill[p]`` of 0 while the core FIFO half is held in reset together
+with the loss of that port in the same cycle, a ``REACH_NONE`` that no entry
+within the delay limits reaches, and the core reset, the fallback start and the
+staging copy were worked through with no fault.
