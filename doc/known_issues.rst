@@ -226,11 +226,12 @@ Known defects
        every trigger exactly
    * - rate drop between events
      - the reach ``Z`` of an entry (Registers and event sequencing, Hold-off
-       figures) and the loss timeout that it selects (Front end, Loss
-       timeout) are not built. The checker does not form ``Z``, the figure
-       table does not hold it, neither the RTL nor the register header has
-       ``FIGURE_REACH``, ``hbf_evt_if`` has no
-       ``reach_rows``, the model forms no reach, and ``hbf_ingress`` times
+       figures), the loss timeout that it selects (Front end, Loss timeout),
+       and the ``reach_rows`` and ``rejoin_cycles`` of Registers and event
+       sequencing, Data end and loss are not built. The checker does not
+       form ``Z``, the figure table does not hold it, neither the RTL nor the register header has
+       ``FIGURE_REACH``, ``hbf_ctl`` does not drive ``reach_rows`` of
+       ``hbf_evt_if``, the model forms no reach, and ``hbf_ingress`` times
        every admitted port against ``loss_cycles`` alone. Until then a drop
        of the frame clocks to a rate whose period is longer than the newest
        event's ``loss_cycles`` declares every port lost, even after the rows
@@ -238,9 +239,16 @@ Known defects
        newest event at the drop and flags it invalid while it is allocated,
        although its rows can be complete (``top-rate_drop``). A mark on the
        first edge at the new rate is then discarded, so an event whose
-       trigger comes on that edge starts by the fallback with no rows. No
-       test covers the cases of rows Z1 to Z14 of the design review
-       beyond those named there
+       trigger comes on that edge starts by the fallback with no rows.
+       ``rejoin_cycles`` is still the larger ``loss_cycles`` of the newest
+       entry and the next, unclamped and with zero taken as zero. After a
+       drop from a 40 MS/s entry with ``loss_cycles`` 20 to a 10 MS/s entry
+       with 0, every port that is not admitted therefore discards every mark,
+       and the 10 MS/s events start by the fallback with no rows. After a
+       rise of the rate, the longer timeout of the slower event stays in
+       force until the next bind, so a port that stops then is declared lost
+       late, while the other ports' FIFOs can fill. No test covers the cases
+       of rows Z1 to Z14 of the design review beyond those named there
    * - reset handshake of an AFE FIFO
      - an AFE domain reset alone drops its ready level for ``SYNC_STAGES +
        1`` frame edges and then runs again without waiting for the core's
