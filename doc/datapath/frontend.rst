@@ -175,8 +175,8 @@ pointer last changed. It restarts when the pointer changes, while the core
 FIFO half is held in reset, and in the cycle in which the port joins a marked
 row. An admitted port is declared lost in any of these cases:
 
-* its stillness count has reached ``loss_cycles``, where ``loss_cycles`` is
-  nonzero (zero turns the timeout off),
+* its stillness count has reached its loss timeout (see "Loss timeout"),
+  where that timeout is nonzero (zero turns it off),
 * its core FIFO half is held in reset by the reset handshake,
 * its head carries the gap bit, which the AFE side sets on the first entry
   accepted after it had to drop a sample into a full FIFO.
@@ -194,35 +194,140 @@ the earliest, so its ``evt.port_lost`` comes at least one cycle after
 ``evt.start`` and flags the new event. A port whose ``evt.port_lost``
 coincides with ``evt.start`` is not in the marked row.
 
-The sequencer supplies both timeouts (Registers and event sequencing, Data
-end and loss). ``loss_cycles`` follows the newest triggered entry and
-decides loss alone. It must be longer than one sample period plus ``SYNC_STAGES + 2`` core
-cycles, so that a running port is never declared lost, and short enough that
-the other ports' FIFOs do not fill while the lost port is still counted (see
-"Configuration limits"). A port that misses frame edges within an event is
-therefore declared lost from its first missing sample whenever its
-stillness count reaches ``loss_cycles``, even if the next event has a longer
-timeout.
+``evt.admitted`` shows the admitted set.
 
-``rejoin_cycles`` is never shorter than ``loss_cycles`` and also suits the
-entry that the next trigger would bind. It decides only when a port that is
-not admitted counts as stopped, because the frame clocks may change rate
-anywhere between the rows that an event needs and the mark of the next.
-A stop of a port that is not admitted is seen only if it lasts
+Loss timeout
+~~~~~~~~~~~~
+
+The sequencer supplies two timeouts and a row figure with the newest event
+(Registers and event sequencing, Data end and loss). ``loss_cycles`` suits the
+sample rate of the newest event. ``rejoin_cycles`` is longer than a sample
+period plus ``SYNC_STAGES + 2`` cycles at the rates of both the newest entry
+and the entry that the next trigger would bind, and short enough at the
+faster of the two that the other ports' FIFOs do not fill while a stopped
+port is still counted. ``reach_rows`` is the reach ``Z`` of the newest
+event's entry (Registers and event sequencing, Hold-off figures). No window
+of the event reads row ``B + Z`` or a later row. An event that reads no rows,
+because its trigger was skipped or consumed its entry without binding it,
+has a reach of 0.
+
+An admitted port is timed against ``loss_cycles`` until the rows of the
+newest event are in for it, and against ``rejoin_cycles`` from then on. The
+rows are in for port ``p`` when
+
+.. code-block:: text
+
+   reach_rows != REACH_NONE  and  event_rows + fill[p] >= reach_rows
+
+with the values below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Value
+     - Meaning
+   * - ``REACH_NONE``
+     - 2\ :sup:`17` - 1, a ``reach_rows`` that never switches, so that
+       ``loss_cycles`` decides alone
+   * - ``event_rows``
+     - rows popped since the latest event start, the marked row included,
+       17 bits, saturating at ``REACH_NONE``. A marked row sets it to 1 and a
+       fallback start to 0. It is zero after a core reset.
+   * - ``fill[p]``
+     - entries of port ``p`` that the core sees through the synchronizer and
+       has not yet read, 0 to ``AFE_FIFO_DEPTH``, and 0 while the core FIFO
+       half is held in reset
+
+Because an admitted port takes part in every row, ``event_rows + fill[p]`` is
+the number of entries that the port has delivered since its marked entry,
+less those it discarded in a gather window. The rows are therefore in for
+``p`` from the cycle in which its entry of row ``B + Z - 1`` becomes visible
+to the core, which is the cycle in which its stillness count restarts for
+that entry, whether or not the row has been popped. With a reach of 0 they
+are in from the start of the event. The choice is registered and follows the
+values by one cycle. It changes only after a new entry, a marked row or a new
+``reach_rows``, which arrives two cycles after the marked row, so every
+change meets a stillness count of at most 2. The register therefore never
+changes whether or when a port is declared lost, because both timeouts are
+longer than that.
+
+The admitted ports hold the same number of entries ahead of their marks
+unless one of them has missed samples. The gather window of the next trigger
+therefore discards entries of an admitted port only when another admitted
+port shows its mark early, and then as many entries as that port missed. The
+discarding port is left with the count of the port that missed samples,
+which has delivered every entry up to its mark, so the rows stay in for the
+discarding port as long as they are in for the port that missed samples.
+
+The figure applies to the rows from the latest event start of the ingress. A
+trigger while ``CTRL.enable`` is clear brings no new figure, and the figure
+in force is counted from the new base. A fallback start has no rows and
+leaves no port admitted, and the next marked row restarts ``event_rows``, so
+its figure is never used.
+
+Rows stop while an admitted port has no head, so ``event_rows`` cannot pass a
+port that has stopped delivering. A port whose first missing sample is row
+``B + Z - 1`` or an earlier row is therefore timed against ``loss_cycles`` and
+is declared lost from that sample whenever its stillness count reaches
+``loss_cycles``, even if the next event has a longer timeout. The event is
+flagged invalid (Registers and event sequencing, Data end and loss) and the
+port rejoins at the next marked row. A gap that ends before the count
+reaches ``loss_cycles`` is not a loss. The port stays admitted, its later
+samples sit in earlier rows to the end of the event with no flag, and the
+next trigger realigns the ports (see "Stops after the rows of an event"). At
+40 MS/s one missed edge keeps the pointer still for 16 or 17 cycles, so it is
+a loss at every phase of the core clock only when ``loss_cycles`` is 16 or
+less.
+
+Rate changes
+~~~~~~~~~~~~
+
+The frame clocks may change rate between events, that is after every port has
+delivered its entry of row ``B + Z - 1`` of the newest event and before the
+marked edge of the next trigger. A longer frame period is then timed against
+``rejoin_cycles``, which is longer than the new period plus the synchronizer
+delay, so it is not a loss. The newest event keeps its rows and is not
+flagged, and a mark on the first edge at the new rate is accepted. A trigger
+spacing that keeps the engine rule (Registers and event sequencing, Trigger
+spacing) leaves at least 11 sample periods of the newest event's rate between
+the frame edge of row ``B + Z - 1`` and the next marked edge.
+
+A drop of the rate that comes before the ports have delivered their entries
+of row ``B + Z - 1`` is not told apart from a loss. Every admitted port is
+declared lost at the first frame period longer than ``loss_cycles``, which
+sets ``STATUS.PORT_LOST`` and flags the newest event invalid while it is
+allocated, and the data of that event ends there. Each port then accepts the
+next mark after one unmarked entry at the new rate, so a mark on the first
+edge at the new rate is discarded by every port and that event starts by the
+fallback with no rows.
+
+A port that is not admitted is timed against ``rejoin_cycles`` alone. It
+decides only when such a port counts as stopped, because the frame clocks may
+change rate anywhere between the rows that an event needs and the mark of the
+next. A stop of a port that is not admitted is seen only if it lasts
 ``rejoin_cycles``, and a mark on the first edge after a shorter stop is
 accepted.
 
-A drop of the rate between events is not told apart from a loss. Every
-admitted port is declared lost at the first frame period longer than
-``loss_cycles``, which sets ``STATUS.PORT_LOST`` and flags the newest event
-invalid while it is allocated, even when all of its rows were complete, and
-the data of that event ends there. Each port then accepts the next mark after
-one unmarked entry at the new rate. A mark on the first edge at the new rate
-is therefore discarded by every port, and that event starts by the fallback
-with no rows. The next event forms in full when at least one unmarked edge at
-the new rate comes before its marked edge.
+Stops after the rows of an event
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``evt.admitted`` shows the admitted set.
+Once the rows are in, a port that misses frame edges is declared lost only if
+the gap reaches ``rejoin_cycles``. A shorter gap leaves the port admitted, and
+its later entries are late by the samples it missed. No window of the newest
+event reads those rows. At the next trigger the port shows its mark early and
+the other ports are realigned in the gather window. They are reported in
+``evt.start_realigned``, so the next event is flagged invalid, although its
+data are aligned.
+
+A port that stops for good after its rows are in is declared lost
+``rejoin_cycles`` cycles after its last entry became visible. Rows stop
+meanwhile, so the entries of the other ports wait in their FIFOs, and no FIFO
+fills, because ``rejoin_cycles`` is at most 8 sample periods of the faster
+entry. The
+loss flags the newest event while it is allocated, as every loss does,
+although its rows are complete, and the next event runs without the stopped
+port.
 
 Data end
 --------
@@ -516,3 +621,8 @@ row. One that is long holds the rows back, and at 40 MS/s the backlog drains
 slowly. A loss timeout that is too long lets the other ports' FIFOs fill, and
 they are then declared lost through the gap bit. A single setting of 16 for
 ``gather_cycles`` covers a skew of a quarter period at every rate.
+
+``rejoin_cycles`` has no setting of its own. The sequencer forms it from the
+``loss_cycles`` and the rates of the newest entry and the next (Registers and
+event sequencing, Data end and loss), more than ``T + SYNC_STAGES + 2`` at
+both rates and at most ``8 T`` at the faster one.

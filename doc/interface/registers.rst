@@ -192,6 +192,10 @@ zero). Unlisted bits read as zero and ignore writes.
      - ``FIGURE_TERMS``
      - RO
      - preparation term and change time of the selected entry
+   * - 0x00E4
+     - ``FIGURE_REACH``
+     - RO
+     - reach of the selected entry, rows, bits 16:0
 
 Counters are 32 bits wide, wrap at 2^32 and are cleared only by reset. In a
 build with fewer than 128 channels, the bits of ``CHAN_MASK`` and
@@ -1154,10 +1158,12 @@ Hold-off figures
 ~~~~~~~~~~~~~~~~
 
 For every entry that the second walk completes without a break, the checker
-stores four figures in the figure table of the shadow bank, at the entry's
-index. The trigger hold-off (`Trigger hold-off`_) uses them. All four are in
-core cycles and are formed exactly, with integer arithmetic, from the entry's
-fields and from figures of the engine-lag rule, with the constants below.
+stores five figures in the figure table of the shadow bank, at the entry's
+index. The trigger hold-off (`Trigger hold-off`_) uses four of them, which
+are in core cycles, and the loss timeout of the ingress uses the reach, which
+is in rows (`Data end and loss`_). All five are formed exactly, with integer
+arithmetic, from the entry's fields and from figures of the engine-lag rule,
+with the constants below.
 
 .. list-table::
    :header-rows: 1
@@ -1175,6 +1181,9 @@ fields and from figures of the engine-lag rule, with the constants below.
    * - ``FIGURE_MAX``
      - 2^24 - 1
      - saturation value of the engine time and the headroom
+   * - ``REACH_NONE``
+     - 2^17 - 1
+     - saturation value of the reach, read by the ingress as no figure
 
 The engine-lag rule of the entry gives ``g0``, the value of ``g`` before the
 first interval, ``g_end``, its value after the last interval, and the
@@ -1190,6 +1199,7 @@ or when no end has a weighted line.
    Q      = 283 + 71 * (lines - 1)
    rows_h = RING_DEPTH - 24 - entry_step - lag_max
    H      = min(FIGURE_MAX, floor(rows_h * CORE_KHZ / fs_khz))
+   Z      = min(REACH_NONE, F + 4)
 
 ``F`` is the figure of `Trigger spacing`_, because ``g0 = 40984 * (16 * 2^14 -
 delay_offset * 2^10)``, so the larger term of that figure is the one formed. ``E`` is the engine
@@ -1205,14 +1215,30 @@ beyond the engine-lag rule's own schedule, rounded down to whole cycles.
 ``rows_h`` is at least zero for every accepted entry, because the entry
 passed the engine-lag rule, and ``entry_step`` is that of the line setup.
 
+``Z`` is the reach, a bound on the number of rows from the base row to the end
+of the event's last window. A sample period after the trigger is a row after
+the base row, and ``F`` is the time at which the engines leave the event on
+the schedule of the engine-lag rule, which forms a depth only once the ring
+holds the rows that the depth waits for. ``g`` holds ``max(H_a)``, which
+bounds the delay of every counted lane, the lanes that the directivity cutoff
+removes included, and the readiness term of every line without a counted
+lane, so ``F`` bounds every row that the engines wait for on that schedule.
+The guard in ``H_a`` makes the integer delay ``I`` of every lane that reads a
+window less than ``F``, and the window ends at ``I + 5`` (Beam engine and
+lanes, Start conditions), so no window of the event reads row ``B + Z`` or a
+later row. ``E`` holds ``Z + 12`` sample periods. An accepted entry never
+reaches ``REACH_NONE``, because its delays stay below 2^16 samples plus the
+delay offset. The checker stores ``Z`` beside ``E`` and needs no further
+running figure.
+
 The figures are formed beside the walk of the next entry, and those of the
 last entry add at most 400 cycles to the walk before ``SWAP_STATUS`` shows
 the result. The figures of the shadow bank are valid only after an accepted
 request, and the figure table is undefined after reset, like the RAM banks.
 
-``FIGURE_ENGINE``, ``FIGURE_HEADROOM`` and ``FIGURE_TERMS`` show the figures
-of entry ``FIGURE_INDEX.entry`` of the copy that ``FIGURE_INDEX.shadow``
-selects. The figures are loaded when ``FIGURE_INDEX`` is written, from the
+``FIGURE_ENGINE``, ``FIGURE_HEADROOM``, ``FIGURE_TERMS`` and
+``FIGURE_REACH`` show the figures of entry ``FIGURE_INDEX.entry`` of the copy
+that ``FIGURE_INDEX.shadow`` selects. The figures are loaded when ``FIGURE_INDEX`` is written, from the
 bank that holds that copy at that moment, and they are not loaded again when
 a swap takes effect or the checker writes the table. A read accepted 5 or
 more cycles after the write of ``FIGURE_INDEX`` was accepted returns the
@@ -1222,7 +1248,7 @@ return either, because the load waits one cycle when it meets the staging
 read of the next entry. A read of the shadow copy while the checker runs returns the table as
 it stood at the load, so an entry that the current walk has already passed
 shows its new figures and any other entry shows those of the request before.
-The three registers reset to zero.
+The four registers reset to zero.
 
 Margin
 ~~~~~~
@@ -1466,10 +1492,14 @@ readiness bound of lines without a counted lane, so a line that never reaches
 the array keeps ``F`` at least ``first_bound + N - 5``.
 
 Software must fire the trigger of event ``k + 1`` at least ``R_k`` sample
-periods after that of event ``k``, where ``R_k`` is the number of rows from
-the base row to the end of the event's furthest window, so that no line meets
-the data end. With the figures of `Hold-off figures`_, the triggers must also
-keep, in core cycles,
+periods after that of event ``k``, so that no line meets the data end.
+``R_k`` is the reach ``Z`` of event ``k``'s entry (`Hold-off figures`_), the
+checker's bound on the number of rows from the base row to the end of the
+event's last window. The ingress uses the same figure to decide when the
+frame clocks may change rate (Front end, Rate changes), so a spacing that
+keeps this rule also leaves the rows of event ``k`` in before a rate change.
+With the figures of `Hold-off figures`_, the triggers must also keep, in core
+cycles,
 
 .. code-block:: text
 
@@ -1479,8 +1509,9 @@ keep, in core cycles,
 
 where ``T`` is the time of a trigger as defined under `Trigger hold-off`_ and
 ``Y(k)`` is the time at which the seeds of event ``k`` are ready. The first
-is the engine rule. ``E(k)`` holds the 16 sample periods of the change of
-event in the engines, so every engine starts event ``k + 1`` within 16 sample
+is the engine rule, and it keeps the ``R_k`` rule as well, because ``E(k)``
+holds at least ``R_k + 12`` sample periods. ``E(k)`` holds the 16 sample
+periods of the change of event in the engines, so every engine starts event ``k + 1`` within 16 sample
 periods of its trigger, which the engine-lag rule assumes. The second is the
 preparation rule. ``hbf_geom`` prepares one event at a time, and it starts the
 seeds of event ``k + 1`` only after every engine has left event ``k - 1``
@@ -1538,8 +1569,9 @@ Figures of a trigger
 
 A trigger that finds a context waiting, or that allocates one in the same
 cycle, is tested against the figures ``E'``, ``Q'``, ``H'`` and ``W'`` of
-that context's entry. The figures are read from the figure table when the
-entry is staged, from the bank that it is staged from, and travel with the
+that context's entry, and the reach ``Z`` of the entry goes to the ingress
+when the trigger binds it (`Data end and loss`_). The figures are read from
+the figure table when the entry is staged, from the bank that it is staged from, and travel with the
 entry to its context. An entry staged from the new table when a swap takes
 effect therefore brings the new table's figures, and the figures of the
 event bound last stay in ``hbf_ctl`` whatever table is active.
@@ -1726,21 +1758,83 @@ lost port is then not in the marked row of that trigger, because a port in
 the marked row shows ``evt.port_lost`` one cycle after ``evt.start`` at the
 earliest (Front end, Loss and rejoin), so its loss flags the new context.
 
-The ingress gets two loss timeouts, whose use is given in Front end, Loss
-and rejoin. ``loss_cycles`` is the ``loss_cycles`` field of the newest
-triggered event, taken when it is bound, or ``TIMING.loss`` until the first
-event after reset has been bound. A trigger that consumes an entry without
-binding it also takes the entry's ``loss_cycles``, from the staged entry if
-its copy is complete, and otherwise leaves ``loss_cycles`` unchanged, because
-the ingress forms the rows that follow at that entry's rate.
+The ingress gets two loss timeouts and a row figure, whose use is given in
+Front end, Loss and rejoin.
 
-``rejoin_cycles`` is the larger of ``loss_cycles`` and the ``loss_cycles``
-field of the entry that the next trigger would bind, which is the context
-that waits for its trigger or, when none waits, the staged entry. When
-neither exists while a table is active or a swap is pending, which is the
-case while a staging copy is in progress, the field used last is kept. While
-no table is active and no swap is pending, ``rejoin_cycles`` equals
-``loss_cycles``. It is formed from the state of two cycles earlier.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Signal
+     - Bits
+     - Value
+   * - ``loss_cycles``
+     - 8
+     - the ``loss_cycles`` field of the newest triggered event, taken when it
+       is bound, or ``TIMING.loss`` until the first event after reset has
+       been bound
+   * - ``rejoin_cycles``
+     - 8
+     - formed from the ``loss_cycles`` fields and change times of the newest
+       entry and the entry that the next trigger would bind, as below
+   * - ``reach_rows``
+     - 17
+     - the reach ``Z`` of the newest event's entry when its trigger binds it
+       without a skip, 0 after a trigger that is skipped by the hold-off or
+       the backstop or that consumes an entry, and ``REACH_NONE`` after a
+       core reset
+
+``loss_cycles`` and ``reach_rows`` change together, at the clock edge at the
+end of the ``evt.start`` cycle of the trigger, so the ingress sees both from
+the cycle after ``evt.start``. ``reach_rows`` is driven from a register. The
+reach travels with the entry's other figures (`Figures of a trigger`_). A
+trigger that the hold-off or the backstop skips takes ``loss_cycles`` from its
+context as a bound trigger does, and sets ``reach_rows`` to 0, because its
+event reads no rows. A trigger that consumes an entry without binding it
+also sets ``reach_rows`` to 0. It takes the entry's ``loss_cycles`` from the
+staged entry if its copy is complete, and otherwise leaves ``loss_cycles``
+unchanged, because the ingress forms the rows that follow at that entry's
+rate. A trigger that consumes nothing, a staging copy, a swap, a refused or
+accepted request, a disable of the block, a data end and a release leave
+both unchanged. A core reset sets ``reach_rows`` to ``REACH_NONE``, and
+``loss_cycles`` follows ``TIMING.loss`` again, so until a trigger sets
+``reach_rows`` ``loss_cycles`` decides loss alone.
+
+Once the first trigger after a core reset has been bound, ``rejoin_cycles``
+is
+
+.. code-block:: text
+
+   rejoin_cycles = min(255, max0(loss_newest, loss_next),
+                       floor((min(W_newest, W_next) - 1) / 2))
+
+where ``loss_newest`` and ``W_newest`` are the ``loss_cycles`` field and the
+change time ``W`` (`Hold-off figures`_) of the entry that ``loss_cycles`` was
+last taken from, and ``loss_next`` and ``W_next`` those of the entry that the
+next trigger would bind. ``max0`` is the larger of its two values, with a
+value of zero, which turns the timeout off, counted as larger than every
+other. Until that first bind, ``rejoin_cycles`` is the larger of
+``loss_cycles`` and ``loss_next``, and while no table is active and no swap
+is pending it equals ``loss_cycles``. The entry that the next trigger would
+bind is the context that waits for its trigger or, when none waits, the
+staged entry. When neither exists while a table is active or a swap is
+pending, which is the case while a staging copy is in progress, the values
+used last are kept. ``rejoin_cycles`` is formed from the state of two cycles
+earlier.
+
+The last term is at most 8 sample periods of the faster entry, so a port
+that stops for good after its rows are in is declared lost before the other
+ports' FIFOs fill. It is at least 66 cycles, more than a sample period plus
+``SYNC_STAGES + 2`` cycles at 10 MS/s (37.3 cycles), so a drop to the slower
+rate is not a loss. With the limits of ``loss_cycles`` (Front end,
+Configuration limits), ``rejoin_cycles`` is therefore more than a sample
+period plus ``SYNC_STAGES + 2`` cycles at the rates of both entries and at
+most 8 sample periods at the faster one, and it can be shorter than the
+``loss_cycles`` of either entry. For a 40 MS/s entry with ``loss_cycles`` 20
+and a 10 MS/s entry with 200 it is 66. A ``loss_cycles`` of zero in either
+entry leaves the last term to decide, capped at 255, so a newest entry whose
+``loss_cycles`` is zero turns the timeout off only until the rows of its
+event are in.
 
 Reset
 -----
