@@ -94,6 +94,7 @@ module hbf_ingress
       .gather_cycles  (ctl.glb.gather_cycles),
       .loss_cycles    (ctl.loss_cycles),
       .rejoin_cycles  (evt.rejoin_cycles),
+      .reach_rows     (evt.reach_rows),
       .chan_mask      (ctl.chan_mask),
       .core_trigger   (core_trigger),
       .batch_room     (batch_room),

@@ -14,11 +14,12 @@ module hbf_ingress_align
     output logic [PORTS-1:0] head_pop,
 
     // configuration
-    input logic [         7:0] gather_cycles,
-    input logic [         7:0] loss_cycles,
-    input logic [         7:0] rejoin_cycles,
-    input logic [CHANNELS-1:0] chan_mask,
-    input logic                core_trigger,
+    input logic   [         7:0] gather_cycles,
+    input logic   [         7:0] loss_cycles,
+    input logic   [         7:0] rejoin_cycles,
+    input reach_t                reach_rows,
+    input logic   [CHANNELS-1:0] chan_mask,
+    input logic                  core_trigger,
 
     // rows
     input  logic                   batch_room,
@@ -38,6 +39,7 @@ module hbf_ingress_align
 );
 
   localparam int unsigned COUNT_W = 8;
+  localparam int unsigned FILL_W = $clog2(AFE_FIFO_DEPTH + 1);
 
   logic [PORTS-1:0] admitted_q;
   row_t row_next;
@@ -80,14 +82,35 @@ module hbf_ingress_align
   logic [PORTS-1:0][COUNT_W-1:0] idle_count;
   logic [PORTS-1:0][STALE_W-1:0] stale_count;
 
+  reach_t event_rows;
+  logic [REACH_W:0] rows_short;
+  logic reach_met;
+  logic reach_near;
+  logic [PORTS-1:0][FILL_W-1:0] fill_seen;
+  logic [PORTS-1:0][FILL_W-1:0] fill;
+  logic [PORTS-1:0] rows_in_now;
+  logic [PORTS-1:0] rows_in;
+
   for (genvar p = 0; p < PORTS; p++) begin : g_unmasked
     assign port_unmasked[p] = !(&chan_mask[p*LANES+:LANES]);
   end
 
+  // rows of the newest event in for each port
+  assign rows_short = {1'b0, reach_rows} - {1'b0, event_rows};
+  assign reach_met  = rows_short[REACH_W] || (rows_short == '0);
+  assign reach_near = !rows_short[REACH_W] && (rows_short <= (REACH_W + 1)'(AFE_FIFO_DEPTH));
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_reach
+    assign fill[p] = (core_run[p] ? fill_seen[p] : '0) + FILL_W'(wptr_moved[p]);
+    assign rows_in_now[p] = (reach_rows != REACH_NONE)
+        && (reach_met || (reach_near && (fill[p] >= rows_short[FILL_W-1:0])));
+  end
+
   // head classes and loss
   for (genvar p = 0; p < PORTS; p++) begin : g_timeout
-    assign timed_out[p] = (loss_cycles != '0) && (idle_count[p] >= loss_cycles);
     assign stood_still[p] = (rejoin_cycles != '0) && (idle_count[p] >= rejoin_cycles);
+    assign timed_out[p] = rows_in[p] ? stood_still[p]
+        : (loss_cycles != '0) && (idle_count[p] >= loss_cycles);
   end
 
   assign plain = head_valid & ~head_mark;
@@ -172,6 +195,17 @@ module hbf_ingress_align
     end
   end
 
+  // rows since the latest start
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_rows <= '0;
+    end else if (start_now) begin
+      event_rows <= marked_pop ? reach_t'(1) : '0;
+    end else if (row_pop && (event_rows != REACH_NONE)) begin
+      event_rows <= event_rows + 1'b1;
+    end
+  end
+
   // fallback timer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -195,6 +229,8 @@ module hbf_ingress_align
         idle_count[p]  <= '0;
         stale_count[p] <= '0;
         fresh[p]       <= 1'b0;
+        fill_seen[p]   <= '0;
+        rows_in[p]     <= 1'b0;
       end else begin
         if (!core_run[p] || (admitted_q[p] && timed_out[p]) || stood_still[p]) begin
           fresh[p] <= 1'b0;
@@ -215,6 +251,13 @@ module hbf_ingress_align
         end else if (row_pop) begin
           stale_count[p] <= stale_count[p] + 1'b1;
         end
+
+        if (!core_run[p]) begin
+          fill_seen[p] <= '0;
+        end else begin
+          fill_seen[p] <= fill[p] - FILL_W'(head_pop[p]);
+        end
+        rows_in[p] <= rows_in_now[p];
       end
     end
   end

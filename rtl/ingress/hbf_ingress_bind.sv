@@ -15,5 +15,9 @@ bind hbf_ingress hbf_ingress_chk u_ingress_chk (
     .start_row   (evt.start_row),
     .data_end    (evt.data_end),
     .data_end_row(evt.data_end_row),
-    .admitted    (evt.admitted)
+    .admitted    (evt.admitted),
+    .reach_rows  (evt.reach_rows),
+    .fill        (u_align.fill),
+    .rows_in     (u_align.rows_in),
+    .idle_count  (u_align.idle_count)
 );

@@ -1,5 +1,6 @@
 module hbf_ingress_chk
   import hbf_pkg::*;
+  import hbf_ingress_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -20,7 +21,12 @@ module hbf_ingress_chk
     input row_t             start_row,
     input logic             data_end,
     input row_t             data_end_row,
-    input logic [PORTS-1:0] admitted
+    input logic [PORTS-1:0] admitted,
+
+    input reach_t                                             reach_rows,
+    input logic   [PORTS-1:0][$clog2(AFE_FIFO_DEPTH + 1)-1:0] fill,
+    input logic   [PORTS-1:0]                                 rows_in,
+    input logic   [PORTS-1:0][                           7:0] idle_count
 );
 
   row_t rows_popped;
@@ -97,6 +103,25 @@ module hbf_ingress_chk
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     a_held_port_leaves :
     assert property (@(posedge clk) disable iff (!rst_n) admitted[p] && !core_run[p] |=> !admitted[p]);
+
+    // fill
+    a_fill_is_head :
+    assert property (@(posedge clk) disable iff (!rst_n) head_valid[p] == (fill[p] != '0));
+
+    a_fill_in_depth :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(fill[p]) <= AFE_FIFO_DEPTH);
+
+    // a discard lowers the count of delivered entries and is left out here,
+    // because only the trigger spacing keeps it from changing the choice
+    a_choice_near_restart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        admitted[p] && rows_in[p] != $past(rows_in[p])
+        && !$past(head_pop[p] && !(row_valid && row_present[p]), 2)
+        |-> idle_count[p] <= 2);
   end
+
+  a_reach_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && reach_rows != $past(reach_rows) |-> $past(start));
 
 endmodule
