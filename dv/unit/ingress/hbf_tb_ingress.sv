@@ -9,6 +9,9 @@ module hbf_tb_ingress;
   localparam int unsigned GATHER = 16;
   localparam sample_t PATTERN_WORD = 14'h1a5c;
   localparam int unsigned POWER_UP_FRAMES = 4;
+  localparam int unsigned CORE_KHZ = 333000;
+  localparam int unsigned FAST = 25000;
+  localparam int unsigned SLOW = 100000;
 
   localparam int unsigned QUIET = 0;
   localparam int unsigned LOSSY = 1;
@@ -25,6 +28,20 @@ module hbf_tb_ingress;
     int unsigned port;
     int signed first_missing;
   } dropout_t;
+
+  typedef struct {
+    int unsigned event_index;
+    int unsigned port;
+    int signed first_missing;
+    int unsigned count;
+  } slip_t;
+
+  // one sequence entry as the sequencer binds it
+  typedef struct {
+    int unsigned loss;
+    int unsigned reach;
+    int unsigned rate_khz;
+  } entry_t;
 
   typedef struct {
     int signed mark;
@@ -81,8 +98,12 @@ module hbf_tb_ingress;
   int unsigned pattern_errors[CHANNELS];
   int unsigned checked_samples;
   int unsigned checked_events;
-  int unsigned loss_plan[$];
+  entry_t plan[$];
   dropout_t dropouts[$];
+  slip_t slips[$];
+  bit hold_takes;
+  int signed slow_index;
+  int unsigned slow_period;
   int unsigned start_cycle;
   int unsigned lost_cycle[PORTS];
 
@@ -126,6 +147,7 @@ module hbf_tb_ingress;
     forever begin
       wait (adc_running);
       adc_index++;
+      if (adc_index == slow_index) period = slow_period;
       ->adc_rise;
       #(period / 2);
       ->adc_fall;
@@ -162,7 +184,7 @@ module hbf_tb_ingress;
 
   // the store side: take every super-frame
   always @(negedge clk) begin
-    row.take <= (core_cycle % SUPER == SUPER - 1);
+    row.take <= !hold_takes && (core_cycle % SUPER == SUPER - 1);
   end
 
   always @(posedge clk) begin
@@ -212,27 +234,41 @@ module hbf_tb_ingress;
     end
   end
 
-  // The sequencer's timeouts: each event start binds the next entry of the
-  // plan, whose loss_cycles becomes the newest, and rejoin_cycles is the
-  // larger of that and the entry after it, or the newest alone at the end.
-  function automatic logic [7:0] rejoin_of(input int unsigned newest);
-    int unsigned next;
-    next = (loss_plan.size() > 0) ? loss_plan[0] : newest;
-    return 8'((next > newest) ? next : newest);
+  // The sequencer's figures: each event start binds the next entry of the
+  // plan, whose loss_cycles and reach become the newest. rejoin_cycles is the
+  // longer loss_cycles of that entry and the one after it (zero counting as
+  // the longest), cut to half the shorter change time, at most 255.
+  function automatic int unsigned change_of(input entry_t entry);
+    return (16 * CORE_KHZ + entry.rate_khz - 1) / entry.rate_khz;
+  endfunction
+
+  function automatic logic [7:0] rejoin_of(input entry_t newest, input entry_t next);
+    int unsigned longer;
+    int unsigned half;
+    longer = (newest.loss > next.loss) ? newest.loss : next.loss;
+    if (newest.loss == 0 || next.loss == 0 || longer > 255) longer = 255;
+    half = change_of(newest);
+    if (change_of(next) < half) half = change_of(next);
+    half = (half - 1) / 2;
+    return 8'((longer < half) ? longer : half);
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && evt.start && loss_plan.size() > 0) begin
-      int unsigned bound;
-      bound = loss_plan.pop_front();
-      ctl.loss_cycles <= 8'(bound);
-      evt.rejoin_cycles <= rejoin_of(bound);
+    if (rst_n && evt.start && plan.size() > 0) begin
+      entry_t bound;
+      bound = plan.pop_front();
+      ctl.loss_cycles <= 8'(bound.loss);
+      evt.rejoin_cycles <= rejoin_of(bound, (plan.size() > 0) ? plan[0] : bound);
+      evt.reach_rows <= reach_t'(bound.reach);
     end
   end
 
+  // figures set outside the plan take the longer loss_cycles alone
   task automatic set_loss(input int unsigned cycles);
+    int unsigned next;
+    next = (plan.size() > 0) ? plan[0].loss : cycles;
     ctl.loss_cycles = 8'(cycles);
-    evt.rejoin_cycles = rejoin_of(cycles);
+    evt.rejoin_cycles = 8'((next > cycles) ? next : cycles);
   endtask
 
   task automatic frames(input int unsigned count);
@@ -242,6 +278,7 @@ module hbf_tb_ingress;
   task automatic core_reset();
     @(negedge clk);
     rst_n = 1'b0;
+    evt.reach_rows = REACH_NONE;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     starts.delete();
@@ -414,6 +451,64 @@ module hbf_tb_ingress;
     end
   endtask
 
+  task automatic frames_to(input int signed index);
+    while (adc_index < index) @(adc_rise);
+  endtask
+
+  // A port whose last entry before a gap is row k of the event is timed
+  // against rejoin_cycles once its entry of row reach - 1 is in, and against
+  // loss_cycles before that or without a reach.
+  function automatic bit rule_lost(input int signed last_k, input int unsigned gap_ps,
+                                   input entry_t entry, input entry_t next);
+    bit rows_in;
+    int unsigned limit;
+    rows_in = (entry.reach != REACH_NONE) && (last_k + 1 >= int'(entry.reach));
+    limit = rows_in ? int'(rejoin_of(entry, next)) : entry.loss;
+    return (limit != 0) && (gap_ps > limit * 2 * CORE_HALF);
+  endfunction
+
+  // a port misses edges and is either lost or stays admitted with its later
+  // samples early
+  task automatic miss_edges(input int unsigned port, input int unsigned count, input bit lost);
+    @(adc_fall);
+    port_stopped[port] = 1'b1;
+    disturb(port, SKIP);
+    if (lost) begin
+      dropouts.push_back('{event_index: triggers.size() - 1, port: port,
+                          first_missing: adc_index + 1});
+    end else begin
+      slips.push_back('{event_index: triggers.size() - 1, port: port,
+                       first_missing: adc_index + 1, count: count});
+    end
+    repeat (count) @(adc_fall);
+    port_stopped[port] = 1'b0;
+  endtask
+
+  // A port that stays admitted through missed edges holds each later sample
+  // of the event as many rows early as it missed edges.
+  task automatic check_slips();
+    foreach (slips[i]) begin
+      int unsigned e;
+      int unsigned p;
+      int signed first_k;
+      e = slips[i].event_index;
+      p = slips[i].port;
+      first_k = slips[i].first_missing - triggers[e].mark;
+      for (int r = starts[e].base; r < starts[e+1].base; r++) begin
+        int signed index;
+        index = triggers[e].mark + r - starts[e].base;
+        if (r - starts[e].base >= first_k) index += int'(slips[i].count);
+        for (int l = 0; l < LANES; l++) begin
+          if (stored_rows[r][p*LANES+l] != processed(p, l, index)) begin
+            $fatal(1, "slip event %0d row %0d (first missing k %0d) port %0d lane %0d: %0d, expected %0d",
+                   e, r, first_k, p, l, stored_rows[r][p*LANES+l], processed(p, l, index));
+          end
+          checked_samples++;
+        end
+      end
+    end
+  endtask
+
   function automatic void expect_losses(input string where, input int unsigned counted[PORTS],
                                         input logic [PORTS-1:0] lost);
     for (int p = 0; p < PORTS; p++) begin
@@ -428,11 +523,12 @@ module hbf_tb_ingress;
     frames(samples);
   endtask
 
-  // a 40 MS/s event with loss_cycles 20, then a drop to 10 MS/s six periods
-  // before the next trigger, which must lose every port once with a data end
+  // a 40 MS/s event with loss_cycles 20 and no reach, then a drop to 10 MS/s
+  // six periods before the next trigger, which must lose every port once with
+  // a data end
   task automatic drop_rate(input string where, output int unsigned ends);
     int unsigned counted[PORTS];
-    loss_plan = '{20, 200, 20};
+    plan = '{'{20, REACH_NONE, 40000}, '{200, REACH_NONE, 10000}, '{20, REACH_NONE, 40000}};
     set_loss(ctl.loss_cycles);
     trigger('0, '0);
     run_event(126);
@@ -447,6 +543,108 @@ module hbf_tb_ingress;
     if (data_ends.size() != ends + 1) $fatal(1, "no data end at the %s", where);
   endtask
 
+  // A 40 MS/s event whose clocks slow to 10 MHz from the edge after row k,
+  // the next mark six periods later, a 10 MS/s event, and the rise back. With
+  // hold the store takes no batch from about 18 rows before the drop to past
+  // the first slow edge, so the rows up to k wait in the FIFOs.
+  task automatic rate_drop(input string where, input entry_t entry, input entry_t slow_entry,
+                           input int unsigned last_fast_k, input bit hold);
+    int unsigned counted[PORTS];
+    int unsigned ends;
+    int signed mark;
+    bit lost;
+    plan = '{entry, slow_entry, '{20, 125, 40000}};
+    lost = rule_lost(int'(last_fast_k), SLOW, entry, slow_entry);
+    trigger('0, '0);
+    mark = triggers[triggers.size()-1].mark;
+    slow_period = SLOW;
+    slow_index = mark + int'(last_fast_k);
+    counted = lost_count;
+    ends = data_ends.size();
+    if (hold) begin
+      frames_to(slow_index - 18);
+      @(posedge clk iff row.take);
+      hold_takes = 1'b1;
+    end
+    frames_to(slow_index);
+    if (hold && (int'(row.count) != BATCH_ROWS
+        || int'(row.first_row) + BATCH_ROWS > starts[starts.size()-1].base + int'(last_fast_k))) begin
+      $fatal(1, "%s: row k %0d is not held back at the drop", where, last_fast_k);
+    end
+    frames_to(slow_index + 1);
+    if (hold) begin
+      repeat (30) @(posedge clk);
+      hold_takes = 1'b0;
+    end
+    if (lost) begin
+      for (int p = 0; p < PORTS; p++) disturb(p, LOSSY);
+    end
+    frames_to(slow_index + 5);
+    trigger('0, '0);
+    expect_losses(where, counted, lost ? '1 : '0);
+    if (data_ends.size() != ends + (lost ? 1 : 0)) $fatal(1, "%s: %0d data ends", where,
+                                                         data_ends.size() - ends);
+    counted = lost_count;
+    ends = data_ends.size();
+    run_event(135);
+    change_rate(FAST);
+    slow_index = -1;
+    frames(6);
+    expect_losses({where, ", 10 MS/s event"}, counted, '0);
+    if (data_ends.size() != ends) $fatal(1, "%s: data end in the 10 MS/s event", where);
+  endtask
+
+  // One port misses edges from sample first_k of an event. It is lost from
+  // its first missing sample or slips, as the rule says, and the next event
+  // starts with every port, the others realigned after a slip.
+  task automatic stop_port(input string where, input int unsigned port, input entry_t entry,
+                           input entry_t next, input int unsigned first_k,
+                           input int unsigned edges);
+    int unsigned counted[PORTS];
+    int unsigned ends;
+    int signed mark;
+    int unsigned end_k;
+    bit lost;
+    plan = '{entry, next};
+    lost = rule_lost(int'(first_k) - 1, (edges + 1) * FAST, entry, next);
+    trigger('0, '0);
+    mark = triggers[triggers.size()-1].mark;
+    counted = lost_count;
+    ends = data_ends.size();
+    frames_to(mark + int'(first_k) - 1);
+    miss_edges(port, edges, lost);
+    end_k = first_k + 40;
+    if (entry.reach != REACH_NONE && entry.reach + 10 > end_k) end_k = entry.reach + 10;
+    frames_to(mark + int'(end_k));
+    expect_losses(where, counted, lost ? PORTS'(1) << port : '0);
+    if (data_ends.size() != ends) $fatal(1, "%s: data end at the stop of one port", where);
+    trigger('0, lost ? '0 : ~(PORTS'(1) << port));
+    run_event(40);
+  endtask
+
+  // A port's core FIFO half is reset while rows are held back, so that its
+  // FIFO had entries. It rejoins at the next marked row and stops before its
+  // rows are in, which is a loss only if its fill restarted from zero.
+  task automatic reset_with_backlog(input int unsigned port);
+    int unsigned counted[PORTS];
+    int signed mark;
+    plan = '{'{20, 125, 40000}, '{66, 125, 40000}};
+    trigger('0, '0);
+    mark = triggers[triggers.size()-1].mark;
+    frames_to(mark + 20);
+    @(posedge clk iff row.take);
+    hold_takes = 1'b1;
+    frames(10);
+    if (int'(row.count) != BATCH_ROWS) $fatal(1, "core FIFO reset: no rows held back");
+    counted = lost_count;
+    disturb(port, LOSSY);
+    afe_reset(port, 1);
+    hold_takes = 1'b0;
+    frames_to(mark + 100);
+    expect_losses("core FIFO reset with rows held back", counted, PORTS'(1) << port);
+    stop_port("stop after a core FIFO reset", port, '{20, 125, 40000}, '{66, 125, 40000}, 123, 2);
+  endtask
+
   initial begin
     logic [PORTS-1:0] none;
     none = '0;
@@ -457,6 +655,10 @@ module hbf_tb_ingress;
     pattern_source = 0;
     glitch_port = -1;
     glitch_index = -1;
+    slow_index = -1;
+    slow_period = SLOW;
+    hold_takes = 1'b0;
+    evt.reach_rows = REACH_NONE;
     checked_samples = 0;
     checked_events = 0;
     tx_trigger = 1'b0;
@@ -669,9 +871,10 @@ module hbf_tb_ingress;
     check_events();
 
     // The rate drops from 40 to 10 MS/s six periods before a trigger while
-    // the newest event's loss_cycles of 20 is below the new period, and
-    // rises again before the next. Every port is lost once at the drop, the
-    // data end follows, and both later events have every port in full.
+    // the newest event, without a reach, has a loss_cycles of 20 below the
+    // new period, and rises again before the next. Every port is lost once
+    // at the drop, the data end follows, and both later events have every
+    // port in full.
     begin
       int unsigned counted[PORTS];
       int unsigned ends;
@@ -716,7 +919,7 @@ module hbf_tb_ingress;
       int unsigned ends;
       int unsigned rejoining;
       rejoining = $urandom % PORTS;
-      loss_plan = '{14, 66, 14};
+      plan = '{'{14, REACH_NONE, 40000}, '{66, REACH_NONE, 40000}, '{14, REACH_NONE, 40000}};
       set_loss(ctl.loss_cycles);
       trigger(none, none);
       run_event(40);
@@ -757,7 +960,7 @@ module hbf_tb_ingress;
       int unsigned ends;
       int unsigned dropped;
       dropped = $urandom % PORTS;
-      loss_plan = '{13, 66};
+      plan = '{'{13, REACH_NONE, 40000}, '{66, REACH_NONE, 40000}};
       set_loss(ctl.loss_cycles);
       trigger(none, none);
       run_event(40);
@@ -774,6 +977,53 @@ module hbf_tb_ingress;
     run_event(40);
     check_events();
     check_dropouts();
+
+    // loss timeout across the rows of an event
+    rate_drop("customer's rate drop", '{20, 125, 40000}, '{200, 130, 10000}, 124, 1'b0);
+    rate_drop("rate drop with rows held back", '{20, 125, 40000}, '{200, 130, 10000}, 124, 1'b1);
+    rate_drop("rate drop without a reach", '{20, REACH_NONE, 40000}, '{200, 130, 10000}, 124,
+              1'b0);
+    rate_drop("rate drop in a consumed event", '{20, 0, 40000}, '{200, 130, 10000}, 10, 1'b0);
+    stop_port("two edges mid-event", $urandom % PORTS, '{20, 125, 40000}, '{66, 125, 40000}, 42, 2);
+    stop_port("three edges mid-event", $urandom % PORTS, '{20, 125, 40000}, '{66, 125, 40000}, 42,
+              3);
+    stop_port("one edge mid-event", $urandom % PORTS, '{14, 125, 40000}, '{66, 125, 40000}, 42, 1);
+    stop_port("first missing row B+Z-1", $urandom % PORTS, '{20, 125, 40000}, '{66, 125, 40000},
+              124, 2);
+    stop_port("first missing row B+Z", $urandom % PORTS, '{20, 125, 40000}, '{66, 125, 40000}, 125,
+              2);
+    stop_port("slip in a consumed event", $urandom % PORTS, '{20, 0, 40000}, '{66, 125, 40000}, 42,
+              2);
+
+    // every port stops, the trigger starts an empty event by the fallback,
+    // then a marked row and a drop after its rows
+    begin
+      int unsigned ends;
+      ends = data_ends.size();
+      for (int p = 0; p < PORTS; p++) begin
+        disturb(p, LOSSY);
+        port_stopped[p] = 1'b1;
+      end
+      frames(20);
+      plan = '{'{20, 125, 40000}};
+      trigger('1, none);
+      frames(160);
+      if (data_ends.size() != ends + 2) $fatal(1, "%0d data ends at the fallback start, expected 2",
+                                               data_ends.size() - ends);
+      for (int p = 0; p < PORTS; p++) begin
+        port_stopped[p] = 1'b0;
+      end
+      frames(20);
+      rate_drop("rate drop after a fallback start", '{20, 125, 40000}, '{200, 130, 10000}, 124,
+                1'b0);
+    end
+
+    reset_with_backlog($urandom % PORTS);
+    trigger(none, none);
+    run_event(40);
+    check_events();
+    check_dropouts();
+    check_slips();
 
     if (checked_samples < 100000) $fatal(1, "only %0d samples checked", checked_samples);
     $display("checked %0d samples in %0d events, port losses %p", checked_samples, checked_events,
