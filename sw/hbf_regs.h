@@ -41,6 +41,7 @@
 #define HBF_FIGURE_ENGINE          0x00D8u
 #define HBF_FIGURE_HEADROOM        0x00DCu
 #define HBF_FIGURE_TERMS           0x00E0u
+#define HBF_FIGURE_REACH           0x00E4u
 #define HBF_CHAN_MASK(n)           (0x00A0u + 4u * (uint32_t)(n))
 #define HBF_PATTERN_CHAN(n)        (0x00B0u + 4u * (uint32_t)(n))
 #define HBF_CHAN_WORDS             4u

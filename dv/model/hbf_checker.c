@@ -812,6 +812,9 @@ void hbf_check_figures(const hbf_event_t *event, const struct hbf_check_result *
   int64_t rows = result->ring_depth - result->lead - lag;
 
   out->spacing_periods = 17 + hbf_ceil_divide(result->engine_end - result->engine_start, (int64_t)RATE_LIMIT_KHZ * ROW);
+  out->reach = out->spacing_periods + 4;
+  if (out->reach > HBF_REACH_NONE)
+    out->reach = HBF_REACH_NONE;
   out->engine = hbf_ceil_divide((out->spacing_periods + 16) * HBF_CORE_KHZ, fs_khz);
   if (out->engine > HBF_FIGURE_MAX)
     out->engine = HBF_FIGURE_MAX;
