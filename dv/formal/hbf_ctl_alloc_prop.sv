@@ -110,6 +110,7 @@ module hbf_ctl_alloc_prop
       .ctx_run            (ctx_run),
       .loss_cycles        (loss_cycles),
       .rejoin_cycles      (),
+      .reach_rows         (),
       .prep_valid         (prep_valid),
       .prep_ctx           (prep_ctx),
       .prep_start         (prep_start),

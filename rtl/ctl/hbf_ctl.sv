@@ -188,6 +188,7 @@ module hbf_ctl
       .ctx_run            (ctl.ctx_run),
       .loss_cycles        (ctl.loss_cycles),
       .rejoin_cycles      (evt.rejoin_cycles),
+      .reach_rows         (evt.reach_rows),
       .prep_valid         (ctl.prep_valid),
       .prep_ctx           (ctl.prep_ctx),
       .prep_start         (ctl.prep_start),

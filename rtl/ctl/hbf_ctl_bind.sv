@@ -48,6 +48,7 @@ bind hbf_ctl_seq hbf_ctl_hold_chk u_hold_chk (
     .delay_next  (delay_next),
     .headroom    (update_fig.headroom),
     .figure_ret  (figure_ret),
+    .reach_rows  (reach_rows),
     .staging     (staging),
     .staged_valid(staged_valid),
     .free_last   (free_last),

@@ -32,6 +32,7 @@ module hbf_ctl_figures
   localparam int unsigned ROW_SHIFT = 14;
   localparam int unsigned CHANGE_PERIODS = 16;
   localparam int unsigned LEAVE_ROWS = 17;
+  localparam int unsigned REACH_ROWS = LEAVE_ROWS + 4;
   localparam int unsigned LAG_ROWS = 33;
   localparam int unsigned PREP_BASE = 212;
   localparam int unsigned PREP_PER_LINE = 71;
@@ -178,6 +179,8 @@ module hbf_ctl_figures
           // the product inside the work register
           work <= (quotient >= WORK_W'(FIGURE_LIMIT)) ? WORK_W'(FIGURE_LIMIT) :
               WORK_W'(LEAVE_ROWS + CHANGE_PERIODS) + quotient + WORK_W'(round_up);
+          wdata.reach <= (quotient >= WORK_W'(REACH_NONE - REACH_ROWS)) ? REACH_NONE :
+              REACH_W'(REACH_ROWS) + REACH_W'(quotient) + REACH_W'(round_up);
           product <= '0;
           factor <= KHZ_W'(CORE_KHZ);
         end

@@ -14,6 +14,7 @@ module hbf_ctl_hold_chk
     input logic signed [HOLD_W-1:0] delay_next,
     input logic [FIGURE_W-1:0] headroom,
     input logic figure_ret,
+    input reach_t reach_rows,
     input logic staging,
     input logic staged_valid,
     input logic signed [HOLD_W-1:0] free_last,
@@ -46,6 +47,11 @@ module hbf_ctl_hold_chk
       update_stage[2] |=> prep_ready >= alloc_floor || prep_ready == $signed(
       HOLD_W'(1 << 25)
   ));
+
+  // the reach moves only at the edge that ends a trigger's cycle
+  a_reach_at_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $changed(reach_rows) |-> $past(trigger));
 
   // the staged figures arrive before the entry can be allocated
   a_figures_staged :

@@ -39,6 +39,7 @@ package hbf_ctl_pkg;
   localparam logic [15:0] REG_FIGURE_ENGINE = 16'h00D8;
   localparam logic [15:0] REG_FIGURE_HEADROOM = 16'h00DC;
   localparam logic [15:0] REG_FIGURE_TERMS = 16'h00E0;
+  localparam logic [15:0] REG_FIGURE_REACH = 16'h00E4;
   localparam logic [15:0] REG_CHAN_MASK = 16'h00A0;
   localparam logic [15:0] REG_PATTERN_CHAN = 16'h00B0;
   localparam int unsigned CHAN_WORDS = 4;
@@ -106,7 +107,7 @@ package hbf_ctl_pkg;
     REASON_LAG = 4'd11
   } check_reason_e;
 
-  // hold-off figures of an entry, in core cycles
+  // hold-off figures of an entry in core cycles, and its reach in rows
   localparam int unsigned FIGURE_W = 24;
   localparam int unsigned PREP_W = 12;
   localparam int unsigned CHANGE_W = 10;
@@ -119,6 +120,7 @@ package hbf_ctl_pkg;
     logic [FIGURE_W-1:0] headroom;
     logic [PREP_W-1:0]   prep;
     logic [CHANGE_W-1:0] change;
+    reach_t              reach;
   } figure_t;
 
   // hold-off state, cycles after the last bound trigger

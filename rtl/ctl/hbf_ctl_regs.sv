@@ -182,6 +182,7 @@ module hbf_ctl_regs
           REG_TRIGGER_COUNT,
           REG_SKIP_COUNT, REG_DROP_COUNT, REG_FRAME_COUNT, REG_CTX_STATE, REG_ENGINE_STATE,
           REG_HOLD_DELAY, REG_FIGURE_INDEX, REG_FIGURE_ENGINE, REG_FIGURE_HEADROOM, REG_FIGURE_TERMS,
+          REG_FIGURE_REACH,
           REG_CHAN_MASK, REG_CHAN_MASK + 16'd4, REG_CHAN_MASK + 16'd8, REG_CHAN_MASK + 16'd12,
           REG_PATTERN_CHAN, REG_PATTERN_CHAN + 16'd4, REG_PATTERN_CHAN + 16'd8,
           REG_PATTERN_CHAN + 16'd12:
@@ -489,6 +490,7 @@ module hbf_ctl_regs
       REG_FIGURE_ENGINE: rd_reg_value = 32'(figure_view.engine);
       REG_FIGURE_HEADROOM: rd_reg_value = 32'(figure_view.headroom);
       REG_FIGURE_TERMS: rd_reg_value = {6'd0, figure_view.change, 4'd0, figure_view.prep};
+      REG_FIGURE_REACH: rd_reg_value = 32'(figure_view.reach);
       REG_CHAN_MASK: rd_reg_value = mask_padded[31:0];
       REG_CHAN_MASK + 16'd4: rd_reg_value = mask_padded[63:32];
       REG_CHAN_MASK + 16'd8: rd_reg_value = mask_padded[95:64];

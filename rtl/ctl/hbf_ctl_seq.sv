@@ -52,6 +52,7 @@ module hbf_ctl_seq
     output ctx_run_t ctx_run[CONTEXTS],
     output logic [7:0] loss_cycles,
     output logic [7:0] rejoin_cycles,
+    output reach_t reach_rows,
     output logic prep_valid,
     output ctx_t prep_ctx,
     input logic prep_start,
@@ -122,9 +123,17 @@ module hbf_ctl_seq
   ctx_t prep_run_ctx;
   logic [CONTEXTS-1:0] swap_first;
   logic [7:0] newest_loss;
+  logic [CHANGE_W-1:0] newest_change;
   logic newest_seen;
   logic [7:0] own_loss;
+  logic [CHANGE_W-1:0] own_change;
+  logic own_seen;
   logic [7:0] next_loss;
+  logic [CHANGE_W-1:0] next_change;
+  logic [7:0] loss_larger;
+  logic [7:0] loss_term;
+  logic [CHANGE_W-1:0] change_min;
+  logic [CHANGE_W-1:0] change_half;
   logic [ENGINES-1:0] eng_started;
   ctx_t eng_ctx_prev[ENGINES];
 
@@ -368,7 +377,9 @@ module hbf_ctl_seq
       prep_run_ctx <= '0;
       swap_first <= '0;
       newest_loss <= '0;
+      newest_change <= '0;
       newest_seen <= 1'b0;
+      reach_rows <= REACH_NONE;
       trigger_count <= '0;
       swap_trigger <= '0;
       skipped <= 1'b0;
@@ -446,6 +457,8 @@ module hbf_ctl_seq
         newest_live <= 1'b1;
         newest_seen <= 1'b1;
         newest_loss <= waiting_valid ? ctx_cfg[waiting_ctx].loss_cycles : staged_cfg.loss_cycles;
+        newest_change <= bind_fig.change;
+        reach_rows <= bind_skip ? '0 : bind_fig.reach;
         waiting_valid <= 1'b0;
         skipped <= bind_skip;
         if (bind_new_table) begin
@@ -454,8 +467,12 @@ module hbf_ctl_seq
         end
       end else if (trigger) begin
         skipped <= 1'b1;
+        if (consume) begin
+          reach_rows <= '0;
+        end
         if (consume && staged_valid) begin
           newest_loss <= staged_cfg.loss_cycles;
+          newest_change <= staged_fig.change;
           newest_seen <= 1'b1;
         end
         if (consume && flip_here) begin
@@ -474,20 +491,38 @@ module hbf_ctl_seq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       own_loss <= '0;
+      own_change <= '0;
+      own_seen <= 1'b0;
       next_loss <= '0;
+      next_change <= '0;
       rejoin_cycles <= '0;
     end else begin
       own_loss <= loss_cycles;
+      own_change <= newest_change;
+      own_seen <= newest_seen;
       if (waiting_valid) begin
         next_loss <= ctx_cfg[waiting_ctx].loss_cycles;
+        next_change <= waiting_fig.change;
       end else if (staged_valid) begin
         next_loss <= staged_cfg.loss_cycles;
+        next_change <= staged_fig.change;
       end else if (!can_stage) begin
         next_loss <= '0;
       end
-      rejoin_cycles <= (next_loss > own_loss) ? next_loss : own_loss;
+      if (!own_seen) begin
+        rejoin_cycles <= loss_larger;
+      end else begin
+        rejoin_cycles <= (change_half < CHANGE_W'(loss_term)) ? change_half[7:0] : loss_term;
+      end
     end
   end
+
+  // a zero loss_cycles turns the timeout off, so it counts as longer than
+  // any other and stands as 255, the limit of the result
+  assign loss_larger = (next_loss > own_loss) ? next_loss : own_loss;
+  assign loss_term = (own_loss == '0 || next_loss == '0) ? '1 : loss_larger;
+  assign change_min = (next_change < own_change) ? next_change : own_change;
+  assign change_half = (change_min - 1'b1) >> 1;
 
   assign table_busy = (swap_state != SWAP_IDLE) || check_busy;
 
@@ -572,10 +607,11 @@ module hbf_ctl_seq
   hold_t alloc_floor;
   hold_t delay_next;
   hold_t free_skip;
-  logic unused_headroom;
+  logic unused_figures;
 
-  // the headroom of a bound event is read by the bound checker only
-  assign unused_headroom = ^update_fig.headroom;
+  // the headroom of a bound event is read by the bound checker only, and the
+  // reach goes to the ingress straight from the trigger
+  assign unused_figures = ^{update_fig.headroom, update_fig.reach};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -38,7 +38,7 @@ module hbf_ctl_span_sets
   localparam int unsigned HEIGHT_W = DEPTH_SPAN_W;
   localparam int unsigned NEED_W = 2 * HEIGHT_W + SPEED_W;
   localparam int unsigned CAP_W = SAG_W - 1;
-  localparam int unsigned REACH_W = AXIS_W + 3;
+  localparam int unsigned DISTANCE_W = AXIS_W + 3;
   localparam int unsigned LENGTH_W = $clog2(NEED_W + 1) + 1;
 
   // a distance over a sag, both below the chord bound of 8 x
@@ -306,24 +306,24 @@ module hbf_ctl_span_sets
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_sag
-    logic [REACH_W-1:0] reach;
+    logic [DISTANCE_W-1:0] reach;
     logic [LENGTH_W-1:0] reach_length;
     logic signed [LENGTH_W:0] length_gap;
     logic [LENGTH_W-1:0] shift;
-    logic [NEED_W+REACH_W-1:0] reach_shifted;
+    logic [NEED_W+DISTANCE_W-1:0] reach_shifted;
     logic [LENGTH_W-1:0] power;
 
-    assign reach = REACH_W'(reach_n[1][k]) << REACH_SHIFT;
+    assign reach = DISTANCE_W'(reach_n[1][k]) << REACH_SHIFT;
 
     always_comb begin
       reach_length = '0;
-      for (int b = 0; b < REACH_W; b++) begin
+      for (int b = 0; b < DISTANCE_W; b++) begin
         if (reach[b]) reach_length = LENGTH_W'(b + 1);
       end
       length_gap = (LENGTH_W + 1)'(need_length) - (LENGTH_W + 1)'(reach_length);
       shift = (length_gap > 0) ? LENGTH_W'(length_gap) : '0;
-      reach_shifted = (NEED_W + REACH_W)'(reach) << shift;
-      power = shift + LENGTH_W'((NEED_W + REACH_W)'(need) > reach_shifted);
+      reach_shifted = (NEED_W + DISTANCE_W)'(reach) << shift;
+      power = shift + LENGTH_W'((NEED_W + DISTANCE_W)'(need) > reach_shifted);
 
       if (short_n[1]) begin
         sag[k] = '0;
