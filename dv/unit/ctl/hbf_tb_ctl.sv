@@ -33,6 +33,7 @@ module hbf_tb_ctl;
   localparam logic [15:0] FIGURE_ENGINE = 16'h00D8;
   localparam logic [15:0] FIGURE_HEADROOM = 16'h00DC;
   localparam logic [15:0] FIGURE_TERMS = 16'h00E0;
+  localparam logic [15:0] FIGURE_REACH = 16'h00E4;
   localparam logic [31:0] FIGURE_SHADOW = 32'h0000_0100;
   localparam logic [15:0] CHAN_MASK0 = 16'h00A0;
   localparam logic [15:0] PATTERN_CHAN0 = 16'h00B0;
@@ -152,6 +153,9 @@ module hbf_tb_ctl;
     end
     @(negedge clk);
     axil.bready = 1'b0;
+
+    // a write to TIMING moves the rejoin timeout before the first bind
+    if (addr == TIMING) note_event();
 
     // the checker's tables, as the reference sees them
     if (resp == OKAY && addr[15:12] >= 4'h1 && addr[15:12] <= 4'h7) begin
@@ -294,7 +298,7 @@ module hbf_tb_ctl;
         if (word >= 16'h0030 && word <= 16'h0050) return 1;
         if (word inside {16'h0060, 16'h0064, 16'h0070, 16'h0074, 16'h0078}) return 1;
         if (word >= 16'h0080 && word <= 16'h0094) return 1;
-        if (word >= 16'h00D0 && word <= 16'h00E0) return 1;
+        if (word >= 16'h00D0 && word <= 16'h00E4) return 1;
         if (word >= 16'h00A0 && word <= 16'h00BC) return 1;
         return 0;
       end

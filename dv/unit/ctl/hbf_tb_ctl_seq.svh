@@ -32,6 +32,8 @@ int unsigned ref_swaps_done;
 logic [31:0] ref_swap_trigger;
 logic [7:0] ref_loss;
 bit ref_loss_set;
+logic [15:0] ref_loss_fs;
+bit ref_loss_unknown;
 int unsigned prep_expect[$];
 bit auto_prep;
 int unsigned prep_wait;
@@ -85,7 +87,136 @@ function automatic longint hold_min(input longint a, input longint b);
   return (a < b) ? a : b;
 endfunction
 
+// Reach and rejoin timeout of the ingress. A staging copy ends within
+// STAGE_SETTLE cycles of its start, and the rejoin timeout follows the state
+// of two cycles earlier, so the monitor compares it only once neither can
+// be in flight. Mismatches are collected and fail the run at its end.
+localparam int unsigned STAGE_SETTLE = 24;
+localparam int unsigned CORE_KHZ = 333333;
+
+reach_t ref_reach;
+bit reach_busy;
+bit reach_watch;
+bit swap_checking;
+longint event_cycle;
+longint stage_cycle;
+int unsigned reach_checks;
+int unsigned rejoin_checks;
+int unsigned reach_miss_count[string];
+string reach_miss_first[string];
+
+task automatic expect_reach(input string what, input logic [63:0] got, input logic [63:0] want);
+  checks++;
+  if (got !== want) begin
+    if (!reach_miss_count.exists(what)) begin
+      reach_miss_count[what] = 0;
+      reach_miss_first[what] = $sformatf("%s: got %0d, expected %0d (cycle %0d)", what, got, want,
+                                         cycle);
+      $display("  MISMATCH %s", reach_miss_first[what]);
+    end
+    reach_miss_count[what]++;
+  end
+endtask
+
+function automatic void note_event();
+  event_cycle = longint'(cycle);
+endfunction
+
+function automatic void note_restage();
+  event_cycle = longint'(cycle);
+  stage_cycle = longint'(cycle);
+endfunction
+
+function automatic bit stage_settled();
+  return !swap_checking && longint'(cycle) >= stage_cycle + STAGE_SETTLE;
+endfunction
+
+// change time W of a sample rate, ceil(16 * CORE_KHZ / fs_khz)
+function automatic int unsigned change_of(input logic [15:0] fs_khz);
+  return (16 * CORE_KHZ + int'(fs_khz) - 1) / int'(fs_khz);
+endfunction
+
+// the entry that the staging copy holds once it is complete
+function automatic bit ref_peek_next(output event_cfg_t cfg);
+  cfg = '0;
+  if (ref_pending && (!ref_valid || ref_active[ref_ptr].frame_first)) begin
+    cfg = ref_new[0];
+    return 1;
+  end
+  if (ref_valid) begin
+    cfg = ref_active[ref_ptr];
+    return 1;
+  end
+  return 0;
+endfunction
+
+// rejoin_cycles once the newest entry is known, from its loss and rate and
+// those of the next entry
+function automatic int unsigned rejoin_pair(input int unsigned own, input logic [15:0] own_fs,
+                                            input event_cfg_t next_cfg);
+  int unsigned next;
+  int unsigned term;
+  int unsigned change;
+  next = next_cfg.loss_cycles;
+  term = (own == 0 || next == 0) ? 255 : ((own > next) ? own : next);
+  change = change_of(own_fs);
+  if (change_of(next_cfg.fs_khz) < change) change = change_of(next_cfg.fs_khz);
+  change = (change - 1) / 2;
+  return (change < term) ? change : term;
+endfunction
+
+// rejoin_cycles from the newest and the next entry; known is clear while the
+// value depends on a staging copy or a consume that the testbench does not time
+function automatic int unsigned rejoin_ref(output bit known);
+  event_cfg_t next_cfg;
+  bit has_next;
+  int unsigned own;
+  int unsigned next;
+  int unsigned larger;
+  known = 0;
+  if (ref_loss_unknown || swap_checking) return 0;
+  if (ref_waiting) begin
+    next_cfg = ref_cfg_of[ref_waiting_ctx];
+    has_next = 1;
+  end else begin
+    has_next = ref_peek_next(next_cfg);
+    if (has_next && !stage_settled()) return 0;
+  end
+  own = ref_loss_set ? int'(ref_loss) : int'(mirror[TIMING][15:8]);
+  next = has_next ? int'(next_cfg.loss_cycles) : 0;
+  larger = (own > next) ? own : next;
+  known = 1;
+  if (!ref_loss_set) return larger;
+  if (!has_next) begin
+    known = 0;
+    return 0;
+  end
+  return rejoin_pair(own, ref_loss_fs, next_cfg);
+endfunction
+
+always @(negedge clk) begin
+  if (!rst_n) begin
+    note_restage();
+  end else if (reach_watch && !reach_busy) begin
+    expect_reach("reach_rows held between triggers", 64'(evt.reach_rows), 64'(ref_reach));
+    if (longint'(cycle) >= event_cycle + 3) begin
+      bit known;
+      int unsigned want;
+      want = rejoin_ref(known);
+      if (known) begin
+        expect_reach("rejoin_cycles", 64'(evt.rejoin_cycles), 64'(want));
+        rejoin_checks++;
+      end
+    end
+  end
+end
+
 function automatic void ref_reset();
+  ref_reach = REACH_NONE;
+  reach_busy = 0;
+  swap_checking = 0;
+  ref_loss_fs = 0;
+  ref_loss_unknown = 0;
   ref_len = 0;
   ref_new_len = 0;
   ref_valid = 0;
@@ -192,6 +323,7 @@ always @(negedge clk) begin
         ref_fig_of[c] = ref_fig_active[entry];
         ref_waiting = 1;
         ref_waiting_ctx = c;
+        note_restage();
         ref_next_ctx = (c + 1) % CONTEXTS;
         ref_prep_busy[c] = 1;
         prep_expect.push_back(c);
@@ -360,6 +492,8 @@ task automatic trigger(input row_t row, input logic [PORTS-1:0] missing,
   longint latency;
   bit held;
   bit consumed = 0;
+  bit settled;
+  reach_t reach_want;
 
   if (!aligned) begin
     pulse_core_trigger();
@@ -430,6 +564,14 @@ task automatic trigger(input row_t row, input logic [PORTS-1:0] missing,
   end
   if (skip) ref_skips++;
 
+  // a bound event brings its entry's reach, a skipped or consumed one none
+  settled = stage_settled();
+  if (binds) reach_want = skip ? '0 : reach_t'(fig.reach);
+  else if (consumed) reach_want = '0;
+  else reach_want = ref_reach;
+  reach_busy = 1;
+  expect_reach("reach_rows before a trigger", 64'(evt.reach_rows), 64'(ref_reach));
+
   evt.start = 1'b1;
   evt.start_row = row;
   evt.start_missing = missing;
@@ -437,9 +579,29 @@ task automatic trigger(input row_t row, input logic [PORTS-1:0] missing,
   evt.data_end = with_end;
   evt.data_end_row = end_row;
   evt.port_lost = lost;
+  #1;
+  expect_reach("reach_rows in the evt.start cycle", 64'(evt.reach_rows), 64'(ref_reach));
   @(negedge clk);
   #2;
   last_start_cycle = longint'(cycle);
+  expect_reach(binds ? (skip ? "reach_rows of a skipped trigger" : "reach_rows of a bound trigger") :
+               (consumed ? "reach_rows of a consumed entry" : "reach_rows of a trigger with no table"),
+               64'(evt.reach_rows), 64'(reach_want));
+  reach_checks++;
+  ref_reach = reach_want;
+  reach_busy = 0;
+  note_event();
+  if (consumed) begin
+    // the consumed entry's loss timeout applies only if its staging copy was complete
+    if (settled) begin
+      ref_loss = cfg.loss_cycles;
+      ref_loss_fs = cfg.fs_khz;
+      ref_loss_set = 1;
+    end else begin
+      ref_loss_unknown = 1;
+    end
+    note_restage();
+  end
   evt.start = 1'b0;
   evt.start_missing = '0;
   evt.start_realigned = '0;
@@ -476,7 +638,9 @@ task automatic trigger(input row_t row, input logic [PORTS-1:0] missing,
     ref_newest_live = 1;
     ref_started = 0;
     ref_loss = ref_cfg_of[bound].loss_cycles;
+    ref_loss_fs = ref_cfg_of[bound].fs_khz;
     ref_loss_set = 1;
+    ref_loss_unknown = 0;
   end
   if (flipped) begin
     ref_swaps_done++;
@@ -610,6 +774,7 @@ task automatic expect_check(input int unsigned length, output bit accepted);
 
   // the testbench goes on with the design's verdict
   accepted = (swap[5:4] == 2'd1);
+  if (!accepted) swap_checking = 0;
 endtask
 
 // The hold-off figures of every entry of an accepted table, read from the
@@ -629,16 +794,21 @@ task automatic check_figures(input int unsigned length);
     logic [31:0] engine;
     logic [31:0] headroom;
     logic [31:0] terms;
+    logic [31:0] reach;
+    logic [1:0] resp;
     want = bank_fig[j];
     write_ok(FIGURE_INDEX, FIGURE_SHADOW | 32'(j));
     repeat (FIGURE_LOAD_CYCLES) @(negedge clk);
     read_reg(FIGURE_ENGINE, engine);
     read_reg(FIGURE_HEADROOM, headroom);
     read_reg(FIGURE_TERMS, terms);
+    axi_read(FIGURE_REACH, reach, resp);
     expect_verdict($sformatf("entry %0d engine time", j), 64'(engine), 64'(want.engine));
     expect_verdict($sformatf("entry %0d headroom", j), 64'(headroom), 64'(want.headroom));
     expect_verdict($sformatf("entry %0d preparation term", j), 64'(terms[11:0]), 64'(want.prep));
     expect_verdict($sformatf("entry %0d change time", j), 64'(terms[25:16]), 64'(want.change));
+    expect_verdict($sformatf("entry %0d FIGURE_REACH response", j), 64'(resp), 64'(OKAY));
+    expect_verdict($sformatf("entry %0d reach", j), 64'(reach), 64'(want.reach));
     figure_checks++;
   end
 endtask

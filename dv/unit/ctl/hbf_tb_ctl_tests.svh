@@ -87,6 +87,16 @@ task automatic test_reset_values();
   expect_eq("ctx_allocated after reset", 64'(ctl.ctx_allocated), 0);
   expect_eq("prep_valid after reset", 64'(ctl.prep_valid), 0);
   expect_eq("loss_cycles after reset", 64'(ctl.loss_cycles), 64'(8'd48));
+  begin
+    logic [31:0] reach;
+    logic [1:0] resp;
+    axi_read(FIGURE_REACH, reach, resp);
+    expect_reach("FIGURE_REACH response after reset", 64'(resp), 64'(OKAY));
+    expect_reach("FIGURE_REACH after reset", 64'(reach), 0);
+  end
+  expect_reach("reach_rows after reset", 64'(evt.reach_rows), 64'(REACH_NONE));
+  expect_reach("rejoin_cycles after reset", 64'(evt.rejoin_cycles), 64'(8'd48));
+  reach_watch = 1;
   expect_eq("irq after reset", 64'(irq), 0);
   for (int c = 0; c < CONTEXTS; c++) begin
     expect_eq("ctx_run after reset", 64'(ctl.ctx_run[c]), 0);
@@ -195,7 +205,7 @@ task automatic test_unmapped();
       16'h0098,
       16'h00C0,
       16'h00CC,
-      16'h00E4,
+      16'h00E8,
       16'h0FFC,
       16'h1220,
       16'h2400,
@@ -394,6 +404,7 @@ endtask
 // checker refusals with index and reason, and event table readback
 
 task automatic request_swap(input int unsigned length);
+  swap_checking = 1;
   write_ok(SEQ_LEN, 32'(length));
   mirror[SEQ_LEN] = 32'(length) & 32'h7F;
   write_ok(CTRL, mirror[CTRL] | 32'h2);
@@ -498,6 +509,8 @@ task automatic accept_swap(input int unsigned length);
   ref_fig_new = bank_fig;
   ref_new_len = length;
   ref_pending = 1;
+  swap_checking = 0;
+  note_restage();
 endtask
 
 // one imaging step: trigger, start and finish the previous event, release old contexts
@@ -814,6 +827,8 @@ task automatic test_swap_boundary();
         ref_fig_new = bank_fig;
         ref_new_len = length;
         ref_pending = 1;
+        swap_checking = 0;
+        note_restage();
       end
       for (int c = 0; c < CONTEXTS; c++) begin
         if (ref_alloc[c] && ref_trig[c] && c != ref_newest) begin
@@ -854,10 +869,9 @@ task automatic test_swap_boundary();
         bit restaged = 0;
         logic [7:0] held;
         logic [7:0] restaged_loss;
-        held = ref_active[ref_ptr].loss_cycles;
-        restaged_loss = ref_active[ref_ptr].frame_first ? new_cfg[0].loss_cycles : held;
-        if (ref_loss > held) held = ref_loss;
-        if (ref_loss > restaged_loss) restaged_loss = ref_loss;
+        held = 8'(rejoin_pair(ref_loss, ref_loss_fs, ref_active[ref_ptr]));
+        restaged_loss = ref_active[ref_ptr].frame_first ?
+            8'(rejoin_pair(ref_loss, ref_loss_fs, new_cfg[0])) : held;
         fork
           begin
             accept_swap(length);
@@ -868,8 +882,8 @@ task automatic test_swap_boundary();
             @(negedge clk);
             #2;
             if (evt.rejoin_cycles != held && evt.rejoin_cycles != restaged_loss) begin
-              $fatal(1, "rejoin_cycles %0d during a restaged copy, expected %0d or %0d",
-                     evt.rejoin_cycles, held, restaged_loss);
+              expect_reach($sformatf("rejoin_cycles during a restaged copy, %0d or %0d", held,
+                                     restaged_loss), 64'(evt.rejoin_cycles), 64'(held));
             end
             checks++;
           end
@@ -911,11 +925,147 @@ task automatic test_swap_boundary();
   check_counts();
 endtask
 
+// an entry of one line and 120 samples that passes every checker rule
+function automatic event_cfg_t reach_entry(input logic [15:0] fs_khz, input logic [7:0] loss,
+                                           input logic [15:0] offset);
+  event_cfg_t ev;
+  span_result_t r;
+  for (int tries = 0; tries < 100; tries++) begin
+    ev = random_event();
+    ev.lines = 6'd1;
+    ev.samples = DEPTH_W'(120);
+    ev.fs_khz = fs_khz;
+    ev.loss_cycles = loss;
+    ev.delay_offset = offset;
+    ev.frame_first = 1'b0;
+    ev.frame_last = 1'b0;
+    r = span_ref(pack_event(ev, 0));
+    if (check_event(ev) == 0 && r.reason == 0) return ev;
+  end
+  $fatal(1, "no entry at %0d kHz passes the span and lag rules", fs_khz);
+  return ev;
+endfunction
+
+// wait until the next trigger binds with no start delay
+task automatic wait_hold_clear();
+  longint need;
+  if (!hold_bound) return;
+  need = hold_max(hold_free_last, hold_latest_start);
+  need = hold_max(need, hold_max(hold_free_before, hold_prep_done) + 2500);
+  while (longint'(cycle) - hold_last < need + 8) @(negedge clk);
+endtask
+
+task automatic release_older();
+  for (int c = 0; c < CONTEXTS; c++) begin
+    if (ref_alloc[c] && ref_trig[c] && c != ref_newest) release_ctx(c);
+  end
+endtask
+
+// The reach and the rejoin timeout at a bind, a skip, a consumed entry and a
+// core reset. Entries 0 and 1 are the customer's pair (40 MS/s with loss 20,
+// then 10 MS/s with loss 200 and delay_offset 64), whose change times of 134
+// and 534 cycles clamp the rejoin timeout to 66. Entry 3 has loss 0, which
+// counts as longer than any other, so the clamp applies on both sides of it.
+localparam int unsigned PAIR_REJOIN = 66;
+
+task automatic test_reach();
+  event_cfg_t entries[4];
+  string names[4] = '{
+      "rejoin_cycles between the customer's pair",
+      "rejoin_cycles from 10 to 40 MS/s",
+      "rejoin_cycles before a next entry with loss 0",
+      "rejoin_cycles after a newest entry with loss 0"
+  };
+  int unsigned first;
+
+  span_reset();
+  expect_reach("reach_rows after a core reset", 64'(evt.reach_rows), 64'(REACH_NONE));
+  entries[0] = reach_entry(16'd40000, 8'd20, 16'd0);
+  entries[1] = reach_entry(16'd10000, 8'd200, 16'd64);
+  entries[2] = reach_entry(16'd40000, 8'd20, 16'd0);
+  entries[3] = reach_entry(16'd10000, 8'd0, 16'd0);
+  entries[0].frame_first = 1'b1;
+  entries[3].frame_last = 1'b1;
+  for (int i = 0; i < 4; i++) write_entry(i, entries[i]);
+  accept_swap(4);
+
+  auto_prep = 1;
+  next_row = row_t'($urandom());
+  write_ok(CTRL, 32'h1);
+  mirror[CTRL] = 32'h1;
+  wait_waiting();
+  repeat (4) @(negedge clk);
+  expect_reach("reach_rows before the first bind", 64'(evt.reach_rows), 64'(REACH_NONE));
+
+  // each entry bound with no delay, its reach shown until the next trigger
+  for (int i = 0; i < 4; i++) begin
+    wait_waiting();
+    wait_hold_clear();
+    trigger(next_row, '0, '0);
+    next_row += 900;
+    expect_reach($sformatf("entry %0d bound without a skip", i),
+                 64'(ctl.ctx_run[ref_newest].skipped), 0);
+    expect_reach($sformatf("reach_rows of entry %0d", i), 64'(evt.reach_rows),
+                 64'(ref_fig_active[i].reach));
+    engines_run(ref_newest);
+    engines_leave(ref_newest);
+    release_older();
+    wait_waiting();
+    repeat (4) @(negedge clk);
+    expect_reach(names[i], 64'(evt.rejoin_cycles), 64'(PAIR_REJOIN));
+  end
+
+  // a trigger while the newest event has not started is skipped
+  wait_waiting();
+  wait_hold_clear();
+  trigger(next_row, '0, '0);
+  next_row += 900;
+  first = ref_newest;
+  release_older();
+  wait_waiting();
+  trigger(next_row, '0, '0);
+  next_row += 900;
+  expect_reach("trigger before the newest event started is skipped",
+               64'(ctl.ctx_run[ref_newest].skipped), 1);
+  expect_reach("reach_rows of a skipped trigger", 64'(evt.reach_rows), 0);
+  engines_run(first);
+  engines_leave(first);
+  engines_leave(ref_newest);
+  release_older();
+
+  // every context busy, so the trigger consumes its entry
+  while (1) begin
+    int unsigned busy = 0;
+    for (int c = 0; c < CONTEXTS; c++) busy += ref_alloc[c];
+    if (busy == CONTEXTS && !ref_waiting) break;
+    wait_waiting();
+    wait_hold_clear();
+    trigger(next_row, '0, '0);
+    next_row += 900;
+    engines_run(ref_newest);
+    engines_leave(ref_newest);
+  end
+  expect_reach("reach_rows of the last bound entry", 64'(evt.reach_rows == 0), 0);
+  repeat (STAGE_SETTLE + 6) @(negedge clk);
+  trigger(next_row, '0, '0);
+  next_row += 900;
+  expect_reach("reach_rows of a consumed entry", 64'(evt.reach_rows), 0);
+  repeat (STAGE_SETTLE + 6) @(negedge clk);
+  expect_reach("rejoin_cycles after a consumed entry", 64'(evt.rejoin_cycles), 64'(PAIR_REJOIN));
+
+  release_older();
+  for (int i = 0; i < 4; i++) step();
+  check_counts();
+  write_ok(STATUS, 32'hFFFF_FFFF);
+endtask
+
 // reset in the middle of register and trigger traffic
 task automatic test_reset_mid_traffic();
   logic [31:0] data;
   int unsigned starts[$] = '{0};
 
+  // the processes stopped below can leave the reference of the reach behind
+  reach_watch = 0;
   fork
     begin
       forever begin
@@ -1018,6 +1168,9 @@ initial begin
   test_release_before_prep();
   $display("%0d: swap boundary", cycle);
   test_swap_boundary();
+  case_name = "reach";
+  $display("%0d: reach and rejoin timeout", cycle);
+  test_reach();
   $display("%0d: reset mid traffic", cycle);
   test_reset_mid_traffic();
   if (checks == 0 || allocations == 0 || span_checks == 0 || walk_reads == 0 || figure_checks == 0)
@@ -1032,6 +1185,15 @@ initial begin
   end
   foreach (rule_misses[i]) $display("RULE %s", rule_misses[i]);
   foreach (verdict_misses[i]) $display("DESIGN %s", verdict_misses[i]);
+  $display("reach: %0d triggers compared, rejoin timeout compared in %0d cycles", reach_checks,
+           rejoin_checks);
+  foreach (reach_miss_count[what]) begin
+    $display("REACH %s, %0d times in all", reach_miss_first[what], reach_miss_count[what]);
+  end
+  if (reach_checks == 0 || rejoin_checks == 0) $fatal(1, "no reach checks ran");
+  if (reach_miss_count.size() != 0) begin
+    $fatal(1, "the reach or the rejoin timeout differs from its reference");
+  end
   $display("%0d named checker cases, %0d design verdicts differ from the reference, %0d rule figures differ from the register manual",
            cases_run, verdict_misses.size(), rule_misses.size());
   if (verdict_misses.size() != 0 || rule_misses.size() != 0) begin
