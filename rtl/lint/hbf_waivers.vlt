@@ -25,10 +25,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/hbf_ctl_if.sv" -match "*tbl_data*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/hbf_ring_if.sv" -match "*rsp_valid*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/hbf_evt_if.sv" -match "*core_trigger*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/hbf_evt_if.sv" -match "*admitted*"
-
-// the reach of the newest event, which hbf_ingress does not read yet (known
-// issues, rate drop between events)
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/hbf_evt_if.sv" -match "*reach_rows*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/hbf_row_if.sv" -match "*first_row*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/hbf_ctl_if.sv" -match "*prep_done*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/hbf_sched_if.sv" -match "*issue_cycle*"
