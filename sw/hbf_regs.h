@@ -41,6 +41,7 @@
 #define HBF_FIGURE_ENGINE          0x00D8u
 #define HBF_FIGURE_HEADROOM        0x00DCu
 #define HBF_FIGURE_TERMS           0x00E0u
+#define HBF_FIGURE_REACH           0x00E4u
 #define HBF_CHAN_MASK(n)           (0x00A0u + 4u * (uint32_t)(n))
 #define HBF_PATTERN_CHAN(n)        (0x00B0u + 4u * (uint32_t)(n))
 #define HBF_CHAN_WORDS             4u
@@ -170,6 +171,8 @@
 #define HBF_FIGURE_CHANGE_SHIFT    16
 #define HBF_FIGURE_CHANGE_MASK     0x03FF0000u
 #define HBF_FIGURE_LOAD_CYCLES     5u
+#define HBF_REACH_NONE             0x0001FFFFu
+#define HBF_FIGURE_REACH_MASK      0x0001FFFFu
 #define HBF_HOLD_ALLOC_CYCLES      18u
 #define HBF_HOLD_SKIP_PREP_CYCLES  35u
 

@@ -485,6 +485,8 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
   int64_t per_engine = (event->lines + hbf.engines - 1) / hbf.engines;
   int64_t engine_step = per_engine * event->fs_khz * ROW;
   int64_t engine;
+  int64_t reach_high = 0;
+  int reach_known = 0;
   int count;
   int k;
   int l;
@@ -560,6 +562,10 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
       if (at[side].weighted) {
         int64_t span = ((at[side].weighted_high - at[side].weighted_low) >> 14) + 9;
 
+        if (!reach_known || at[side].weighted_high > reach_high)
+          reach_high = at[side].weighted_high;
+        reach_known = 1;
+
         if (span > result->span) {
           result->span = span;
           result->span_depth = depth[side];
@@ -581,6 +587,15 @@ void hbf_check_event(const hbf_event_t *event, struct hbf_check_result *result)
   result->ring_depth = 16 * (hbf.bank_words - 1);
 
   result->engine_end = engine;
+
+  /* reach from the largest H_w and the delay offset */
+  if (reach_known) {
+    result->reach = ((reach_high + fixed->delay_offset * 1024) >> 14) + 5;
+    if (result->reach < 0)
+      result->reach = 0;
+    if (result->reach > HBF_REACH_NONE)
+      result->reach = HBF_REACH_NONE;
+  }
 
   if (result->span > (int64_t)HBF_SPAN_LIMIT)
     result->reason = HBF_REASON_SPAN;
@@ -788,6 +803,8 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
       engine = (int64_t)RATE_LIMIT_KHZ * idle_high[n];
     if (weighted_high[n] < weighted_low[n])
       continue;
+    if (weighted_high[n] + 5 > result->reach)
+      result->reach = weighted_high[n] + 5;
     if (weighted_high[n] - weighted_low[n] + 8 > result->span) {
       result->span = weighted_high[n] - weighted_low[n] + 8;
       result->span_depth = n;
@@ -822,4 +839,5 @@ void hbf_check_figures(const hbf_event_t *event, const struct hbf_check_result *
     out->headroom = -hbf_ceil_divide(-rows * (int64_t)HBF_CORE_KHZ, fs_khz);
   if (out->headroom > HBF_FIGURE_MAX)
     out->headroom = HBF_FIGURE_MAX;
+  out->reach = result->reach;
 }

@@ -499,6 +499,7 @@ void hbf_control_reset(void)
   hbf.figure_engine = 0;
   hbf.figure_headroom = 0;
   hbf.figure_terms = 0;
+  hbf.figure_reach = 0;
   hbf.figure_known = 1;
   memset(hbf.holdoff, 0, sizeof(hbf.holdoff));
   hbf.holdoff_reported = hbf.last_started;
@@ -573,6 +574,7 @@ static void figure_load(void)
   hbf.figure_headroom = (uint32_t)figures->headroom & HBF_FIGURE_MAX;
   hbf.figure_terms = ((uint32_t)figures->prep << HBF_FIGURE_PREP_SHIFT & HBF_FIGURE_PREP_MASK) |
                      ((uint32_t)figures->change << HBF_FIGURE_CHANGE_SHIFT & HBF_FIGURE_CHANGE_MASK);
+  hbf.figure_reach = (uint32_t)figures->reach & HBF_FIGURE_REACH_MASK;
 }
 
 /* trigger hold-off */
@@ -885,6 +887,15 @@ int hbf_model_event_figures(int trigger_number, int *engine, int *headroom, int 
   return 1;
 }
 
+int hbf_model_event_reach(int trigger_number)
+{
+  struct hbf_trigger *trigger = hbf_trigger_find(trigger_number);
+
+  if (!trigger || !trigger->started || !trigger->has_event)
+    return -1;
+  return (int)trigger->figures.reach;
+}
+
 /* register map */
 static int table_word(unsigned addr, unsigned base, unsigned words, unsigned *index)
 {
@@ -931,7 +942,7 @@ static int register_mapped(unsigned addr)
   case HBF_SWAP_TRIGGER: case HBF_TRIGGER_COUNT: case HBF_SKIP_COUNT: case HBF_DROP_COUNT:
   case HBF_FRAME_COUNT: case HBF_CTX_STATE: case HBF_ENGINE_STATE: case HBF_CHECK_SPAN:
   case HBF_HOLD_DELAY: case HBF_FIGURE_INDEX: case HBF_FIGURE_ENGINE: case HBF_FIGURE_HEADROOM:
-  case HBF_FIGURE_TERMS:
+  case HBF_FIGURE_TERMS: case HBF_FIGURE_REACH:
     return 1;
   default:
     break;
@@ -1208,6 +1219,11 @@ void hbf_model_reg_read(unsigned addr, unsigned *data, unsigned *mask)
     break;
   case HBF_FIGURE_TERMS:
     *data = hbf.figure_terms;
+    if (!hbf.figure_known)
+      *mask = 0;
+    break;
+  case HBF_FIGURE_REACH:
+    *data = hbf.figure_reach;
     if (!hbf.figure_known)
       *mask = 0;
     break;

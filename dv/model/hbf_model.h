@@ -141,6 +141,11 @@ int hbf_model_event_spacing(int trigger_number);
  * 0 if the trigger has no event */
 int hbf_model_event_figures(int trigger_number, int *engine, int *headroom, int *prep, int *change);
 
+/* reach Z of the entry that runs at a trigger, in rows from its base (the
+ * loss timeout switches once a port has delivered row Z - 1), or -1 if the
+ * trigger has no event */
+int hbf_model_event_reach(int trigger_number);
+
 /* events */
 
 /* a trigger edge while CTRL.enable is set, numbered like TRIGGER_COUNT.

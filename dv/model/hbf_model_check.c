@@ -279,9 +279,67 @@ static void write_event(int entry, const hbf_event_t *event)
     write_register(HBF_EVT_WORD(entry, word), words[word]);
 }
 
+/* The reach of every event run since the last initialisation against the
+ * end of its furthest window, so the check has to run before the model
+ * forgets the triggers. */
+static struct {
+  int events;
+  int64_t least;
+  int64_t most;
+  int64_t spacing_least;
+} reach_tally = {0, INT64_MAX, INT64_MIN, INT64_MAX};
+
+static void check_reach_history(void)
+{
+  int i;
+
+  for (i = 0; i < HBF_TRIGGER_HISTORY; i++) {
+    struct hbf_trigger *trigger = &hbf.history[i];
+    int64_t rows;
+    int64_t margin;
+    char label[200];
+
+    if (trigger->number < 0 || !trigger->started || !trigger->has_event)
+      continue;
+    rows = hbf_event_rows(trigger);
+    margin = trigger->figures.reach - rows;
+    snprintf(label, sizeof(label),
+             "reach of trigger %d: probe %u mode %u, %u lines, %u samples, %u kHz, delay offset %d, Z %lld, rows %lld",
+             trigger->number, trigger->event.probe, trigger->event.tx_mode, trigger->event.lines,
+             trigger->event.samples, trigger->event.fs_khz, (int)trigger->event.delay_offset,
+             (long long)trigger->figures.reach, (long long)rows);
+    expect(margin >= 0, label, (double)trigger->figures.reach, (double)rows);
+    expect(trigger->figures.reach <= trigger->figures.spacing_periods + 4, label, (double)trigger->figures.reach,
+           (double)(trigger->figures.spacing_periods + 4));
+    if (margin < reach_tally.least)
+      reach_tally.least = margin;
+    if (margin > reach_tally.most)
+      reach_tally.most = margin;
+    if (trigger->figures.spacing_periods + 4 - trigger->figures.reach < reach_tally.spacing_least)
+      reach_tally.spacing_least = trigger->figures.spacing_periods + 4 - trigger->figures.reach;
+    reach_tally.events++;
+  }
+}
+
+static void model_init(int groups, int engines, int bank_words)
+{
+  check_reach_history();
+  hbf_model_init(groups, engines, bank_words);
+}
+
+static void reach_report(void)
+{
+  check_reach_history();
+  expect(reach_tally.events > 0, "reach: no event compared", 0, 1);
+  if (reach_tally.events > 0)
+    printf("reach: %d events, Z above the furthest window end by %lld to %lld rows, at least %lld rows below F + 4\n",
+           reach_tally.events, (long long)reach_tally.least, (long long)reach_tally.most,
+           (long long)reach_tally.spacing_least);
+}
+
 static void setup_block(int slots)
 {
-  hbf_model_init(8, 8, 256);
+  model_init(8, 8, 256);
   load_tables(17);
   load_probe(0, HBF_KIND_LINEAR, 128, 300e-6, 0.0);
   load_probe(1, HBF_KIND_CONVEX, 128, 400e-6, 50e-3);
@@ -658,7 +716,7 @@ static void check_first_bound_outside(void)
 
   /* reduced size, convex probe, diverging wave, one line whose centre lies
    * more than four elements before element 0 */
-  hbf_model_init(2, 2, 64);
+  model_init(2, 2, 64);
   load_tables(17);
   load_probe(1, HBF_KIND_CONVEX, 128, 400e-6, 50e-3);
   event = base_event();
@@ -1126,7 +1184,7 @@ static void check_reduced(void)
   int line;
   int depth;
 
-  hbf_model_init(2, 2, 64);
+  model_init(2, 2, 64);
   load_tables(16);
   expect(interp_table[1][16][4] == 16384 && interp_table[1][16][0] == 0 && interp_table[1][16][7] == 0, "last row is the reset impulse",
          interp_table[1][16][4], 16384);
@@ -1447,6 +1505,9 @@ struct rule_tally {
   int lag_count;
   int64_t span_excesses[1024];
   int64_t lag_excesses[1024];
+  int reach_count;
+  int64_t reach_least;
+  int64_t reach_most;
 };
 
 static int compare_excess(const void *a, const void *b)
@@ -1505,6 +1566,21 @@ static void check_rules(const hbf_event_t *event, const char *what, struct rule_
     tally->span_excess = rule->span - exact->span;
   if (exact->lag >= 0 && rule->lag - exact->lag > tally->lag_excess)
     tally->lag_excess = rule->lag - exact->lag;
+  if (rule->reason == HBF_REASON_NONE) {
+    struct hbf_figures figures;
+
+    hbf_check_figures(event, rule, &figures);
+    snprintf(label, sizeof(label), "%s, reach", what);
+    expect(figures.reach >= exact->reach, label, (double)figures.reach, (double)exact->reach);
+    snprintf(label, sizeof(label), "%s, reach within F + 4", what);
+    expect(figures.reach <= figures.spacing_periods + 4, label, (double)figures.reach,
+           (double)(figures.spacing_periods + 4));
+    if (tally->reach_count == 0 || figures.reach - exact->reach < tally->reach_least)
+      tally->reach_least = figures.reach - exact->reach;
+    if (tally->reach_count == 0 || figures.reach - exact->reach > tally->reach_most)
+      tally->reach_most = figures.reach - exact->reach;
+    tally->reach_count++;
+  }
   tally->span_refused += rule->reason == HBF_REASON_SPAN;
   tally->lag_refused += rule->reason == HBF_CHECK_REASON_LAG;
   tally->overwritten += exact->overwritten >= 0;
@@ -1528,6 +1604,9 @@ static void tally_report(const char *what, struct rule_tally *tally)
          "overwritten\n",
          what, tally->events, (long long)tally->span_excess, (long long)tally->lag_excess, (long long)tally->checkpoints,
          tally->span_refused, tally->lag_refused, tally->overwritten);
+  if (tally->reach_count > 0)
+    printf("%s: reach of %d accepted events %lld to %lld rows above the furthest window end\n", what,
+           tally->reach_count, (long long)tally->reach_least, (long long)tally->reach_most);
 }
 
 /* the events of the top-level geometry sweep at both rates, both line
@@ -1613,7 +1692,7 @@ static void check_span_random(int reduced, int count)
 
   memset(&tally, 0, sizeof(tally));
   if (reduced) {
-    hbf_model_init(2, 2, 64);
+    model_init(2, 2, 64);
     load_tables(17);
   } else {
     setup_block(16);
@@ -2016,7 +2095,7 @@ static void check_review_cases(void)
   write_register(HBF_TBL_WINDOW(255), (unsigned)lround(32768.0 * 0.5 * (1.0 + cos(HBF_PI * 127 / 128.0))));
 
   /* elements without lanes at the reduced size */
-  hbf_model_init(2, 2, 64);
+  model_init(2, 2, 64);
   load_tables(17);
   load_probe(0, HBF_KIND_LINEAR, 128, 500e-6, 0.0);
   event = review_event(0, 2, 2000, 16, 0);
@@ -2076,6 +2155,7 @@ int main(int argc, char **argv)
     check_errors();
     check_reduced();
     check_iq_output();
+    reach_report();
   }
 
   printf("%d checks, %d failures\n", checks, failures);

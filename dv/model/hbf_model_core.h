@@ -231,14 +231,15 @@ int hbf_memory_expect_count(void);
 void hbf_memory_expect_get(int index, uint64_t *addr, uint32_t *data, uint32_t *mask);
 void hbf_memory_expect_clear(void);
 
-/* hold-off figures of an accepted entry, in core cycles, and the engine
- * time F of the trigger spacing in sample periods */
+/* hold-off figures of an accepted entry, in core cycles, the engine time F
+ * of the trigger spacing in sample periods, and the reach Z in rows */
 struct hbf_figures {
   int64_t spacing_periods;
   int64_t engine;
   int64_t change;
   int64_t prep;
   int64_t headroom;
+  int64_t reach;
 };
 
 /* predicted start delay and the times of the trigger hold-off, in core
@@ -385,6 +386,7 @@ struct hbf_state {
   uint32_t figure_engine;
   uint32_t figure_headroom;
   uint32_t figure_terms;
+  uint32_t figure_reach;
   int figure_known;
   struct hbf_holdoff holdoff[2];
   int holdoff_reported;
@@ -452,6 +454,8 @@ struct hbf_check_result {
   int64_t overwritten;
   int64_t engine_start;
   int64_t engine_end;
+  /* Z of the rule, or the exact end of the furthest weighted window */
+  int64_t reach;
   int checkpoints;
   unsigned reason;
 };
