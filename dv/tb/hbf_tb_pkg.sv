@@ -57,6 +57,7 @@ package hbf_tb_pkg;
     output int prep,
     output int change
   );
+  import "DPI-C" function int hbf_model_event_reach(int trigger_number);
   import "DPI-C" function int hbf_model_trigger_time(
     int trigger_number,
     longint cycle
@@ -160,6 +161,7 @@ package hbf_tb_pkg;
   localparam int SCENE_SPECKLE = 1;
   localparam int SCENE_LINE_POINTS = 3;
   localparam int unsigned TRIG_SKIPPED = 32'h1;
+  localparam int unsigned TRIG_REALIGNED = 32'h2;
   localparam int unsigned TRIG_NO_CONTEXT = 32'h4;
   localparam realtime CLK_PERIOD_NS = 3.0;
   localparam int FRONT_SYNC_STAGES = 2;

@@ -391,6 +391,7 @@ unsigned hbf_tb_sw_addr(const char *name)
       {"FIGURE_ENGINE", HBF_FIGURE_ENGINE},
       {"FIGURE_HEADROOM", HBF_FIGURE_HEADROOM},
       {"FIGURE_TERMS", HBF_FIGURE_TERMS},
+      {"FIGURE_REACH", HBF_FIGURE_REACH},
   };
   size_t i;
 

@@ -130,7 +130,8 @@
   // run. Unless outpaced is set, the trigger also waits for the cycle at
   // which the model's hold-off binds it with no delay, which keeps both
   // rules of the trigger spacing.
-  task automatic fire(int unsigned missing = 0, int spacing = -1, bit outpaced = 1'b0);
+  task automatic fire(int unsigned missing = 0, int spacing = -1, bit outpaced = 1'b0,
+                      int unsigned flags = 0);
     int number = triggers.size();
     int fs_khz = hbf_model_event_fs_khz(number);
     if (number > 0) begin
@@ -152,7 +153,7 @@
       longint ready = hbf_model_trigger_ready(number);
       while (clk_edge_after($realtime) < ready) @(posedge clk);
     end
-    trigger(2, missing);
+    trigger(2, missing, flags);
   endtask
 
   // the last trigger has passed the FIFOs and the gather window

@@ -18,33 +18,76 @@
           "%s: STATUS 0x%08h with PORT_MISSING", name, value));
   endtask
 
+  // FIGURE_REACH of an entry of the active table, which the read compares
+  // with the model
+  task automatic read_reach(int entry, output int reach);
+    int unsigned value;
+    reg_write(addr_of("FIGURE_INDEX"), entry);
+    repeat (4) @(posedge clk);
+    reg_read(addr_of("FIGURE_REACH"), value);
+    reach = int'(value);
+  endtask
+
+  // one line at the middle of the connected elements under a plane wave,
+  // whose windows all lie after the base at both sizes
+  task automatic plane_fields(int fs_khz, int samples, int loss_cycles);
+    linear_fields(1, fs_khz, samples);
+    set_field("tx_mode", int'(TX_PLANE));
+    set_field("loss_cycles", loss_cycles);
+  endtask
+
+  // An admitted port is timed against loss_cycles until it has delivered
+  // row Z - 1 of the newest event, and against rejoin_cycles from then on.
+  // A gap within a few cycles of its timeout could go either way, so none is
+  // drawn.
+  localparam real GAP_GUARD_CYCLES = 4.0;
+
+  function automatic bit gap_is_loss(int number, int first_row, real gap_cycles, int loss_cycles,
+                                     int rejoin_cycles);
+    int timeout = (first_row < hbf_model_event_reach(number)) ? loss_cycles : rejoin_cycles;
+    if (timeout == 0) return 1'b0;
+    if (gap_cycles > real'(timeout) - GAP_GUARD_CYCLES &&
+        gap_cycles < real'(timeout) + GAP_GUARD_CYCLES)
+      $fatal(1, "gap of %.1f cycles against a timeout of %0d", gap_cycles, timeout);
+    return gap_cycles >= real'(timeout);
+  endfunction
+
   // The rate changes lead_periods sample periods of the new rate before the
   // trigger, once the event before has its rows and its spacing, and no
-  // earlier than the hold-off allows for the trigger.
+  // earlier than the hold-off allows for the trigger. The change must come
+  // after every port has delivered row Z - 1 of the event before.
   task automatic fire_rate_lead(int lead_periods);
     int number = triggers.size();
     int last = number - 1;
     int fs_khz = hbf_model_event_fs_khz(number);
     int spacing = hbf_model_event_rows(last) + gap_margin;
+    int reach = hbf_model_event_reach(last);
     longint ready;
     longint lead_cycles;
+    longint change_row;
     if (spacing < hbf_model_event_spacing(last)) spacing = hbf_model_event_spacing(last);
     while (u_adc.edge_count < triggers[last].mark + longint'(spacing) - 2) @(posedge adc_clk);
 
     ready = hbf_model_trigger_ready(number);
     lead_cycles = longint'($ceil(real'(lead_periods + 1) * 1.0e6 / real'(fs_khz) / CLK_PERIOD_NS));
     while (clk_edge_after($realtime) + lead_cycles < ready) @(posedge clk);
+    change_row = u_adc.edge_count - triggers[last].mark;
+    check(change_row >= longint'(reach) - 1, $sformatf(
+          "rate change after row %0d of trigger %0d, before row Z - 1 = %0d", change_row, last,
+          reach - 1));
     u_adc.set_rate(fs_khz);
     repeat (lead_periods - 1) @(posedge adc_clk);
     while (clk_edge_after($realtime) < ready) @(posedge clk);
     trigger(2, 0);
-    $display("rate_drop: trigger %0d at %0d kHz, mark %0d, %0d edges after the last", number, fs_khz,
-             triggers[number].mark, triggers[number].mark - triggers[last].mark);
+    $display("rate change: trigger %0d at %0d kHz, mark %0d, %0d edges after the last",
+             number, fs_khz, triggers[number].mark, triggers[number].mark - triggers[last].mark);
+    $display("rate change: after row %0d of trigger %0d, whose Z is %0d", change_row, last, reach);
   endtask
 
   // 40 MS/s with a timeout of 20 cycles, then 10 MS/s six periods before the
   // next trigger, then back to 40 MS/s
   task automatic test_rate_drop();
+    int reach[2];
     prepare();
     linear_fields(1, 40000, 120);
     set_field("loss_cycles", 20);
@@ -55,6 +98,10 @@
     write_current(1);
     start(2);
     fire();
+    read_reach(0, reach[0]);
+    read_reach(1, reach[1]);
+    $display("rate_drop: FIGURE_REACH %0d and %0d, model rows %0d", reach[0], reach[1],
+             hbf_model_event_rows(0));
     fire_rate_lead(6);
     fire_rate_lead(6);
     settle();
@@ -66,24 +113,54 @@
     check_port_status("rate_drop", 1'b0);
   endtask
 
-  // The port misses exactly edges rising edges. It is stopped and started
-  // at falling edges, where no frame edge is due.
-  task automatic miss_edges(int port, int edges);
+  // 10 MS/s with a timeout of 60 cycles, then 40 MS/s with 20 cycles, the
+  // clocks raised six periods before the second trigger
+  task automatic test_rate_rise();
+    prepare();
+    plane_fields(10000, 120, 60);
+    write_current(0);
+    plane_fields(40000, 120, 20);
+    write_current(1);
+    start(2);
+    fire();
+    fire_rate_lead(6);
+    settle();
+    for (int t = 0; t < 2; t++) begin
+      expect_lines(t, 1);
+      check(hbf_model_line_length(t, 0) == 120, $sformatf(
+            "rate_rise: trigger %0d model length %0d", t, hbf_model_line_length(t, 0)));
+    end
+    check_port_status("rate_rise", 1'b0);
+  endtask
+
+  // The port misses exactly edges rising edges from the next row on. It is
+  // stopped and started at falling edges, where no frame edge is due. The
+  // gap lasts edges + 1 sample periods between two entries.
+  task automatic miss_edges(int port, int edges, int loss_cycles, int rejoin_cycles);
     int number = triggers.size() - 1;
+    int first_row;
+    real gap_cycles;
+    bit lost;
+    string verdict;
     @(negedge adc_clk);
+    first_row = int'(u_adc.port_edge[port] + 1 - triggers[number].mark);
+    gap_cycles = real'(edges + 1) * u_adc.period_ns / CLK_PERIOD_NS;
+    lost = gap_is_loss(number, first_row, gap_cycles, loss_cycles, rejoin_cycles);
     u_adc.stop_port(port);
     repeat (edges) @(negedge adc_clk);
     u_adc.start_port(port);
-    hbf_model_port_lost(number, port, int'(u_adc.port_edge[port] + 1 - triggers[number].mark));
-    $display("dropout_short: trigger %0d port %0d missed %0d edges after row %0d", number, port, edges,
-             u_adc.port_edge[port] - triggers[number].mark);
+    if (lost) hbf_model_port_lost(number, port, first_row);
+    verdict = lost ? "lost" : "not lost";
+    $display("trigger %0d port %0d missed %0d edges from row %0d (Z %0d), gap %.0f cycles, %s",
+             number, port, edges, first_row, hbf_model_event_reach(number), gap_cycles, verdict);
   endtask
 
   // One port misses one edge at 10 MS/s with a timeout of 40 cycles, then
   // two and three edges at 40 MS/s with 20 cycles. Each gap is longer than
-  // the timeout, so the port is lost, and the event after it runs with the
-  // port. The slow events come first, so that no event at 40 MS/s is the
-  // newest while the clocks run at 10 MS/s.
+  // the timeout and comes before the port has its rows in, so the port is
+  // lost, and the event after it runs with the port. The slow events come
+  // first, so that no event at 40 MS/s is the newest while the clocks run at
+  // 10 MS/s.
   task automatic test_dropout_short();
     int rate[6] = '{10000, 10000, 40000, 40000, 40000, 40000};
     int loss[6] = '{40, 40, 20, 20, 20, 20};
@@ -99,14 +176,64 @@
     for (int t = 0; t < 6; t++) begin
       fire();
       if (missed[t] > 0) begin
+        int rejoin = (loss[(t+1)%6] > loss[t]) ? loss[(t+1)%6] : loss[t];
         wait_rows(100);
-        miss_edges(port, missed[t]);
+        miss_edges(port, missed[t], loss[t], rejoin);
       end
       if (t > 0) expect_lines(t - 1, missed[t-1] == 0);
     end
     settle();
     expect_lines(5, 1);
     check_port_status("dropout_short", 1'b1);
+  endtask
+
+  // Entries of 10 MS/s alternate timeouts of 40 and 200 cycles, so the
+  // rejoin timeout is 200 throughout. One port misses two edges, a gap of
+  // three periods, from row Z - 1 of trigger 0 and from row Z of trigger 2.
+  // The first is a loss and the second is not. The port is then two samples
+  // late, so the other ports are realigned at trigger 3.
+  task automatic test_reach_edge();
+    int loss[2] = '{40, 200};
+    int port = PORTS - 1;
+    int reach[2];
+    int first_row[2];
+    prepare();
+    for (int entry = 0; entry < 2; entry++) begin
+      plane_fields(10000, 120, loss[entry]);
+      write_current(entry);
+    end
+    start(2);
+    fire();
+    read_reach(0, reach[0]);
+    read_reach(1, reach[1]);
+    first_row[0] = hbf_model_event_reach(0) - 1;
+    $display("reach_edge: FIGURE_REACH %0d and %0d, model Z %0d, model rows %0d", reach[0],
+             reach[1], hbf_model_event_reach(0), hbf_model_event_rows(0));
+    check(first_row[0] > 1, "reach_edge: the event reads no rows after its base");
+
+    wait_rows(first_row[0] - 1);
+    miss_edges(port, 2, loss[0], loss[1]);
+    fire();
+
+    // the loss lies in a row that the event reads, so its flag is certain
+    expect_lines(0, 0);
+    check(hbf_model_line_flags(0, 0) != 0, "reach_edge: trigger 0 not flagged by the model");
+    fire();
+    first_row[1] = hbf_model_event_reach(2);
+    $display("reach_edge: gaps from row %0d of trigger 0 and row %0d of trigger 2", first_row[0],
+             first_row[1]);
+    wait_rows(first_row[1] - 1);
+    miss_edges(port, 2, loss[0], loss[1]);
+
+    // the other ports discard two samples in the gather window
+    fire(0, -1, 1'b0, TRIG_REALIGNED);
+    expect_lines(1, 1);
+    expect_lines(2, 1);
+    settle();
+    expect_lines(3, 0);
+    check(hbf_model_line_length(2, 0) == 120, $sformatf(
+          "reach_edge: trigger 2 model length %0d", hbf_model_line_length(2, 0)));
+    check_port_status("reach_edge", 1'b1);
   endtask
 
   // core resets
@@ -374,6 +501,8 @@
     found = 1'b1;
     case (name)
       "rate_drop": test_rate_drop();
+      "rate_rise": test_rate_rise();
+      "reach_edge": test_reach_edge();
       "dropout_short": test_dropout_short();
       "short_reset": test_short_reset();
       "holdoff_plane": test_holdoff_plane();
