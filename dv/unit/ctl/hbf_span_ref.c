@@ -93,7 +93,7 @@ void hbf_ctl_ref_exact(int w0, int w1, int w2, int w3, int w4, int w5, int w6, i
 // hold-off figures of an accepted entry in core cycles, as the register
 // manual forms them from the engine-lag rule
 void hbf_ctl_ref_figures(int w0, int w1, int w2, int w3, int w4, int w5, int w6, int w7, int w8, int w9,
-                         int *engine, int *headroom, int *prep, int *change) {
+                         int *engine, int *headroom, int *prep, int *change, int *reach) {
   hbf_event_t event;
   struct hbf_check_result result;
   struct hbf_figures figures;
@@ -105,6 +105,7 @@ void hbf_ctl_ref_figures(int w0, int w1, int w2, int w3, int w4, int w5, int w6,
   *headroom = (int)figures.headroom;
   *prep = (int)figures.prep;
   *change = (int)figures.change;
+  *reach = (int)figures.reach;
 }
 
 // the span of the former rule, which evaluated every channel inside the

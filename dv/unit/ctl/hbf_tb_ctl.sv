@@ -33,6 +33,7 @@ module hbf_tb_ctl;
   localparam logic [15:0] FIGURE_ENGINE = 16'h00D8;
   localparam logic [15:0] FIGURE_HEADROOM = 16'h00DC;
   localparam logic [15:0] FIGURE_TERMS = 16'h00E0;
+  localparam logic [15:0] FIGURE_REACH = 16'h00E4;
   localparam logic [31:0] FIGURE_SHADOW = 32'h0000_0100;
   localparam logic [15:0] CHAN_MASK0 = 16'h00A0;
   localparam logic [15:0] PATTERN_CHAN0 = 16'h00B0;

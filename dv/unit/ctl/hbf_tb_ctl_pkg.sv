@@ -67,7 +67,8 @@ package hbf_tb_ctl_pkg;
     output int engine,
     output int headroom,
     output int prep,
-    output int change
+    output int change,
+    output int reach
   );
 
   import "DPI-C" function int hbf_ctl_ref_former(
@@ -123,12 +124,13 @@ package hbf_tb_ctl_pkg;
     int headroom;
     int prep;
     int change;
+    int reach;
   } figures_t;
 
   function automatic figures_t figures_ref(input logic [31:0] w[16]);
     figures_t f;
     hbf_ctl_ref_figures(w[0], w[1], w[2], w[3], w[4], w[5], w[6], w[7], w[8], w[9], f.engine,
-                        f.headroom, f.prep, f.change);
+                        f.headroom, f.prep, f.change, f.reach);
     return f;
   endfunction
 

@@ -629,16 +629,19 @@ task automatic check_figures(input int unsigned length);
     logic [31:0] engine;
     logic [31:0] headroom;
     logic [31:0] terms;
+    logic [31:0] reach;
     want = bank_fig[j];
     write_ok(FIGURE_INDEX, FIGURE_SHADOW | 32'(j));
     repeat (FIGURE_LOAD_CYCLES) @(negedge clk);
     read_reg(FIGURE_ENGINE, engine);
     read_reg(FIGURE_HEADROOM, headroom);
     read_reg(FIGURE_TERMS, terms);
+    read_reg(FIGURE_REACH, reach);
     expect_verdict($sformatf("entry %0d engine time", j), 64'(engine), 64'(want.engine));
     expect_verdict($sformatf("entry %0d headroom", j), 64'(headroom), 64'(want.headroom));
     expect_verdict($sformatf("entry %0d preparation term", j), 64'(terms[11:0]), 64'(want.prep));
     expect_verdict($sformatf("entry %0d change time", j), 64'(terms[25:16]), 64'(want.change));
+    expect_verdict($sformatf("entry %0d reach", j), 64'(reach), 64'(want.reach));
     figure_checks++;
   end
 endtask

@@ -61,7 +61,7 @@ task automatic test_access_after_reset();
 endtask
 
 task automatic test_reset_values();
-  logic [15:0] zero_regs[15] = '{
+  logic [15:0] zero_regs[16] = '{
       STATUS,
       DESC_WRITE_INDEX,
       SEQ_STATUS,
@@ -76,7 +76,8 @@ task automatic test_reset_values();
       HOLD_DELAY,
       FIGURE_ENGINE,
       FIGURE_HEADROOM,
-      FIGURE_TERMS
+      FIGURE_TERMS,
+      FIGURE_REACH
   };
   read_expect(ID, 32'h4842_4600);
   read_expect(VERSION, 32'h0001_0000);
@@ -112,7 +113,8 @@ task automatic test_rw_registers();
       HOLD_DELAY,
       FIGURE_ENGINE,
       FIGURE_HEADROOM,
-      FIGURE_TERMS
+      FIGURE_TERMS,
+      FIGURE_REACH
   };
   for (int i = 0; i < 400; i++) begin
     int unsigned pick;
