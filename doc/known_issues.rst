@@ -34,8 +34,23 @@ below fail.
        but every port is still declared lost at the drop (see "rate drop
        between events" under "Known defects"), so ``STATUS.PORT_LOST`` is set
        and the data of event 0 ends 149 rows after its base. At the reduced
-       size, seed 1, 22 of the 480 image words of event 0 differ from the
+       size, seed 1, 22 of the 480 image words differ from the model (the
+       first ten reported are samples of event 1 at depths 9 to 19), and ``FIGURE_REACH`` is not built.
+   * - ``top-reach_edge``
+     - ``FIGURE_REACH`` is not built, so its reads get ``SLVERR``, and the
+       ingress times every admitted port against ``loss_cycles`` alone (see
+       "rate drop between events" under "Known defects"). The gap of the
+       third event from row ``B + Z`` is therefore declared a loss, which
+       flags that event, and the fourth event is not realigned. At the
+       reduced size, seed 1, 6 of the 640 image words (line-header and
+       descriptor flags of the third and fourth events) differ from the
+       model, and ``STATUS`` reads 0x62 where the model expects 0x66.
+   * - ``unit-ctl``
+     - ``FIGURE_REACH`` is not built, so the reset value and the reach of
+       every entry of an accepted table read through it differ from the
        model.
+   * - ``unit-ctl_reduced``
+     - the same testbench at the reduced size, as ``unit-ctl``.
 
 Surviving planted faults
 ------------------------
@@ -227,20 +242,22 @@ Known defects
    * - rate drop between events
      - the reach ``Z`` of an entry (Registers and event sequencing, Hold-off
        figures) and the loss timeout that it selects (Front end, Loss
-       timeout) are not built. The checker does not form ``Z``, the figure
-       table does not hold it, neither the RTL nor the register header has
-       ``FIGURE_REACH``, ``hbf_evt_if`` has no
-       ``reach_rows``, the model forms no reach, and ``hbf_ingress`` times
-       every admitted port against ``loss_cycles`` alone. Until then a drop
+       timeout) are not built in the RTL. Its checker does not form ``Z``,
+       the figure table does not hold it, there is no ``FIGURE_REACH``,
+       ``hbf_evt_if`` has no ``reach_rows``, and ``hbf_ingress`` times every
+       admitted port against ``loss_cycles`` alone. Until then a drop
        of the frame clocks to a rate whose period is longer than the newest
        event's ``loss_cycles`` declares every port lost, even after the rows
        of that event. That sets ``STATUS.PORT_LOST``, ends the data of the
        newest event at the drop and flags it invalid while it is allocated,
        although its rows can be complete (``top-rate_drop``). A mark on the
        first edge at the new rate is then discarded, so an event whose
-       trigger comes on that edge starts by the fallback with no rows. No
-       test covers the cases of rows Z1 to Z14 of the design review
-       beyond those named there
+       trigger comes on that edge starts by the fallback with no rows.
+       ``top-reach_edge``, ``unit-ctl`` and ``unit-ctl_reduced`` fail until
+       the reach is built. No test covers the cases of rows
+       Z1 to Z14 of the design review beyond those named there and
+       ``top-reach_edge`` (parts of Z3 and Z7), ``top-rate_rise`` (part of
+       Z5) and the reach check of ``make -C dv/model check`` (part of Z12)
    * - reset handshake of an AFE FIFO
      - an AFE domain reset alone drops its ready level for ``SYNC_STAGES +
        1`` frame edges and then runs again without waiting for the core's

@@ -87,16 +87,27 @@ tests expect their verdicts. The RTL applies both rules.
 For every entry of an accepted request the register-level checker also forms
 the hold-off figures of the register manual (Registers and event sequencing,
 Hold-off figures) from the same walk: the engine time, the preparation term,
-the change time and the headroom. It keeps them per bank, so they change
-roles with the table, and they travel with an entry to the trigger that
-binds it. The model runs the trigger hold-off of the register manual on them.
-It takes the cycle of every trigger from the testbench and predicts which
-triggers the hold-off skips, the predicted start delay (``HOLD_DELAY``), and
+the change time, the headroom and the reach ``Z``. It keeps them per bank, so
+they change roles with the table, and they travel with an entry to the
+trigger that binds it. The model runs the trigger hold-off of the register
+manual on them. It takes the cycle of every trigger from the testbench and
+predicts which triggers the hold-off skips, the predicted start delay (``HOLD_DELAY``), and
 for the next trigger the first cycle at which it is bound with no delay and
 the last cycle before which it is skipped. Skips of the backstop and
 triggers that find no context cannot be predicted without timing, so the
 testbench gives the model those outcomes as it sees them. A trigger that
 finds no context is tested and updates the state like any skip.
+
+``make -C dv/model check`` compares the reach of every event that its own
+cases run with the end of the event's furthest weighted window, as the
+model's lane walker finds it. ``Z`` must never be below that end nor above
+``F + 4``, and the log gives the least and largest margin. ``make -C dv/model
+span`` makes the same comparison against the exact figures for every accepted
+event of its sets. The top-level testbench takes ``Z`` of a trigger from the
+model to decide whether a gap of a port is timed against ``loss_cycles`` or
+``rejoin_cycles`` (Front end, Loss timeout). A gap that a test draws within
+4 cycles of the timeout that applies stops the test, because its outcome
+would depend on the synchronizer.
 
 The start latency ``L`` of a trigger, from its time to its ``evt.start``,
 enters the update of the preparation time, but the pins do not show it and
@@ -379,14 +390,34 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
    * - ``rate_drop``
      - a 40 MS/s event with ``loss_cycles`` 20, the frame clocks dropped to
        10 MHz six sample periods before the trigger of a 10 MS/s event with
-       ``loss_cycles`` 200, and back to 40 MHz for a third trigger. Every
-       event must form in full with no flag, ``STATUS.PORT_LOST`` and
+       ``loss_cycles`` 200, and back to 40 MHz for a third trigger. Every rate
+       change must come after row ``B + Z - 1`` of the event before, and the
+       log gives the row. Every event must form in full with no flag,
+       ``STATUS.PORT_LOST`` and ``PORT_MISSING`` must stay clear, and the
+       image must be bit-exact. At the reduced size the windows of the first
+       event all lie before its base, so its ``Z`` is 0
+   * - ``rate_rise``
+     - a 10 MS/s event with ``loss_cycles`` 60, the frame clocks raised to
+       40 MHz six sample periods before the trigger of a 40 MS/s event with
+       ``loss_cycles`` 20. Both events are one plane-wave line of 120
+       samples. Both must form in full with no flag, ``STATUS.PORT_LOST`` and
        ``PORT_MISSING`` must stay clear, and the image must be bit-exact
    * - ``dropout_short``
      - one port misses one frame edge at 10 MS/s and two and three edges at
-       40 MS/s, each gap longer than the event's legal ``loss_cycles``. The
-       port must be declared lost, the event's lines flagged invalid, and the
-       next event must run with the port and be bit-exact
+       40 MS/s, each gap longer than the event's legal ``loss_cycles`` and
+       before the port has delivered row ``B + Z - 1``. The port must be
+       declared lost, the event's lines flagged invalid, and the next event
+       must run with the port and be bit-exact
+   * - ``reach_edge``
+     - 10 MS/s events of one plane-wave line of 120 samples, whose entries
+       alternate ``loss_cycles`` of 40 and 200, so ``rejoin_cycles`` is 200.
+       ``FIGURE_REACH`` of both entries is read and compared with the model.
+       One port misses two frame edges, a gap of about 100 cycles, from row
+       ``B + Z - 1`` of the first event and from row ``B + Z`` of the third.
+       The first gap must be a loss, with the event flagged invalid and
+       ``STATUS.PORT_LOST`` set. The second must not be, so the third event
+       must be complete, unflagged and bit-exact, and the fourth event must
+       be realigned and flagged invalid. The log names the rows used
    * - ``short_reset``
      - core resets of 8 cycles, 19 high and 1 or 2 low with the frame clocks
        stopped, then resets of one and two cycles at every phase of the
@@ -625,8 +656,8 @@ Unit testbenches
    * - ``ctl``, ``ctl_reduced``
      - register access, SLVERR, write-one-to-clear against a hardware set,
        tables, checker and its delay-span and engine-lag rules, the hold-off
-       figures of every entry of every accepted table read through
-       ``FIGURE_INDEX`` while the block is disabled, swap, contexts, skipped
+       figures and the reach of every entry of every accepted table read
+       through ``FIGURE_INDEX`` while the block is disabled, swap, contexts, skipped
        triggers with the hold-off of the register manual run on the
        testbench's own cycle count of each ``evt.core_trigger`` pulse and
        ``HOLD_DELAY`` compared, at full size and at two groups and engines
