@@ -34,8 +34,23 @@ below fail.
        but every port is still declared lost at the drop (see "rate drop
        between events" under "Known defects"), so ``STATUS.PORT_LOST`` is set
        and the data of event 0 ends 149 rows after its base. At the reduced
-       size, seed 1, 22 of the 480 image words of event 0 differ from the
+       size, seed 1, 22 of the 480 image words differ from the model (the
+       first ten reported are samples of event 1 at depths 9 to 19), and ``FIGURE_REACH`` is not built.
+   * - ``top-reach_edge``
+     - ``FIGURE_REACH`` is not built, so its reads get ``SLVERR``, and the
+       ingress times every admitted port against ``loss_cycles`` alone (see
+       "rate drop between events" under "Known defects"). The gap of the
+       third event from row ``B + Z`` is therefore declared a loss, which
+       flags that event, and the fourth event is not realigned. At the
+       reduced size, seed 1, 6 of the 640 image words (line-header and
+       descriptor flags of the third and fourth events) differ from the
+       model, and ``STATUS`` reads 0x62 where the model expects 0x66.
+   * - ``unit-ctl``
+     - ``FIGURE_REACH`` is not built, so the reset value and the reach of
+       every entry of an accepted table read through it differ from the
        model.
+   * - ``unit-ctl_reduced``
+     - the same testbench at the reduced size, as ``unit-ctl``.
 
 Surviving planted faults
 ------------------------

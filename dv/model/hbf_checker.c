@@ -788,6 +788,8 @@ void hbf_check_exact(const hbf_event_t *event, struct hbf_check_result *result)
       engine = (int64_t)RATE_LIMIT_KHZ * idle_high[n];
     if (weighted_high[n] < weighted_low[n])
       continue;
+    if (weighted_high[n] + 5 > result->reach)
+      result->reach = weighted_high[n] + 5;
     if (weighted_high[n] - weighted_low[n] + 8 > result->span) {
       result->span = weighted_high[n] - weighted_low[n] + 8;
       result->span_depth = n;

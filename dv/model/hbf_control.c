@@ -574,7 +574,7 @@ static void figure_load(void)
   hbf.figure_headroom = (uint32_t)figures->headroom & HBF_FIGURE_MAX;
   hbf.figure_terms = ((uint32_t)figures->prep << HBF_FIGURE_PREP_SHIFT & HBF_FIGURE_PREP_MASK) |
                      ((uint32_t)figures->change << HBF_FIGURE_CHANGE_SHIFT & HBF_FIGURE_CHANGE_MASK);
-  hbf.figure_reach = (uint32_t)figures->reach & HBF_REACH_NONE;
+  hbf.figure_reach = (uint32_t)figures->reach & HBF_FIGURE_REACH_MASK;
 }
 
 /* trigger hold-off */
@@ -885,6 +885,15 @@ int hbf_model_event_figures(int trigger_number, int *engine, int *headroom, int 
   *prep = (int)trigger->figures.prep;
   *change = (int)trigger->figures.change;
   return 1;
+}
+
+int hbf_model_event_reach(int trigger_number)
+{
+  struct hbf_trigger *trigger = hbf_trigger_find(trigger_number);
+
+  if (!trigger || !trigger->started || !trigger->has_event)
+    return -1;
+  return (int)trigger->figures.reach;
 }
 
 /* register map */

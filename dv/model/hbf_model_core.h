@@ -231,10 +231,8 @@ int hbf_memory_expect_count(void);
 void hbf_memory_expect_get(int index, uint64_t *addr, uint32_t *data, uint32_t *mask);
 void hbf_memory_expect_clear(void);
 
-/* hold-off figures of an accepted entry, in core cycles, the engine
- * time F of the trigger spacing in sample periods, and the reach in rows */
-#define HBF_REACH_NONE 0x1FFFF
-
+/* hold-off figures of an accepted entry, in core cycles, the engine time F
+ * of the trigger spacing in sample periods, and the reach Z in rows */
 struct hbf_figures {
   int64_t spacing_periods;
   int64_t engine;
@@ -456,6 +454,8 @@ struct hbf_check_result {
   int64_t overwritten;
   int64_t engine_start;
   int64_t engine_end;
+  /* Z of the rule, or the exact end of the furthest weighted window */
+  int64_t reach;
   int checkpoints;
   unsigned reason;
 };
