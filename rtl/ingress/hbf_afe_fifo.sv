@@ -27,6 +27,7 @@ module hbf_afe_fifo #(
   logic afe_ready;
   logic core_ready_w;
   logic afe_ready_r;
+  logic wptr_cleared;
 
   logic [PTR_W-1:0] wptr_bin;
   logic [PTR_W-1:0] wptr_gray;
@@ -71,11 +72,17 @@ module hbf_afe_fifo #(
       .q    (afe_ready_r)
   );
 
+  // the afe level drops with the write pointer held, the pointer clears at
+  // the next frame edge, and the level rises one edge after that at the
+  // earliest. The pointer then changes only while the core half is held, and
+  // a low level always means a stopped afe half on its way to pointer zero.
   always_ff @(posedge wclk) begin
     if (!wrst_n) begin
-      afe_ready <= 1'b0;
+      afe_ready    <= 1'b0;
+      wptr_cleared <= 1'b0;
     end else begin
-      afe_ready <= core_ready_w;
+      afe_ready    <= core_ready_w && (afe_ready || wptr_cleared);
+      wptr_cleared <= !afe_ready;
     end
   end
 
@@ -98,7 +105,7 @@ module hbf_afe_fifo #(
   assign write = wvalid && wready;
 
   always_ff @(posedge wclk) begin
-    if (!wrun) begin
+    if (!afe_ready) begin
       wptr_bin  <= '0;
       wptr_gray <= '0;
     end else if (write) begin
@@ -147,8 +154,10 @@ module hbf_afe_fifo #(
   assign rvalid = rrun && !empty;
   assign read = rvalid && rready;
 
+  // the read pointer clears only on a low afe level, which the afe side
+  // raises after it has stopped, so a core reset leaves it held until then
   always_ff @(posedge rclk) begin
-    if (!rrun) begin
+    if (!afe_ready_r) begin
       rptr_bin  <= '0;
       rptr_gray <= '0;
     end else if (read) begin
