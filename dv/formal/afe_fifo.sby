@@ -1,18 +1,19 @@
 [options]
 timeout 1200
 mode bmc
-depth 28
+depth 46
 multiclock on
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL hbf_sync.sv hbf_ram_2clk.sv hbf_afe_fifo.sv hbf_afe_fifo_prop.sv --top hbf_afe_fifo_prop
+read_slang -DFORMAL hbf_sync_skew.sv hbf_ram_2clk.sv hbf_afe_fifo.sv hbf_afe_fifo_prop.sv --top hbf_afe_fifo_prop
+setundef -undriven -anyseq
 prep -top hbf_afe_fifo_prop
 
 [files]
-../../rtl/lib/hbf_sync.sv
+hbf_sync_skew.sv
 ../../rtl/lib/hbf_ram_2clk.sv
 ../../rtl/ingress/hbf_afe_fifo.sv
 hbf_afe_fifo_prop.sv

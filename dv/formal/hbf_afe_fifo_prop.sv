@@ -1,16 +1,19 @@
 module hbf_afe_fifo_prop #(
     parameter int unsigned DEPTH = 4,
     parameter int unsigned SYNC_STAGES = 2,
-    parameter int unsigned COUNT_W = 4
+    parameter int unsigned COUNT_W = 4,
+    parameter int unsigned CORE_EDGES = 2
 ) (
     input logic wclk,
-    input logic wrst_n,
+    input logic wrst_request,
     input logic wvalid,
     input logic rclk,
-    input logic rrst_n,
+    input logic rrst_request,
     input logic rready
 );
 
+  logic wrst_n = 1'b0;
+  logic rrst_n = 1'b0;
   logic [COUNT_W-1:0] written = '0;
   logic [COUNT_W-1:0] write_first = '0;
   logic core_ran = 1'b0;
@@ -25,6 +28,15 @@ module hbf_afe_fifo_prop #(
   logic rwptr_moved;
   logic write;
   logic read;
+
+  // resets are registered on their own clocks, as at the ports
+  always_ff @(posedge wclk) begin
+    wrst_n <= wrst_request;
+  end
+
+  always_ff @(posedge rclk) begin
+    rrst_n <= rrst_request;
+  end
 
   // every write carries its sequence number, so a lost, repeated or
   // reordered entry shows as a mismatch at the read side
@@ -49,7 +61,7 @@ module hbf_afe_fifo_prop #(
   );
 
   assign write = wvalid && wready;
-  assign read = rvalid && rready;
+  assign read  = rvalid && rready;
 
   // sequence numbers
   // an afe run starts at the next number written, and a core run expects
@@ -101,26 +113,59 @@ module hbf_afe_fifo_prop #(
   end
 
   // clock ratio
-  // the core clock of 333 MHz rises at least once between two frame edges
-  // of at most 40 MHz. The reset handshake relies on it, because the afe
-  // ready level drops for only SYNC_STAGES + 1 frame periods.
+  // at least CORE_EDGES core edges fall between two frame edges. 333 MHz
+  // against at most 40 MHz gives 8.
   logic [1:0] frame_edges = '0;
-  logic [1:0] frame_edges_at_core = '0;
-  logic [1:0] frame_edges_ahead;
+  logic [1:0] frame_seen = '0;
+  logic [3:0] core_edges = 4'(CORE_EDGES);
 
   always_ff @(posedge wclk) begin
     frame_edges <= frame_edges + 1'b1;
   end
 
   always_ff @(posedge rclk) begin
-    frame_edges_at_core <= frame_edges;
+    frame_seen <= frame_edges;
+    if (frame_edges != frame_seen) begin
+      core_edges <= 4'd1;
+    end else if (core_edges < 4'(CORE_EDGES)) begin
+      core_edges <= core_edges + 1'b1;
+    end
   end
-
-  assign frame_edges_ahead = frame_edges - frame_edges_at_core;
 
   always_comb begin
-    assume (frame_edges_ahead <= 2'd1);
+    assume (frame_edges == frame_seen ||
+            (frame_edges == frame_seen + 1'b1 && core_edges >= 4'(CORE_EDGES)));
   end
+
+`ifdef COVER
+  // reset sequences in mid-traffic that the depth must hold
+  logic read_any = 1'b0;
+  logic afe_reset_mid = 1'b0;
+  logic core_reset_mid = 1'b0;
+  logic [COUNT_W-1:0] afe_first = '0;
+
+  always_ff @(posedge rclk) begin
+    if (read) begin
+      read_any <= 1'b1;
+    end
+    if (!rrst_n && read_any) begin
+      core_reset_mid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge wclk) begin
+    if (!wrst_n && read_any && !afe_reset_mid) begin
+      afe_reset_mid <= 1'b1;
+      afe_first <= written;
+    end
+  end
+
+  always_ff @(posedge rclk) begin
+    cover (read && afe_reset_mid && rdata == afe_first && wrst_n);
+    cover (read && core_reset_mid && rrst_n);
+    cover (read && afe_reset_mid && core_reset_mid && rdata == afe_first);
+  end
+`endif
 
   // one-expression forms for the proof
   always_ff @(posedge rclk) begin

@@ -2,8 +2,8 @@ module hbf_tb_afe_fifo_prop;
 
   logic wclk = 1'b0;
   logic rclk = 1'b0;
-  logic wrst_n = 1'b0;
-  logic rrst_n = 1'b0;
+  logic wrst_request = 1'b0;
+  logic rrst_request = 1'b0;
   logic wvalid = 1'b0;
   logic rready = 1'b0;
   int unsigned seed;
@@ -11,15 +11,16 @@ module hbf_tb_afe_fifo_prop;
   int unsigned frame_half;
 
   hbf_afe_fifo_prop u_prop (
-      .wclk  (wclk),
-      .wrst_n(wrst_n),
-      .wvalid(wvalid),
-      .rclk  (rclk),
-      .rrst_n(rrst_n),
-      .rready(rready)
+      .wclk        (wclk),
+      .wrst_request(wrst_request),
+      .wvalid      (wvalid),
+      .rclk        (rclk),
+      .rrst_request(rrst_request),
+      .rready      (rready)
   );
 
-  // core clock of 3 ns, frame clock of 24 to 100 ns with jitter
+  // core clock of 3 ns, frame clock of 8 to 100 ns with jitter, which keeps
+  // the two core edges between frame edges that the proof assumes
   always #1.5 rclk = !rclk;
 
   initial begin
@@ -28,7 +29,7 @@ module hbf_tb_afe_fifo_prop;
     end
     void'($urandom(seed));
     forever begin
-      frame_half = 12 + $urandom_range(0, 38);
+      frame_half = 4 + $urandom_range(0, 46);
       #(frame_half) wclk = !wclk;
     end
   end
@@ -37,18 +38,18 @@ module hbf_tb_afe_fifo_prop;
   always @(posedge wclk) begin
     wvalid <= $urandom_range(0, 3) != 0;
     if ($urandom_range(0, 399) == 0) begin
-      wrst_n <= 1'b0;
+      wrst_request <= 1'b0;
     end else if ($urandom_range(0, 2) == 0) begin
-      wrst_n <= 1'b1;
+      wrst_request <= 1'b1;
     end
   end
 
   always @(posedge rclk) begin
     rready <= $urandom_range(0, 7) == 0;
     if ($urandom_range(0, 3999) == 0) begin
-      rrst_n <= 1'b0;
+      rrst_request <= 1'b0;
     end else if ($urandom_range(0, 3) == 0) begin
-      rrst_n <= 1'b1;
+      rrst_request <= 1'b1;
     end
     if (u_prop.read) begin
       reads <= reads + 1;

@@ -30,7 +30,7 @@ run_one() {
 }
 
 if build_one afe_fifo_prop \
-  "$root/rtl/lib/hbf_sync.sv" "$root/rtl/lib/hbf_ram_2clk.sv" \
+  "$here/hbf_sync_skew.sv" "$root/rtl/lib/hbf_ram_2clk.sv" \
   "$root/rtl/ingress/hbf_afe_fifo.sv" "$root/rtl/ingress/hbf_afe_fifo_chk.sv" \
   "$root/rtl/ingress/hbf_afe_fifo_bind.sv" \
   "$here/hbf_afe_fifo_prop.sv" "$here/hbf_tb_afe_fifo_prop.sv"; then
