@@ -11,6 +11,7 @@ module hbf_tb_afe_fifo_env #(
   localparam int unsigned WIDTH = 32;
   localparam int unsigned DEPTH = 16;
   localparam int unsigned CORE_PERIOD = 3004;
+  localparam int unsigned CASES = 13;
 
   typedef struct {
     int unsigned value;
@@ -39,8 +40,9 @@ module hbf_tb_afe_fifo_env #(
   entry_t pending[$];
   boundary_t boundaries[$];
   int unsigned epoch;
-  int unsigned next_value;
+  int unsigned frame_count;
   int unsigned reads;
+  int unsigned last_read;
   int unsigned dropped;
   int unsigned writes;
   int unsigned frame_period;
@@ -49,6 +51,7 @@ module hbf_tb_afe_fifo_env #(
   bit force_write;
   bit force_read;
   int unsigned read_percent;
+  int unsigned current_case;
   logic wrun_seen;
   logic wrst_seen;
 
@@ -87,19 +90,25 @@ module hbf_tb_afe_fifo_env #(
         break;
       end
     end
+    if (reads > 0 && value <= last_read) begin
+      $fatal(1, "sync %0d case %0d: frame %0d read after frame %0d", SYNC_STAGES, current_case,
+             value, last_read);
+    end
+    last_read = value;
     if (found < 0) begin
-      $fatal(1, "sync %0d: read %0d is not pending (duplicate, stale or garbage)", SYNC_STAGES,
-             value);
+      $fatal(1, "sync %0d case %0d: read %0d is not pending (duplicate, stale or garbage)",
+             SYNC_STAGES, current_case, value);
     end
     for (int i = 0; i < found; i++) begin
       if (pending[i].epoch >= pending[found].epoch) begin
-        $fatal(1, "sync %0d: entry %0d lost without a reset reads_before %0d", SYNC_STAGES,
-               pending[i].value, value);
+        $fatal(1, "sync %0d case %0d: entry %0d lost without a reset reads_before %0d",
+               SYNC_STAGES, current_case, pending[i].value, value);
       end
     end
     foreach (boundaries[i]) begin
       if (pending[found].epoch < boundaries[i].epoch && $time > boundaries[i].deadline) begin
-        $fatal(1, "sync %0d: entry %0d read after the reset that discards it", SYNC_STAGES, value);
+        $fatal(1, "sync %0d case %0d: entry %0d read after the reset that discards it",
+               SYNC_STAGES, current_case, value);
       end
     end
     dropped += found;
@@ -130,7 +139,7 @@ module hbf_tb_afe_fifo_env #(
   // writer
   always @(posedge wclk) begin
     if (!wrst_n && wready) begin
-      $fatal(1, "sync %0d: write half ready in reset", SYNC_STAGES);
+      $fatal(1, "sync %0d case %0d: write half ready in reset", SYNC_STAGES, current_case);
     end
     if (wrst_seen && !wrst_n) begin
       open_epoch(longint'(SYNC_STAGES + 2) * CORE_PERIOD);
@@ -141,18 +150,18 @@ module hbf_tb_afe_fifo_env #(
     wrst_seen = wrst_n;
     wrun_seen = wrun;
     if (wvalid && wready) begin
-      pending.push_back('{value: next_value, epoch: epoch});
-      next_value++;
+      pending.push_back('{value: wdata, epoch: epoch});
       writes++;
     end
+    frame_count++;
     wvalid <= force_write || (writing && ($urandom % 100 < 90));
-    wdata  <= next_value;
+    wdata  <= frame_count;
   end
 
   // reader
   always @(posedge rclk) begin
     if (!rrst_n && rvalid) begin
-      $fatal(1, "sync %0d: read half valid in reset", SYNC_STAGES);
+      $fatal(1, "sync %0d case %0d: read half valid in reset", SYNC_STAGES, current_case);
     end
     if (rvalid && rready) begin
       check_read(rdata);
@@ -181,7 +190,8 @@ module hbf_tb_afe_fifo_env #(
       #(longint'(nanoseconds) * 1000);
     end
     if (reads == reads_before) begin
-      $fatal(1, "sync %0d: no entry read in %0d ns of traffic", SYNC_STAGES, nanoseconds);
+      $fatal(1, "sync %0d case %0d: no entry read in %0d ns of traffic", SYNC_STAGES, current_case,
+             nanoseconds);
     end
   endtask
 
@@ -209,6 +219,56 @@ module hbf_tb_afe_fifo_env #(
     force_read = 1'b0;
   endtask
 
+  // the second reset comes while the handshake of the first may still run
+  task automatic core_reset_twice(input int unsigned gap);
+    core_reset(1 + $urandom % 2);
+    core_cycles(gap);
+    core_reset(1 + $urandom % 3);
+  endtask
+
+  task automatic run_case(input int unsigned number);
+    current_case = number;
+    case (number)
+      0: afe_reset(1);
+      1: afe_reset(2);
+      2: afe_reset(3 + $urandom % 60);
+      3: core_reset(1);
+      4: core_reset(2);
+      5: core_reset(3 + $urandom % 500);
+      6: core_reset_twice($urandom % 4);
+      7: core_reset_twice(4 + $urandom % 40);
+      8: begin
+        fork
+          afe_reset(1 + $urandom % 30);
+          core_reset(1 + $urandom % 300);
+        join
+      end
+      9: begin
+        frame_stopped = 1'b1;
+        #(1000000 + $urandom % 4000000);
+        frame_stopped = 1'b0;
+      end
+      10: begin
+        frame_stopped = 1'b1;
+        #(200000);
+        core_reset(1 + $urandom % 50);
+        #(1000000 + $urandom % 2000000);
+        frame_stopped = 1'b0;
+      end
+      11: begin
+        frame_stopped = 1'b1;
+        #(500000);
+        frame_period  = 25000 + $urandom % 75001;
+        frame_stopped = 1'b0;
+      end
+      default: begin
+        read_percent = 10;
+        #(3000000);
+        read_percent = 80;
+      end
+    endcase
+  endtask
+
   initial begin
     int unsigned seed;
     int unsigned episode;
@@ -218,8 +278,9 @@ module hbf_tb_afe_fifo_env #(
     end
     void'($urandom(seed * 7919 + SALT));
     epoch = 0;
-    next_value = 0;
+    frame_count = 0;
     reads = 0;
+    last_read = 0;
     writes = 0;
     dropped = 0;
     frame_period = 25000 + $urandom % 75001;
@@ -228,6 +289,7 @@ module hbf_tb_afe_fifo_env #(
     force_write = 1'b0;
     force_read = 1'b0;
     read_percent = 80;
+    current_case = CASES;
     wrst_n = 1'b0;
     rrst_n = 1'b0;
     wvalid = 1'b0;
@@ -242,43 +304,10 @@ module hbf_tb_afe_fifo_env #(
     @(negedge wclk);
     wrst_n = 1'b1;
 
+    // each reset case once in mid-traffic, then a random mix
     for (episode = 0; episode < EPISODES; episode++) begin
       traffic(3000 + $urandom % 4000);
-      case ($urandom % 9)
-        0: afe_reset(1 + $urandom % 2);
-        1: afe_reset(20 + $urandom % 40);
-        2: core_reset(1);
-        3: core_reset(50 + $urandom % 500);
-        4: begin
-          frame_stopped = 1'b1;
-          #(1000000 + $urandom % 4000000);
-          frame_stopped = 1'b0;
-        end
-        5: begin
-          frame_stopped = 1'b1;
-          #(200000);
-          core_reset(1 + $urandom % 50);
-          #(1000000 + $urandom % 2000000);
-          frame_stopped = 1'b0;
-        end
-        6: begin
-          frame_stopped = 1'b1;
-          #(500000);
-          frame_period  = 25000 + $urandom % 75001;
-          frame_stopped = 1'b0;
-        end
-        7: begin
-          fork
-            afe_reset(1 + $urandom % 30);
-            core_reset(1 + $urandom % 300);
-          join
-        end
-        default: begin
-          read_percent = 10;
-          #(3000000);
-          read_percent = 80;
-        end
-      endcase
+      run_case(episode < CASES ? episode : $urandom % CASES);
     end
 
     // drain: every entry written since the last reset must arrive
@@ -289,11 +318,12 @@ module hbf_tb_afe_fifo_env #(
     core_cycles(200);
     foreach (pending[i]) begin
       if (pending[i].epoch == epoch) begin
-        $fatal(1, "sync %0d: entry %0d never read", SYNC_STAGES, pending[i].value);
+        $fatal(1, "sync %0d case %0d: entry %0d never read", SYNC_STAGES, current_case,
+               pending[i].value);
       end
     end
     if (reads < 1000) begin
-      $fatal(1, "sync %0d: only %0d reads", SYNC_STAGES, reads);
+      $fatal(1, "sync %0d case %0d: only %0d reads", SYNC_STAGES, current_case, reads);
     end
     $display("sync %0d: %0d written, %0d read, %0d discarded by resets, %0d reset boundaries",
              SYNC_STAGES, writes, reads, dropped + pending.size(), boundaries.size());

@@ -1,4 +1,4 @@
-rtl/lib/hbf_sync.sv
+dv/formal/hbf_sync_skew.sv
 rtl/lib/hbf_ram_2clk.sv
 rtl/ingress/hbf_afe_fifo.sv
 rtl/ingress/hbf_afe_fifo_chk.sv
