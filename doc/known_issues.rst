@@ -241,12 +241,12 @@ Known defects
        bind, so a port that stops then is declared lost later, while the
        other ports' FIFOs can fill. Found by a review of the loss rule
    * - reset handshake of an AFE FIFO
-     - an AFE domain reset alone drops its ready level for ``SYNC_STAGES +
-       1`` frame edges and then runs again without waiting for the core's
-       acknowledgement. The core sees it only because its clock rises at least
-       once between two frame edges. The formal proof of
-       ``hbf_afe_fifo`` fails at step 19 without that clock ratio and passes
-       with it
+     - the AFE side holds its ready level low for at least two frame edges
+       and then runs again without an acknowledgement from the core. The
+       core sees the low level and stops reading before the cleared write
+       pointer reaches it only because at least two core clock edges fall
+       between two frame edges. The formal proof of ``hbf_afe_fifo`` fails
+       at step 17 with one core edge and passes its 46 steps with two
    * - compounding at long DRAM latency
      - at 1,500 cycles of latency ``hbf_out`` took about two latencies per
        compounding block, so compounded events of 8 lines stalled the

@@ -593,10 +593,14 @@ Unit testbenches
      - Covers
      - Reference
    * - ``afe_fifo``
-     - the dual-clock FIFO at random clock ratios, resets of each side alone
-       in mid-traffic, access in the first cycle after reset, stopped clock,
-       2 and 3 synchronizer stages
-     - sample order and count
+     - the dual-clock FIFO at random clock ratios with the skewed
+       synchronizer model, AFE resets of 1, 2 and more frame edges, core
+       resets of 1, 2 and more cycles and two core resets close together,
+       each once in mid-traffic and then at random, resets of both sides,
+       access in the first cycle after reset, stopped clock, 2 and 3
+       synchronizer stages
+     - frame count of each entry, in order, and no entry read after the
+       reset that discards it
    * - ``ingress``
      - alignment, gather window, rejoin, loss, realignment, test patterns,
        the block buffer at every take
@@ -973,7 +977,9 @@ its result, whether it is full or bounded, its depth and its run time. The
 run times below are those of one ``make formal`` on the shared development
 machine at a load average of about 30 on its 8 cores, so they are longer
 than on an idle machine. The whole target, the Verilator builds and runs
-included, took 6 minutes there. The ``sum_order`` and ``out_guard`` times
+included, took 6 minutes there. The ``afe_fifo`` time is from a later
+``make formal`` at a load average of about 9, in which the whole target took
+7 minutes. The ``sum_order`` and ``out_guard`` times
 are those of the proofs alone (``dv/formal/run.sh``) at load averages of 35
 and 12. ``sum_order`` moved from yices to bitwuzla, which needs 20 s of CPU
 time for it against 74 s.
@@ -989,14 +995,15 @@ time for it against 74 s.
      - Depth
      - Run time
    * - ``afe_fifo``
-     - ``hbf_afe_fifo`` at ``DEPTH`` 4 and ``SYNC_STAGES`` 2, both clocks
-       and both resets free inputs (``multiclock on``)
+     - ``hbf_afe_fifo`` at ``DEPTH`` 4 and ``SYNC_STAGES`` 2 with the skewed
+       synchronizer model, both clocks and both resets free
+       (``multiclock on``)
      - data in order, nothing lost or duplicated, no read of an empty FIFO,
        no write of a full FIFO while the core half runs, fill never above
        the depth
-     - smtbmc yices
-     - bounded, 28 steps
-     - 25 s
+     - smtbmc bitwuzla
+     - bounded, 46 steps
+     - 261 s
    * - ``out_guard``
      - ``hbf_out_xfer`` at full size, job and AXI inputs free
      - no read address is accepted for a block whose write address has been
@@ -1074,17 +1081,34 @@ In ``afe_fifo`` every write carries its sequence number as data. A core run
 expects the first entry of the AFE run it is paired with, and then every
 following number once, so a lost, repeated, reordered or stale entry is read
 with the wrong number. Entries of an AFE run that ends before the core sees
-its reset may still be read. With ``multiclock on`` a step is one tick of the
-global clock of the proof, and a rising edge takes two steps, so 28 steps
-hold at most 14 edges of each clock. The proof makes two assumptions. Each
-reset is held until its clock has risen under it once, as a power-on reset
-is. The core clock rises at least once between two rising frame edges, which
-holds for 333 MHz against at most 40 MHz. Without the second assumption the
-proof fails at step 19. A reset of the AFE domain alone drops the AFE ready
-level for only ``SYNC_STAGES + 1`` frame periods, a core clock that does not
-rise twice in that time misses it, and the core then reads against a write
-pointer that has returned to zero. The reset rules of the
-AFE interface page rely on this clock ratio.
+its reset may still be read. Both resets are registered on their own clocks.
+With ``multiclock on`` a step is one tick of the global clock of the proof,
+and a rising edge takes two steps.
+
+The proof, its Verilator run and the ``afe_fifo`` unit testbench replace
+``hbf_sync`` with a skewed model (``dv/formal/hbf_sync_skew.sv``). Each bit
+of a level or a pointer reaches the first stage at once or one clock of the
+destination late, chosen anew at every edge, so the pointers and the levels
+of the reset handshake cross with independent latencies up to one core cycle
+apart. The choice is a free input in the proof (``setundef -anyseq``) and
+random in simulation. A value that has moved by more than one bit since the
+previous edge arrives whole, either old or new. Such a move comes from the
+read pointer stepping several times within one frame period, where a skew of
+up to one core cycle can mix only two neighbouring Gray values, or from a
+pointer clear, which must not reach a running half at all. The Verilator run
+draws frame periods of 8 to 100 ns against a core period of 3 ns, so that
+frame edges with only two core edges between them occur there too.
+
+The proof makes two assumptions. Each reset is held until its clock has
+risen under it once, as a power-on reset is. At least two core edges fall
+between two frame edges (``CORE_EDGES``), where the clock ranges of the block
+give eight. With one core edge the proof fails at step 17, because the core
+can miss a low AFE ready level. A cover run of the same wrapper (``COVER``
+defined, ``mode cover``, 137 s) reaches a read of the first entry written
+after an AFE reset that followed a read at step 44, and a read after a core
+reset that followed a read at step 38. The 46 steps therefore hold a whole
+AFE reset and a whole core reset in mid-traffic, from power-up to the first
+read after the handshake.
 
 In ``out_guard`` the wrapper keeps the block address of every write from its
 address handshake to its response, in order, because one AXI ID is used per
@@ -1168,7 +1192,13 @@ and runs its proof, which must fail.
    * - ``afe_fifo``
      - the empty flag compares the binary read pointer with the synchronized
        Gray write pointer
-     - a read of an empty FIFO at step 25; the Verilator run also fails
+     - a read of an empty FIFO at step 28; the Verilator run also fails
+   * - ``afe_fifo``
+     - the write pointer is cleared at the frame edge at which the AFE ready
+       level drops, instead of one edge later
+     - a read of an empty FIFO at step 26, when the cleared pointer reaches
+       the core one cycle before the low level; the Verilator run fails on
+       ``a_wptr_one_bit``
    * - ``out_guard``
      - the slot that commits in the same cycle is left out of the guard
        (``commit_match``)

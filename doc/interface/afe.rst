@@ -103,9 +103,35 @@ handshake uses one level in each direction, and each level passes through an
 The core side raises its ready level once it sees the AFE ready level low,
 and keeps it high until its next reset. Its synchronizer resets to the high
 state, so a core reset, however short, is held until the AFE side has
-answered it. The AFE side's ready level follows the core ready level while
-the AFE side is out of reset. Each half runs only while both levels are high
-as seen in its own domain, and is held in reset otherwise.
+answered it. Each half runs only while both levels are high as seen in its
+own domain, and is held in reset otherwise.
+
+The levels and the pointers change in a fixed order, so that neither half
+ever sees the other's pointer move back while it runs:
+
+1. The AFE side stops writing at the first frame edge at which it is in
+   reset or sees the core ready level low, and drops its ready level at that
+   edge with the write pointer held.
+2. It clears the write pointer at the next frame edge.
+3. It raises its ready level at a later frame edge, once it is out of reset
+   and sees the core ready level high.
+4. The core side stops reading in the first cycle in which it is in reset or
+   sees the AFE ready level low. It clears its read pointer only while it
+   sees the AFE ready level low, and holds it otherwise, through a core reset
+   included.
+
+The AFE ready level is therefore low for at least two frame edges, a low
+level always means an AFE half that writes nothing and whose pointer is
+cleared or will be at the next edge, and the write pointer has been zero for
+a frame period when the level rises. The handshake sends no acknowledgement
+of the AFE low level, so it relies on the ratio of the clocks. At least two
+core clock edges must fall between two frame edges, so that the core sees
+every low AFE level and stops reading before the cleared write pointer
+reaches it. The clock ranges of the block give at least eight (333 MHz
+against at most 40 MHz). Each level and each pointer bit may reach the first
+stage of its synchronizer up to one core cycle later than another, from
+route skew within the 3,000 ps that the SDC allows on these paths or from a
+first stage that resolves late.
 
 No sample is accepted into the FIFO while the AFE half is held, and the core
 sees the FIFO empty while the core half is held. Both halves leave reset with
@@ -113,25 +139,26 @@ both pointers at zero, so no stale entry is ever read.
 
 Reset of one AFE domain alone
   The AFE ready level drops at the first rising frame edge with
-  ``afe_rst_n[p]`` low. The core side sees it within ``SYNC_STAGES + 1`` core
+  ``afe_rst_n[p]`` low. The core side sees it within ``SYNC_STAGES + 2`` core
   cycles, holds its half and drops the port as for a lost frame clock
-  (``evt.port_lost`` if the port was admitted). Entries written before the
+  (``evt.port_lost`` if the port was admitted). Until then it reads only
+  entries written before the reset, in order. Entries written before the
   reset and not yet read by then are discarded. Once the AFE side is out of
   reset it sees the core ready level after ``SYNC_STAGES`` frame edges and
   raises its own. The first sample it accepts is the one taken on the first
   rising edge after its ready level has risen. The port rejoins at a later
-  marked row. The AFE side does not wait for an acknowledgement of its low
-  level, so the handshake relies on the core clock rising at least once
-  between two frame edges, which the clock ranges of the block give (333 MHz
-  against at most 40 MHz).
+  marked row.
 
 Reset of the core alone
   Every port's core half is held and no port is admitted. The core ready
   level stays low until the AFE side has answered by dropping its ready
-  level, so each AFE half is held in reset for at least one frame period and
+  level, so each AFE half is held in reset for at least two frame edges and
   restarts from pointer zero. Every sample taken before the handshake
-  completes is discarded. A port whose frame clock is stopped cannot answer,
-  so it stays out until its clock runs again.
+  completes is discarded. A second core reset that comes before the AFE side
+  has raised its level again can take the level still low from the first
+  answer as its answer. Both pointers are then at zero when the halves run
+  again, as after any answer. A port whose frame clock is stopped cannot
+  answer, so it stays out until its clock runs again.
 
 Reset of both
   The halves leave reset together once both sides are out of reset and the
