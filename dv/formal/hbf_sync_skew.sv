@@ -31,9 +31,11 @@ module hbf_sync #(
     late    <= d;
   end
 
-  // a value that moved by more than one bit since the last edge comes from a
-  // faster clock, and 3,000 ps of skew span at most one of its gray steps, so
-  // it arrives whole, old or new
+  // a value that moved by more than one bit since the last edge arrives
+  // whole, old or new. Such a move is a read pointer that stepped several
+  // times within a frame period, of which 3,000 ps of skew mix at most two
+  // neighbouring gray values, or a pointer clear, which no running half may
+  // see at all.
   assign mixed = (late & take_late) | (d & ~take_late);
 
   always_comb begin

@@ -155,7 +155,7 @@ module hbf_afe_fifo #(
   assign read = rvalid && rready;
 
   // the read pointer clears only on a low afe level, which the afe side
-  // raises after it has stopped, so a core reset leaves it held until then
+  // drops once it has stopped, so a core reset leaves it held until then
   always_ff @(posedge rclk) begin
     if (!afe_ready_r) begin
       rptr_bin  <= '0;
