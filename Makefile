@@ -18,10 +18,13 @@ VFLAGS := --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	-MAKEFLAGS "-f $(abspath scripts/verilated_process.mk) CXX_OPT=$(CXX_OPT)"
 
 # ccache, where it is installed, keeps the objects of the Verilator runtime
-# and of unchanged generated files between builds and planted-fault copies
+# and of unchanged generated files between builds and planted-fault copies.
+# The include paths are absolute, so ccache rewrites those inside the tree
+# relative to the build folder, or a copy of the tree would never hit.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
@@ -68,13 +71,14 @@ UNIT_DEPS = $(patsubst $(CURDIR)/%,%,$(abspath $(wildcard dv/unit/$1/* \
 # model, and a unit whose C sources include the model links its library,
 # built beside the unit
 UNIT_INCLUDES := -Isw -Idv/model
+MODEL_MAKE = $(MAKE) -C dv/model -j $(JOBS) CC="$(strip $(OBJCACHE) $(CC))"
 UNIT_MODEL = $(if $(call UNIT_C,$1),$(shell grep -l hbf_model_core.h $(call UNIT_C,$1)))
 
 # unit and reduced-size builds carry line, branch and cover-point coverage
 # with the cover modules bound into the units they contain
 $(BUILD)/unit/%/hbf_tb_unit: $(UNIT_SOURCES) $$(call UNIT_DEPS,$$*) $$(if $$(call UNIT_MODEL,$$*),$$(MODEL_SOURCES))
 	@mkdir -p $(@D)
-	$(if $(call UNIT_MODEL,$*),$(MAKE) -C dv/model BUILD=$(abspath $(@D))/model > $(@D)/model.log 2>&1 || \
+	$(if $(call UNIT_MODEL,$*),$(MODEL_MAKE) BUILD=$(abspath $(@D))/model > $(@D)/model.log 2>&1 || \
 		{ tail -20 $(@D)/model.log; exit 1; })
 	$(VERILATOR) --binary $(VFLAGS) $(COVER_FLAGS) -Irtl/pkg -f dv/unit/$*/tb.f \
 		$(addprefix -CFLAGS ,$(patsubst -I%,-I$(CURDIR)/%,$(UNIT_INCLUDES))) \
@@ -114,7 +118,7 @@ $(BUILD)/top-%/Vhbf_tb_top.mk: $(TOP_SOURCES)
 		{ rm -f $@; tail -40 $(@D)/build.log; exit 1; }
 
 $(BUILD)/top-%/hbf_tb_top: $(BUILD)/top-%/Vhbf_tb_top.mk $(MODEL_SOURCES)
-	$(MAKE) -C dv/model BUILD=$(abspath $(@D))/model >> $(@D)/build.log 2>&1 || \
+	$(MODEL_MAKE) BUILD=$(abspath $(@D))/model >> $(@D)/build.log 2>&1 || \
 		{ tail -40 $(@D)/build.log; exit 1; }
 	rm -f $@
 	$(MAKE) -C $(@D) -f Vhbf_tb_top.mk -f $(abspath scripts/verilated_process.mk) -j $(JOBS) \

@@ -151,14 +151,18 @@ def cpu_limit():
     resource.setrlimit(resource.RLIMIT_CPU, (TEST_TIMEOUT, TEST_TIMEOUT + 60))
 
 
-def run_row(row, workdir, files):
-    began = time.monotonic()
-    copy = os.path.join(workdir, row["id"])
+def copy_tree(files, copy):
     shutil.rmtree(copy, ignore_errors=True)
     for name in files:
         target = os.path.join(copy, name)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         shutil.copy2(name, target)
+
+
+def run_row(row, workdir, files, copy_build):
+    began = time.monotonic()
+    copy = os.path.join(workdir, row["id"])
+    copy_tree(files, copy)
     path = os.path.join(copy, row["file"])
     lines = []
     if os.path.exists(path):
@@ -180,8 +184,8 @@ def run_row(row, workdir, files):
     # rebuild the touched unit alone, then run its test
     target, *arguments = row["test"].split()
     unit = target.removeprefix("unit-")
-    binary = os.path.join("build", "unit", unit, "hbf_tb_unit")
-    command = ["make", "--no-print-directory", "BUILD=build", "JOBS=2"]
+    binary = os.path.join(copy_build, "unit", unit, "hbf_tb_unit")
+    command = ["make", "--no-print-directory", f"BUILD={copy_build}", "JOBS=2"]
     built = subprocess.run(command + [binary], cwd=copy, capture_output=True, text=True)
     output = built.stdout + built.stderr
     outcome = "build-error"
@@ -247,20 +251,32 @@ def run(workdir, only):
     # seed) is not part of the test run, so it is run here without the fault.
     runnable = [row for row in rows if row["test"].startswith("unit-")
                 and row["test"].split()[0] not in failing_tests]
-    baseline = {}
-    for test in sorted({row["test"] for row in runnable if " " in row["test"]}):
-        target, *arguments = test.split()
-        result = subprocess.run(["make", "--no-print-directory", f"BUILD={workdir}/baseline", "JOBS=2", target]
-                                + arguments, capture_output=True, text=True)
-        baseline[test] = result.returncode == 0
-        print(f"{test} without a fault: {'passed' if baseline[test] else 'failed'}")
-    failing_baseline = {test for test, good in baseline.items() if not good}
-    runnable = [row for row in runnable if row["test"] not in failing_baseline]
     listing = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], capture_output=True,
                              text=True, check=True).stdout.split("\n")
     files = [name for name in listing if name and os.path.isfile(name)]
+
+    # A copy builds in a folder of the same relative name as the build folder
+    # that holds the copies, so that ccache finds the objects of the unit
+    # builds there. The unchanged copy of the baseline runs builds the same way.
+    copy_build = os.path.relpath(os.path.dirname(os.path.abspath(workdir)))
+    if copy_build.startswith("..") or copy_build == ".":
+        copy_build = "build"
+    baseline = {}
+    copy = os.path.join(workdir, "baseline")
+    for test in sorted({row["test"] for row in runnable if " " in row["test"]}):
+        if not os.path.isdir(copy):
+            copy_tree(files, copy)
+        target, *arguments = test.split()
+        result = subprocess.run(["make", "--no-print-directory", f"BUILD={copy_build}", "JOBS=2", target]
+                                + arguments, cwd=copy, capture_output=True, text=True)
+        baseline[test] = result.returncode == 0
+        print(f"{test} without a fault: {'passed' if baseline[test] else 'failed'}")
+    if all(baseline.values()):
+        shutil.rmtree(copy, ignore_errors=True)
+    failing_baseline = {test for test, good in baseline.items() if not good}
+    runnable = [row for row in runnable if row["test"] not in failing_baseline]
     with ThreadPoolExecutor(max_workers=int(os.environ.get("PARALLEL", "4"))) as pool:
-        outcomes = dict(pool.map(lambda row: run_row(row, workdir, files), runnable))
+        outcomes = dict(pool.map(lambda row: run_row(row, workdir, files, copy_build), runnable))
 
     killed = failed = 0
     for row in rows:
