@@ -11,14 +11,21 @@ start=$SECONDS
 # top-level build and tests, all at a lower priority, so that on two cores the
 # full-size build and its tests, the longest chain, go first.
 stage() {
-  local name=$1 began=$SECONDS
+  local name=$1 began=$SECONDS status cpu TIMEFORMAT="%U %S"
   shift
-  if "$@" >"$build/logs/$name.log" 2>&1; then
+  cpu=$({ time { "$@" >"$build/logs/$name.log" 2>&1; }; } 2>&1)
+  status=$?
+  if [ $status -eq 0 ]; then
     echo "PASS" >"$build/logs/$name.verdict"
   else
     echo "FAIL" >"$build/logs/$name.verdict"
   fi
-  echo "$name took $((SECONDS - began)) s" >"$build/logs/$name.time"
+  echo "$name took $((SECONDS - began)) s, $(cpu_seconds "$cpu") s of CPU" >"$build/logs/$name.time"
+}
+
+# user and system seconds of bash's time
+cpu_seconds() {
+  awk '{ printf "%.0f", $1 + $2 }' <<<"$1"
 }
 rm -f "$build"/logs/*.verdict
 stage lint nice -n 5 make --no-print-directory lint BUILD="$build" &
@@ -34,17 +41,15 @@ formal_job=$!
 # top-level build and tests, and reuse the units' objects through ccache
 export UNITS_DONE=$build/logs/units.done
 rm -f "$UNITS_DONE"
-bash scripts/run_tests.sh "$build" >"$build/logs/test.log" 2>&1 &
+stage test bash scripts/run_tests.sh "$build" &
 test_job=$!
 while [ ! -e "$UNITS_DONE" ] && kill -0 "$test_job" 2>/dev/null; do
   sleep 5
 done
+stage mutants nice -n 5 python3 scripts/mutants.py run "$build/mutants"
 echo "== mutants"
-began=$SECONDS
-nice -n 5 python3 scripts/mutants.py run "$build/mutants" | tee "$build/logs/mutants.log"
-mutants_time=$((SECONDS - began))
+cat "$build/logs/mutants.log"
 wait "$test_job"
-test_time=$((SECONDS - start))
 echo "== test"
 cat "$build/logs/test.log"
 
@@ -88,11 +93,9 @@ echo "longest jobs:"
 grep -E "^(build-|unit-|top-|model-check)" "$build/logs/times.txt" 2>/dev/null | grep -v waited | sort -k4,4nr | head -8 | sed 's/^/    /'
 echo "stages:"
 {
-  cat "$build"/logs/{lint,elab,formal,coverage}.time 2>/dev/null
+  cat "$build"/logs/{lint,elab,formal,test,mutants,coverage}.time 2>/dev/null
   grep waited "$build/logs/times.txt" 2>/dev/null
   grep -E "^(unit|top|builds) [a-z ]*took" "$build/logs/times.txt" 2>/dev/null
-  echo "test stage took $test_time s"
-  echo "planted faults took $mutants_time s, beside the top-level build and tests"
 } | sed 's/^/    /'
 echo "ci took $((SECONDS - start)) s"
 echo "$passed passed, $failed failed"

@@ -61,16 +61,18 @@ run_goal() {
   fi
   # A test's limit is CPU time, so that a run slowed by the other jobs on
   # two cores is not taken for a hang.
-  local limit=$((3 * test_timeout)) cpu=$test_timeout
-  [ "$seed" = - ] && limit=$build_timeout cpu=unlimited
-  if (ulimit -t "$cpu" && timeout "$limit" make --no-print-directory "$@") >"$log" 2>&1; then
+  local limit=$((3 * test_timeout)) cpu_limit=$test_timeout status cpu TIMEFORMAT="%U %S"
+  [ "$seed" = - ] && limit=$build_timeout cpu_limit=unlimited
+  cpu=$({ time { (ulimit -t "$cpu_limit" && timeout "$limit" make --no-print-directory "$@") >"$log" 2>&1; }; } 2>&1)
+  status=$?
+  if [ $status -eq 0 ]; then
     echo "PASS|$name|$seed|" >>"$RESULTS"
-  elif [ $? -eq 124 ]; then
+  elif [ $status -eq 124 ]; then
     echo "FAIL|$name|$seed|timed out after $limit s, log $log" >>"$RESULTS"
   else
     echo "FAIL|$name|$seed|log $log" >>"$RESULTS"
   fi
-  echo "$name $seed took $((SECONDS - began)) s" >>"$TIMES"
+  echo "$name $seed took $((SECONDS - began)) s, $(awk '{ printf "%.0f", $1 + $2 }' <<<"$cpu") s of CPU" >>"$TIMES"
 }
 export -f run_goal
 export RESULTS=$results TIMES=$build/logs/times.txt test_timeout build_timeout FULLSIZE_LOCK=${FULLSIZE_LOCK:-}
