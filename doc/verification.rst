@@ -1506,79 +1506,139 @@ and the planted faults run at a lower priority (``nice``), so that on two
 cores the full-size build and its tests, the longest chain, take the cores
 first. Formal keeps the normal priority, because the limit of each proof is
 wall-clock time. Each stage counts its checks, and the last line gives the
-passed and failed totals.
+passed and failed totals. Before it, the run lists the wall time and the CPU
+time of each stage, and ``logs/times.txt`` in the build folder holds those of
+each build and test.
 
-A run of ``bash .ci/run`` in a clean clone of this tree, with an empty
-``HOME`` and all eight cores of the development machine, took 1,148 s and
-reported 103 passed and 0 failed, with ``top-accuracy`` and ``top-rate_drop``
-failing as listed. The
-two-core run below is of an earlier tree and was not repeated.
+The C and C++ compiles of the unit and top-level builds, and of the model
+library beside them, go through ccache, with the cache in the build folder. The Makefile sets ``CCACHE_BASEDIR`` to the tree, so that
+ccache hashes the absolute include paths relative to the build folder, and
+each planted-fault copy builds in a folder of the same relative name as the
+build that holds the copies (``build/ci`` in CI). A copy then compiles only
+the generated files that its fault changes and takes the other objects, the
+precompiled headers among them, from the unit build of the same run. The
+baseline run of a row with a seed of its own uses an unchanged copy built
+the same way.
+
+CPU time
+~~~~~~~~
+
+CPU time below is user and system time summed over every process of a step,
+from ``/usr/bin/time`` or, in ``scripts/ci.sh`` and ``scripts/run_tests.sh``,
+from the ``time`` keyword of bash. The wall time of a step on the shared
+development machine depends mostly on the other jobs there, so the CPU time
+is the figure to compare. The steps of the table were run one at a time
+with ``JOBS=2`` in a clean clone, and each planted fault after the build of
+its unit, as in CI. "Before" is the tree ahead of the ccache change above,
+in which every copy missed on all but the Verilator runtime and rebuilt its
+unit whole.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Step
+     - Before
+     - After
+   * - planted fault m02 (``unit-engine``), copy, build and test
+     - 47 s
+     - 11 s
+   * - planted fault m05 (``unit-geom``), whose test runs to the watchdog
+     - 153 s
+     - 112 s
+   * - planted faults m09 and m10 (``unit-out``)
+     - 70 s for m09
+     - 24 s for both
+   * - planted fault m14 (``unit-sum``)
+     - 34 s
+     - 8 s
+
+In the two-core run below, the planted faults took 1,723 s of CPU time in
+all. Rebuilding each row's unit whole would have added the build times of
+that run for the units of the 30 active rows, 2,517 s, of which ``unit-ctl``
+(three rows at 279 s) is the largest share.
+
+The 21 unit testbenches took 1,166 s of CPU time to build and 277 s to run
+at ``-O1``. The largest builds are ``unit-ctl`` (193 s, and 106 s to run),
+``unit-ctl_reduced`` (143 s), ``unit-seed_load`` (129 s), ``unit-store``
+(89 s) and ``unit-xbar`` (87 s). At ``-O0``, ``unit-engine`` took 35 s to
+build against 43 s and 56 s to run against 6 s, and ``unit-afe_fifo`` and
+``unit-apod`` built in the same time at either level. A planted-fault copy
+must use the level of the unit build to hit the cache, and most rows run
+their test to a failure, so the unit builds stay at ``-O1``.
+
+The reduced-size top-level build took 657 s: 280 s to verilate, on one
+thread in effect, and 377 s to compile. Of the compile time, the file of
+testbench processes took 75 s at ``-O0``, the two precompiled headers 15 s,
+and 81 files of under a second each 58 s in all, so larger output files
+would save little. With ``--stats``, Verilator spends 427 of the 471 s of
+its conversion in its gate optimization (stage ``077_gate``), and 318 s
+with ``-fno-dedup``. The full-size build in the run below verilated in
+477 s of its 1,139 s. The verilation options are unchanged, because a
+change of the generated code has not been checked against the results of
+the tests.
 
 Two-core run
 ~~~~~~~~~~~~
 
-A run of ``bash .ci/run`` in a clean clone, with an empty ``HOME`` and
-limited to two cores (``env -i HOME= PATH=$PATH TERM=xterm taskset -c 0,1
-bash .ci/run``) on the shared development machine, took 5,089 s and
-reported 92 passed and 1 failed. It ran on this tree before its last RTL
-change, which fixed the one failure (lint, a select of a quotient in a
-generate branch that did not need it). Other CI, synthesis and layout runs
-used the other six cores meanwhile.
+A run of ``bash .ci/run`` in a clean clone of this tree, with an empty
+``HOME`` and limited to two cores (``env -i HOME=$(mktemp -d) PATH=$PATH
+TERM=xterm CI=true taskset -c 0,1 bash .ci/run``), took 4,047 s and reported
+103 passed and 0 failed, with ``top-accuracy`` and ``top-rate_drop``
+failing as listed. It used 7,512 s of CPU time. Other helpers' builds,
+synthesis and layout runs kept the load of the eight-core machine near 10
+meanwhile, and a build under that load took up to half again the CPU time
+that it took alone above (``unit-ctl`` 279 s against 193 s).
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 56
+   :widths: 40 20 40
 
    * - Stage
      - Wall time
+     - CPU time and result
    * - lint
-     - 227 s, failed as above
+     - 299 s
+     - 41 s, passed
    * - elab
-     - 765 s, passed
+     - 492 s
+     - 80 s, passed
    * - formal
-     - 860 s, passed (``ctl_own`` 460 s)
-   * - 18 unit builds and the model check, one at a time
-     - 2,125 s
+     - 438 s
+     - 183 s, passed (``ctl_own`` 218 s of wall time)
+   * - 21 unit builds and the model check, one at a time
+     - 1,872 s
+     - 1,513 s
    * - unit tests
-     - 165 s, all passed
+     - 621 s
+     - 300 s, all passed
    * - full-size top-level build
-     - 1,947 s
+     - 1,580 s
+     - 1,139 s, of which 477 s to verilate
    * - reduced-size top-level build, after it
-     - 1,305 s, done at 3,252 s
+     - 1,341 s, done at 2,921 s
+     - 881 s
    * - top-level tests, two at a time
-     - ended at 4,126 s. All passed except ``accuracy`` and ``span_moving``,
-       which fail as listed. The longest were ``mixed64`` (1,134 s),
-       ``accuracy`` (491 s), ``geometry_sweep`` (473 s), ``span_moving``
-       (467 s) and ``delay_sweep`` (453 s)
-   * - planted faults, beside the top-level build and tests
-     - 2,791 s, 29 killed and m20 waived
+     - ended at 3,526 s
+     - 1,637 s, all passed except ``accuracy`` and ``rate_drop``, which
+       fail as listed. The longest were ``mixed64`` (280 s), ``fast_trigger``
+       (132 s), ``accuracy`` (124 s) and ``delay_sweep`` (118 s)
+   * - planted faults, from the end of the unit tests
+     - 1,540 s, done at 4,034 s
+     - 1,723 s, 29 killed and m20 waived
    * - coverage
-     - 4 s, passed: 99.7% of lines and 99.5% of branches, 56 of 57 cover
-       points hit and ``c_mix_below`` listed
+     - 3 s
+     - 3 s, passed
 
-An earlier run of this tree's state before the limits of a test and of a
-planted fault became CPU time, with formal at a lower priority, was stopped
-after 4,600 s with ``ctl_own`` out of its 20 minutes.
+The planted faults ended last, about 500 s after the top-level tests. An
+earlier tree on all eight cores, before the planted-fault copies hit the
+cache, took 1,148 s and reported 103 passed and 0 failed.
 
-Alone on the same two cores, the full-size top-level build took 1,024 s
-(``make top-build SIZE=full``): 302 s to verilate on two threads and 1,378 s
-of C++ compile time on two jobs, with a peak of 1.9 GB. Two at a time, the
-full-size tests took 506 s (``mixed64``), 300 s (``accuracy``, failing as
-listed), 222 s (``geometry_sweep``), 88 s (``throughput``), 47 s
-(``lines32_10``), 44 s (``lines8_40``) and 43 s (``iq_full``).
-
-A unit testbench compiles in about two minutes of CPU time and runs in
-seconds. For ``unit-out`` the Verilator runtime took 28 s, which ccache
-gives every later build of the run, the two precompiled headers 15 s and
-the generated design 107 s, and the test ran in 1.9 s. At ``-O0`` the same
-build took 136 s of CPU time against 137 s at ``-O1`` and its test 3.7 s,
-so the unit builds stay at ``-O1``. A planted fault rebuilds only the
-generated files that it changes, 3 of 51 for row m06, which took 52 s in
-all. The induction proofs of ``ctl_entry``, ``ctl_prep`` and
-``ctl_trigger`` end in seconds with yices, and ``abc pdr`` beside it runs
-only for those seconds. ``sum_order`` takes 20 s of CPU time with bitwuzla
-against 74 s with yices, and ``out_guard`` with yices had not passed step 4
-after 14 minutes against 51 s with bitwuzla.
+The induction proofs of ``ctl_entry``, ``ctl_prep`` and ``ctl_trigger`` end
+in seconds with yices, and ``abc pdr`` beside it runs only for those
+seconds. ``sum_order`` takes 20 s of CPU time with bitwuzla against 74 s
+with yices, and ``out_guard`` with yices had not passed step 4 after 14
+minutes against 51 s with bitwuzla.
 
 Hierarchical verilation
 ~~~~~~~~~~~~~~~~~~~~~~~
