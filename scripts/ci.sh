@@ -27,6 +27,7 @@ stage() {
 cpu_seconds() {
   awk '{ printf "%.0f", $1 + $2 }' <<<"$1"
 }
+
 rm -f "$build"/logs/*.verdict
 stage lint nice -n 5 make --no-print-directory lint BUILD="$build" &
 lint_job=$!
