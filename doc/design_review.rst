@@ -1051,10 +1051,9 @@ findings.
        ``STATUS.PORT_LOST``, ends the data of event 0 at the drop and flags
        it invalid while it is allocated, although its rows can be complete.
      - high
-     - None yet. Loss needs the rows that the newest event reads to switch to
-       the longer timeout, which the sequencer does not keep. Listed among the
-       known defects.
-     - ``top-rate_drop`` (fails, listed)
+     - An admitted port takes the longer timeout once its rows of the newest
+       event are in, by the reach of the entry (rows Z1 to Z14).
+     - ``top-rate_drop``
    * - R2
      - With a gather window of 24 cycles, or ``loss_cycles`` 17 and the
        default window, the ports of the marked row reach the old timeout in
@@ -1160,7 +1159,7 @@ reach of 0. Figures of ``Z`` in the findings are those of the reviewed rule.
        least spacing comes after row ``B + Z - 1``. ``rejoin_cycles`` is 66
        between the two entries (Z5). The review asks for a run at the least
        spacing as well.
-     - ``top-rate_drop`` (fails, listed)
+     - ``top-rate_drop``, ``unit-ingress``, ``unit-ctl`` (rejoin 66)
    * - Z2
      - A port that misses frame edges at row 100 of an 8-line event of 256
        samples at 40 MS/s, once with a next entry of the same rate and once
@@ -1187,7 +1186,7 @@ reach of 0. Figures of ``Z`` in the findings are those of the reviewed rule.
      - No fault.
      - none
      - None needed.
-     - planned
+     - ``top-reach_edge``, ``unit-ingress``
    * - Z4
      - A drop to 10 MHz whose first long period starts at the frame edge of
        row ``B + Z - 1``, and one that starts an edge earlier, with a skew of
@@ -1198,7 +1197,7 @@ reach of 0. Figures of ``Z`` in the findings are those of the reviewed rule.
      - No fault. The registered choice meets a stillness count of at most 2.
      - none
      - None needed.
-     - planned
+     - ``unit-ingress`` (rows held back for batch room)
    * - Z5
      - A rise from 10 to 40 MHz after the rows of a 10 MS/s event with
        ``loss_cycles`` 200 and a next entry with 20, then a port that stops
@@ -1216,7 +1215,7 @@ reach of 0. Figures of ``Z`` in the findings are those of the reviewed rule.
      - ``rejoin_cycles`` is clamped to ``floor((min(W_newest, W_next) - 1) /
        2)``, at most 8 sample periods of the faster entry and at least 66
        cycles, 66 for this pair. The configuration limit is removed.
-     - planned
+     - ``top-rate_rise`` (the rise), ``unit-ctl`` (clamp)
    * - Z6
      - A port that stops for good after the rows of a 40 MS/s event, with
        ``rejoin_cycles`` 20 and with 200. Should a loss after the rows are in
@@ -1240,7 +1239,7 @@ reach of 0. Figures of ``Z`` in the findings are those of the reviewed rule.
        marks within a gather window of 16 cycles.
      - none
      - None needed.
-     - planned
+     - ``top-reach_edge`` (realigned next event)
    * - Z8
      - A fallback start while every frame clock is stopped, then the clocks
        run and the next trigger comes. ``event_rows`` is 0, no port is
@@ -1262,7 +1261,7 @@ reach of 0. Figures of ``Z`` in the findings are those of the reviewed rule.
      - A trigger that is skipped by the hold-off or the backstop or that
        consumes an entry sets ``reach_rows`` to 0, because its event reads
        no rows, so the rows are in at once.
-     - planned
+     - ``unit-ctl`` (consumed and skipped triggers give 0)
    * - Z10
      - A core reset of 1 to 8 cycles between events with the ports running,
        and one in the cycle after ``evt.start`` when ``reach_rows`` would
@@ -1272,7 +1271,7 @@ reach of 0. Figures of ``Z`` in the findings are those of the reviewed rule.
      - No fault, from the text alone.
      - none
      - None needed.
-     - planned, beside ``top-short_reset``
+     - ``unit-ctl`` (``REACH_NONE`` after reset)
    * - Z11
      - A swap that takes effect at an allocation between two triggers, and a
        staging copy restarted while no context waits. The reach of the new
@@ -1304,7 +1303,7 @@ reach of 0. Figures of ``Z`` in the findings are those of the reviewed rule.
      - ``Z = min(REACH_NONE, F + 4)``. ``F`` already bounds the rows that the
        engines wait for on the schedule of the engine-lag rule, and ``E``
        holds ``Z + 12`` sample periods.
-     - planned
+     - ``make -C dv/model check`` (``Z`` at or above the furthest window end)
    * - Z13
      - An entry with ``loss_cycles`` 0 followed by one with 40 at the same
        rate, the two the other way round, and an idle stretch of more than 2^17 rows without

@@ -28,29 +28,6 @@ below fail.
        focused speckle case at fs/4 and 10 MS/s reach 39.2 dB against 40 dB
        (see "Missed targets"). ``make -C dv/model accuracy`` gives the same
        figures from the model alone.
-   * - ``top-rate_drop``
-     - The frame clocks drop from 40 to 10 MHz between an event with a
-       ``loss_cycles`` of 20 and one of 10 MS/s. Event 1 now forms in full,
-       but every port is still declared lost at the drop (see "rate drop
-       between events" under "Known defects"), so ``STATUS.PORT_LOST`` is set
-       and the data of event 0 ends 149 rows after its base. At the reduced
-       size, seed 1, 22 of the 480 image words differ from the model (the
-       first ten reported are samples of event 1 at depths 9 to 19), and ``FIGURE_REACH`` is not built.
-   * - ``top-reach_edge``
-     - ``FIGURE_REACH`` is not built, so its reads get ``SLVERR``, and the
-       ingress times every admitted port against ``loss_cycles`` alone (see
-       "rate drop between events" under "Known defects"). The gap of the
-       third event from row ``B + Z`` is therefore declared a loss, which
-       flags that event, and the fourth event is not realigned. At the
-       reduced size, seed 1, 6 of the 640 image words (line-header and
-       descriptor flags of the third and fourth events) differ from the
-       model, and ``STATUS`` reads 0x62 where the model expects 0x66.
-   * - ``unit-ctl``
-     - ``FIGURE_REACH`` is not built, so the reset value and the reach of
-       every entry of an accepted table read through it differ from the
-       model.
-   * - ``unit-ctl_reduced``
-     - the same testbench at the reduced size, as ``unit-ctl``.
 
 Surviving planted faults
 ------------------------
@@ -101,12 +78,14 @@ Missed targets
      - ``make top-accuracy TOP_ARGS=+long``, ``make -C dv/model
        accuracy-long``
    * - ``.ci/run`` within 30 minutes on two cores
-     - missed. A two-core run of this tree, before its last RTL change,
-       took 5,089 s: the unit builds 2,125 s and the full-size build
-       1,947 s beside each other, the top-level tests ended at 4,126 s and
-       the planted faults took 2,791 s beside them (verification page,
-       "Continuous integration"). Hierarchical verilation, which would
-       compile the engine once, is not built
+     - missed. A two-core run of commit 92d605b took 4,047 s and 7,512 s
+       of CPU time on a loaded machine: the full-size build ended at 1,580 s,
+       the reduced-size build at 2,921 s, the top-level tests at 3,526 s, and
+       the planted faults, which start after the unit tests, last
+       (verification page, "Continuous integration"). The tree since adds
+       two short top-level tests and a longer formal proof of the AFE
+       FIFO. Hierarchical verilation, which would compile the engine once,
+       is not built
      - ``taskset -c 0,1 bash .ci/run``
    * - Cover points of the verification plan, hit by ``make coverage``
      - missed. ``c_mix_below`` cannot be reached and is listed under
@@ -239,31 +218,19 @@ Known defects
        outcome for a trigger whose outcome changes inside that range. The
        unit testbench of ``hbf_ctl`` drives ``evt.start`` itself and checks
        every trigger exactly
-   * - rate drop between events
-     - the reach ``Z`` of an entry (Registers and event sequencing, Hold-off
-       figures), the loss timeout that it selects (Front end, Loss timeout),
-       and the ``reach_rows`` and ``rejoin_cycles`` of Registers and event
-       sequencing, Data end and loss are not built. The checker does not
-       form ``Z``, the figure table does not hold it, neither the RTL nor the register header has
-       ``FIGURE_REACH``, ``hbf_ctl`` does not drive ``reach_rows`` of
-       ``hbf_evt_if``, the model forms no reach, and ``hbf_ingress`` times
-       every admitted port against ``loss_cycles`` alone. Until then a drop
-       of the frame clocks to a rate whose period is longer than the newest
-       event's ``loss_cycles`` declares every port lost, even after the rows
-       of that event. That sets ``STATUS.PORT_LOST``, ends the data of the
-       newest event at the drop and flags it invalid while it is allocated,
-       although its rows can be complete (``top-rate_drop``). A mark on the
-       first edge at the new rate is then discarded, so an event whose
-       trigger comes on that edge starts by the fallback with no rows.
-       ``rejoin_cycles`` is still the larger ``loss_cycles`` of the newest
-       entry and the next, unclamped and with zero taken as zero. After a
-       drop from a 40 MS/s entry with ``loss_cycles`` 20 to a 10 MS/s entry
-       with 0, every port that is not admitted therefore discards every mark,
-       and the 10 MS/s events start by the fallback with no rows. After a
-       rise of the rate, the longer timeout of the slower event stays in
-       force until the next bind, so a port that stops then is declared lost
-       late, while the other ports' FIFOs can fill. No test covers the cases
-       of rows Z1 to Z14 of the design review beyond those named there
+   * - reach of an event
+     - ``Z`` is ``F + 4``, and ``F`` bounds the rows that the engines wait
+       for on the schedule of the engine-lag rule. The readiness bound of a
+       lane can lie up to about ``5 + entry_step`` rows past the counted
+       window ends (Front end, Ring store). Whether that can put a row that
+       an engine waits for at ``B + Z`` or later, so that after a drop of the
+       rate right after row ``B + Z - 1`` the engines start the next event
+       more than 16 sample periods after its trigger, was not worked
+       through. ``Z`` lies up to 1,092 rows above the exact end of the
+       furthest window (``make -C dv/model span``), and a drop of the rate
+       inside that margin is still taken as a loss of every port. A port
+       that stops for good after its rows are in still flags the newest
+       event (design review, Z6). Found by the review of the reach
    * - reset handshake of an AFE FIFO
      - the AFE side holds its ready level low for at least two frame edges
        and then runs again without an acknowledgement from the core. The

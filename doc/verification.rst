@@ -1642,12 +1642,12 @@ the tests.
 Two-core run
 ~~~~~~~~~~~~
 
-A run of ``bash .ci/run`` in a clean clone of this tree, with an empty
-``HOME`` and limited to two cores (``env -i HOME=$(mktemp -d) PATH=$PATH
+A run of ``bash .ci/run`` in a clean clone of commit 92d605b, before the
+reach and the AFE FIFO handshake were added, with an empty ``HOME`` and limited to two cores (``env -i HOME=$(mktemp -d) PATH=$PATH
 TERM=xterm CI=true taskset -c 0,1 bash .ci/run``), took 4,047 s and reported
 103 passed and 0 failed, with ``top-accuracy`` and ``top-rate_drop``
-failing as listed. It used 7,512 s of CPU time. Other helpers' builds,
-synthesis and layout runs kept the load of the eight-core machine near 10
+failing as listed. It used 7,512 s of CPU time. Other builds, synthesis
+and layout runs kept the load of the eight-core machine near 10
 meanwhile, and a build under that load took up to half again the CPU time
 that it took alone above (``unit-ctl`` 279 s against 193 s).
 

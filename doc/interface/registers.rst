@@ -1800,8 +1800,9 @@ both unchanged. A core reset sets ``reach_rows`` to ``REACH_NONE``, and
 ``loss_cycles`` follows ``TIMING.loss`` again, so until a trigger sets
 ``reach_rows`` ``loss_cycles`` decides loss alone.
 
-Once the first trigger after a core reset has been bound, ``rejoin_cycles``
-is
+Once a trigger after a core reset has taken ``loss_cycles`` from an entry
+(a bind, a skip, or a consume whose staged copy is complete),
+``rejoin_cycles`` is
 
 .. code-block:: text
 
@@ -1813,7 +1814,7 @@ change time ``W`` (`Hold-off figures`_) of the entry that ``loss_cycles`` was
 last taken from, and ``loss_next`` and ``W_next`` those of the entry that the
 next trigger would bind. ``max0`` is the larger of its two values, with a
 value of zero, which turns the timeout off, counted as larger than every
-other. Until that first bind, ``rejoin_cycles`` is the larger of
+other. Until then, ``rejoin_cycles`` is the larger of
 ``loss_cycles`` and ``loss_next``, and while no table is active and no swap
 is pending it equals ``loss_cycles``. The entry that the next trigger would
 bind is the context that waits for its trigger or, when none waits, the

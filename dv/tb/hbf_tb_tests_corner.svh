@@ -215,9 +215,14 @@
     miss_edges(port, 2, loss[0], loss[1]);
     fire();
 
-    // the loss lies in a row that the event reads, so its flag is certain
+    // Z is F + 4, so row Z - 1 can lie past the last row that a window
+    // reads, and the loss then leaves the lines unflagged
     expect_lines(0, 0);
-    check(hbf_model_line_flags(0, 0) != 0, "reach_edge: trigger 0 not flagged by the model");
+    if (hbf_model_event_rows(0) > first_row[0]) begin
+      check(hbf_model_line_flags(0, 0) != 0, "reach_edge: trigger 0 not flagged by the model");
+    end else begin
+      check(hbf_model_line_flags(0, 0) == 0, "reach_edge: trigger 0 flagged past its rows");
+    end
     fire();
     first_row[1] = hbf_model_event_reach(2);
     $display("reach_edge: gaps from row %0d of trigger 0 and row %0d of trigger 2", first_row[0],

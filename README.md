@@ -127,7 +127,7 @@ margins").
 | delay-span and engine-lag rules of the register manual, as prototyped in C, against the exact span and lag of every weighted lane at every depth, 1,709 events at both sizes (96 geometry-sweep events, 800 random at each size, the quoted and review cases) | never below; span at most 21 rows above over the sweep and 88 (full) and 85 (reduced) over the random events, lag at most 12, 66 and 348 rows above; no event accepted whose exact windows are overwritten. The RTL applies both rules, and `make unit-ctl` and `make unit-ctl_reduced` find its verdicts and `CHECK_SPAN` equal to the prototype's | never below | `make -C dv/model span` |
 | first seeds of an event, `prep_start` to `prep_done`, 1, 8 and 32 lines | 208, 697 and 2,377 cycles (linear, phased), 221, 710 and 2,390 (convex), 233, 722 and 2,402 (convex, every line crossing the focus); every line setup at least 18 cycles inside 250 + 71 (l + R) | none stated | `make unit-geom` |
 | compounding protocol, message model and pipeline model | no error; 684,592, 501,828 and 643,221 states, and 95,612 with three angles; seven planted protocol faults each caught | no error | `make model` |
-| formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; sum credits and the five context allocator proofs in full, the others bounded at 28, 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
+| formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; sum credits and the five context allocator proofs in full, the others bounded at 46 (AFE FIFO, every synchronizer bit crossing with its own latency, at least two core edges per frame edge), 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
 | RTL lines and branches covered, unit tests and the reduced-size top-level tests of CI | 99.8% and 99.5% after exclusions; 56 of 57 cover points hit, `c_mix_below` listed as unreachable | 90%, every cover point | `make coverage` |
 | planted faults | 30 active rows, 29 killed, m20 waived | 30, at most two waived | `make mutants` |
 | `make synth` from an empty build folder, three runs side by side, RTL of e11e41b | every unit below but `hbf_ctl` met 3.0 ns; `hbf_ctl` stopped at the flow's memory check (a pipeline of 5,184 bits in `hbf_ctl_span_cone` taken for a memory, over the limit of 4,096, packed since); 171 min | every unit, no negative slack | `make synth` |
@@ -181,9 +181,10 @@ This is not release 1.0. What stands between it and 1.0:
 - The walk of the configuration checker has its own pipelined units for every
   step, far more arithmetic than one time-shared datapath needs (known
   issues, "checker arithmetic").
-- A drop of the frame clocks' rate between events declares every port lost,
-  which flags the event before it and can cut its data (known issues, "rate
-  drop between events", and `top-rate_drop`).
+- Whether the reach of an event covers every row that its engines wait for
+  was not worked through, so a drop of the frame clocks' rate right after
+  those rows may delay the next event's start (known issues, "reach of an
+  event").
 - `hbf_ctl` misses 3.0 ns by 79.0 ps in a multiplier of the checker's
   interval sets (`make synth-unit-hbf_ctl`, three attempts), and
   `make synth` has not run on the constraints with clock uncertainty and
@@ -194,8 +195,8 @@ This is not release 1.0. What stands between it and 1.0:
   near 40,000 cells, the block's ports have not been timed with propagated
   clocks (`make pnr-top-reduced`), and the reduced top has not run a test as
   a netlist.
-- CI on two cores took about 85 minutes, against the aim of 30 (verification
-  page, "Continuous integration").
+- CI on two cores took about 67 minutes on a loaded machine, against the
+  aim of 30 (verification page, "Continuous integration").
 
 ## Known issues
 
