@@ -10,6 +10,8 @@ AREA_LINE = re.compile(r"^(area|core_area) ([\d.]+)$")
 SLACK_LINE = re.compile(r"^(setup|hold) (\S+) slack (-?[\d.]+) start (\S+) end (\S+)$")
 LATENCY_LINE = re.compile(r"^latency (\S+) min (-?[\d.]+) max (-?[\d.]+)$")
 VIOLATIONS_LINE = re.compile(r"^\[INFO DRT-0199\]\s+Number of violations = (\d+)\.$")
+HOLD_ENDPOINTS_LINE = re.compile(r"^\[INFO RSZ-0046\] Found (\d+) endpoints with hold violations\.$")
+HOLD_BUFFERS_LINE = re.compile(r"^\[INFO RSZ-0032\] Inserted (\d+) hold buffers\.$")
 ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\.")
 CORNERS = ("WC", "BC")
 LAYOUT_LOGS = ("2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route",
@@ -73,6 +75,15 @@ def route_violations(text):
     return counts[-1]
 
 
+def hold_repair(text):
+    # endpoints found and buffers inserted by the hold repair of one step
+    endpoints = sum(int(match.group(1)) for match in
+                    map(HOLD_ENDPOINTS_LINE.match, text.splitlines()) if match)
+    buffers = sum(int(match.group(1)) for match in
+                  map(HOLD_BUFFERS_LINE.match, text.splitlines()) if match)
+    return endpoints, buffers
+
+
 def elapsed_seconds(text, name):
     for line in text.splitlines():
         match = ELAPSED_LINE.match(line)
@@ -116,6 +127,9 @@ def main():
     for corner in CORNERS:
         early, late = latencies[corner]
         print(f"clock latency {corner} {early:.1f} to {late:.1f} ps")
+    for stem, step in (("4_1_cts", "clock tree synthesis"), ("5_1_grt", "global routing")):
+        endpoints, buffers = hold_repair(read(logs / f"{stem}.log"))
+        print(f"hold repair in {step}: {endpoints} endpoints, {buffers} buffers")
     print(f"layout run time {runtime / 60:.1f} min")
 
     problems = []

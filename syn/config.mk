@@ -80,10 +80,20 @@ ifeq ($(HBF_UNIT),hbf_timebase)
 export HBF_TREE_LAG = -135
 endif
 
-# hold is repaired 20 ps past zero, because detailed routing takes back a few
-# ps of the margin that clock tree synthesis and global routing leave on short
-# paths at the fast corner
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired 50 ps past zero. The routed clock tree is about 30 ps
+# faster at the fast corner than the estimate from global routing, and a
+# registered output is launched on the tree but checked against an ideal
+# clock, so its hold slack drops by as much after detailed routing.
+export HOLD_SLACK_MARGIN = 50
+
+# A unit alone registers most of its input bits straight from the port, and
+# each needs a few hold buffers once its tree is built, which can pass the
+# resizer's default limit of a fifth of the instance count (RSZ-0060). The
+# cts step's own repair is skipped and run again from the hook with the same
+# arguments and a limit of one buffer per instance.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(HBF_ROOT)/syn/cts_repair.tcl
+export HBF_HOLD_BUFFER_PERCENT = 100
 
 # a unit laid out alone has its whole interface as pins on a small die, so
 # pins use two layer pairs at one track apart to fit the perimeter
