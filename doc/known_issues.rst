@@ -332,15 +332,16 @@ runs side by side. What is open:
        drive or output load, and ``make synth`` has not run on those
        constraints
    * - constraints against the layouts
-     - only ``hbf_timebase`` and ``hbf_engine_seq`` are laid out on the
-       constraints of ``syn/clocks.sdc``, and every other unit must be laid
-       out again for sign-off. ``make pnr-top-reduced``, which times the
-       block's ports with propagated clocks, has not run, because the
+     - only ``hbf_timebase``, ``hbf_engine_seq`` and ``hbf_sum`` are laid
+       out clean on the constraints of ``syn/clocks.sdc``, and every other
+       unit must be laid out again for sign-off. ``make
+       pnr-top-reduced``, which times the block's ports with propagated
+       clocks, has not run, because the
        reduced top holds all of ``hbf_ctl`` and ``hbf_geom``, which have no
        size parameter. OpenSTA takes one clock latency for both corners, so
        at the fast corner the hold of registered inputs is checked about
        100 ps too optimistically where the tree there is shorter than the
-       200 ps of the hand-off, against 50 ps of hold uncertainty and repair
+       200 ps of the hand-off, against 80 ps of hold uncertainty and repair
        margin. The first layout of ``hbf_store`` put its tree at about
        650 ps, and if that holds the hand-off latency must be raised to it
    * - per-block list of ``make synth-top``
@@ -500,7 +501,11 @@ Not built
    * - ``make pnr``
      - lays out every unit, those past about 40,000 cells at a reduced size
        of their own parameters (see the synthesis page, "Layout"). Only
-       ``hbf_timebase`` and ``hbf_engine_seq`` have clean layouts.
+       ``hbf_timebase``, ``hbf_engine_seq`` and ``hbf_sum`` have clean
+       layouts. ``hbf_xbar`` does not route with its hold buffers,
+       ``hbf_out`` misses setup at WC by 50.6 ps on registered outputs, and
+       the detailed routing of ``hbf_out`` and ``hbf_interp`` was stopped
+       past 10 GB.
        ``hbf_apod`` at full size meets setup and hold at both corners and
        ends with two router DRC violations (M5 spacing between the ``clk``
        pin and its neighbouring pins at the die edge, first attempt), and

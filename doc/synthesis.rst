@@ -197,7 +197,7 @@ Margins and port loads
 
 Every SDC applies the same margins and port loads, from the variables at
 the top of ``syn/clocks.sdc``. The clock uncertainty is the only margin
-besides the 20 ps of hold repair (``HOLD_SLACK_MARGIN``), because the flow
+besides the 50 ps of hold repair (``HOLD_SLACK_MARGIN``), because the flow
 times each corner with the NLDM libraries alone, without derates for
 on-chip variation and without crosstalk.
 
@@ -319,7 +319,7 @@ One latency serves both corners, because OpenSTA takes no latency per
 corner. At the fast corner the tree is faster, so a registered input of a
 unit is checked at BC against a neighbour that launches later than one on
 the same tree would, by the difference between 200 ps and the unit's tree
-at BC. The hold uncertainty and the hold margin cover 50 ps of it.
+at BC. The hold uncertainty and the hold margin cover 80 ps of it.
 
 Because a registered output is given only 600 ps, the worst path of a unit
 whose logic is short is often the path from its output register to the
@@ -657,10 +657,28 @@ The floorplan takes a core utilization of 40% and a placement density of
 far more than its die edge holds at the platform's default spacing
 (``hbf_engine_seq`` has 3,218 pins on a core of 35 um square). Pins are
 therefore placed on M4 and M6 for horizontal edges and M5 and M7 for
-vertical edges, one track apart. Hold is repaired to 20 ps of slack
-(``HOLD_SLACK_MARGIN``) and not to zero, because detailed routing takes back
-a few picoseconds on the shortest paths at the fast corner. Without the
-margin, ``hbf_timebase`` ended at -4.6 ps of hold slack at BC.
+vertical edges, one track apart.
+
+Hold is repaired to 50 ps of slack (``HOLD_SLACK_MARGIN``) and not to zero.
+The repair times the clock tree with wires estimated from placement and
+global routing, and the routed tree of ``hbf_sum`` reaches its sinks about
+30 ps sooner at BC than that estimate. A path between two registers of the
+unit keeps most of its slack, because its launch and capture move together.
+A registered output is launched on the tree but checked against the ideal
+``core_io``, so it loses the whole difference. With a margin of 20 ps,
+``hbf_sum`` ended at -9.1 ps of hold slack at BC on such outputs.
+
+The hold repair of clock tree synthesis runs from ``syn/cts_repair.tcl``
+(``POST_CTS_TCL``) in place of the step's own (``SKIP_CTS_REPAIR_TIMING``),
+with the same arguments and a buffer limit of one per instance
+(``HBF_HOLD_BUFFER_PERCENT``), followed by detailed placement and its check
+as in the stock step. A unit alone registers most of its input bits straight
+from its ports, and each needs two or three hold buffers once its tree is
+built. The resizer's default limit of a fifth of the instance count
+(``RSZ-0060``) stopped ``hbf_sum`` after 3,408 buffers and ``hbf_xbar``
+after 4,876. The flow's own metrics of the step are written before the
+hook, so they show the slack before this repair. The repair after global
+routing keeps the default limit.
 
 A unit of more than about 40,000 cells at full size is laid out at a reduced
 size, chosen to route in about two hours on the shared machine. Only the
@@ -696,7 +714,7 @@ full size.
    * - ``hbf_sum``
      - reduced
      - ``HBF_ENGINES=2``
-     - 15,152
+     - 15,294
      -
    * - ``hbf_apod``
      - full
@@ -721,7 +739,7 @@ full size.
    * - ``hbf_interp``
      - reduced
      - ``LANE_COUNT=1`` (one lane, both coefficient sets)
-     - not known
+     - 53,687
      - 492,079 cells at 16 lanes, on earlier RTL
    * - ``hbf_iq``
      - reduced
@@ -754,66 +772,88 @@ its clocks and its synchronizers, and ``syn/afe.sdc`` accepts the one-bit
 40,000 cells, so their layouts would take far longer than two hours and more
 memory than the shared machine has. They need size parameters of their own
 in the RTL (fewer table entries or square-root stages), which have not been
-added. ``hbf_interp`` has no size parameter either and is listed at full
-size. A count given as not known is that of a synthesis that had not
-finished when these figures were taken.
+added. ``hbf_interp`` still has 53,687 cells at one lane, and its detailed
+routing needed more than 10 GB. A count given as not known is that of a
+synthesis that had not finished when these figures were taken.
 
 Results
 ~~~~~~~
 
-On the present constraints, ``hbf_timebase`` and then ``hbf_engine_seq``
-were laid out in this tree, one at a time with 4 threads (``PNR_CORES``) at
-a load average of 1 to 5.
+The layouts below are of the present constraints. ``hbf_timebase`` and
+``hbf_engine_seq`` were laid out one at a time with 4 threads
+(``PNR_CORES``) at a load average of 1 to 5, before the hold margin was
+raised from 20 to 50 ps and before the hook of the hold repair, which they
+did not need. ``hbf_sum`` was laid out on commit 1709e7e with 2 threads at
+a load average of 4 to 11. Its floorplan and placement steps are those of
+the attempt before it in the same build folder, whose config differed only
+in the hold margin, which these steps do not use.
 
 .. list-table::
    :header-rows: 1
+   :widths: 25 25 25 25
 
    * - Figure
      - ``hbf_timebase``, full size
      - ``hbf_engine_seq``, full size
+     - ``hbf_sum``, reduced size
    * - Measured by
      - ``make pnr-unit-hbf_timebase``
      - ``make pnr-unit-hbf_engine_seq``
+     - ``make pnr-unit-hbf_sum SIZE=reduced``
    * - Cells after layout (buffers and clock tree included, fill and taps
        left out)
      - 83
      - 5,411
+     - 24,751
    * - Cell area, core area, utilization
      - 11.5 um2, 26.6 um2, 43.2%
      - 644.9 um2, 1,416.6 um2, 45.5%
+     - 3,084.9 um2, 5,772.6 um2, 53.4%
    * - Worst setup slack, WC
      - +277.0 ps (``issue_cycle`` register to ``sched.issue_k``)
      - +220.2 ps (``eng_ctx`` register to its port)
+     - +202.1 ps (a ``strm.data`` register of ``u_merge`` to its port)
    * - Worst setup slack, BC
      - +407.1 ps (the same path)
      - +297.7 ps (``sched.issue_frame_start`` to its register)
+     - +428.4 ps (the same path)
    * - Worst hold slack, WC
      - +61.2 ps (``rst_n`` to a ``ring_cycle`` register)
      - +68.6 ps (register to register)
+     - +97.7 ps (``prod.slot[0]`` to a ``tag_q`` register of engine 0)
    * - Worst hold slack, BC
      - +22.9 ps (register to register)
      - +4.2 ps (a ``release_pending_buf`` register to ``release_buf``)
+     - +15.7 ps (a ``strm.data`` register of ``u_merge`` to its port)
    * - Clock latency at the sinks, WC and BC
      - 62.7 to 68.8 ps, 29.9 to 32.7 ps
      - 161.6 to 186.1 ps, 77.3 to 91.2 ps
-   * - Hold buffers of clock tree synthesis
+     - 204.8 to 234.6 ps, 104.0 to 123.9 ps
+   * - Hold buffers
      - none
-     - 136, for 50 endpoints
+     - 136, for 50 endpoints, in clock tree synthesis
+     - 8,669 for 2,476 endpoints in clock tree synthesis, 30 for 41
+       endpoints after global routing
    * - Unrouted nets, router DRC violations
+     - 0, 0
      - 0, 0
      - 0, 0
    * - Layout run time, floorplan to finish
      - 1.1 min
      - 7.6 min
+     - 38.9 min, of which detailed routing 26.1 min at 6.4 GB
    * - Result
      - clean, and ``make gate-timebase`` passes on the final netlist
      - clean, and ``make gate-engine_seq`` passes on the final netlist
+     - clean, and ``make gate-sum`` passes on the final netlist
 
-Both layouts time ``rst_n`` with the block's own delays, and every slack
-above includes the clock uncertainty. The worst hold slack of
-``hbf_engine_seq`` at BC (+4.2 ps) is below the 20 ps to which hold was
-repaired, because detailed routing takes back a few picoseconds on the
-shortest paths after the repair.
+Every layout times ``rst_n`` with the block's own delays, and every slack
+above includes the clock uncertainty. The worst hold slack at BC of
+``hbf_engine_seq`` (+4.2 ps) and of ``hbf_sum`` (+15.7 ps) is below the
+margin to which hold was repaired, on a registered output in both, because
+the routed tree is faster than the estimate of the repair (see "Layout").
+In ``hbf_sum`` the registered lane and tag inputs of both engines needed the
+hold buffers, which added 25.5% to its cell area.
 
 ``hbf_apod`` was laid out on the earlier constraints, alone with 2 threads
 at a load average of 4 to 14, on the RTL of e11e41b (``make
@@ -869,20 +909,48 @@ The other layout runs, in this tree or in copies of it and of its earlier state:
      - passed clock tree synthesis after the hold repair added 2,482 buffers
        for 546 endpoints. It was stopped in detailed routing after about
        three hours, in its second pass with about 2,900 violations left
-   * - ``make pnr-unit-hbf_sum SIZE=reduced``
-     - the clock tree reached the registers 206 to 236 ps after the clock
-       port, close to the insertion budget. The hold repair found 101
-       endpoints and met hold with its margin after 101 buffers, and the
-       worst setup slack after clock tree synthesis was +1,523.6 ps. Global
-       routing finished with no overflow (9.3% of the capacity used), and the
-       run was in the repair that follows it, not yet in detailed routing,
-       when these figures were taken
-   * - ``make pnr-unit-hbf_xbar SIZE=reduced``
-     - the clock tree reached the registers 203 to 230 ps after the clock
-       port. The hold repair found 28 endpoints and met hold with its
-       margin after 28 buffers, with no setup violation. The run was still
-       in clock tree synthesis when these figures were taken. Global
-       placement alone took 19 minutes
+   * - ``make pnr-unit-hbf_sum SIZE=reduced``, hold margin of 20 ps
+     - routed with no DRC violation and all setup met, but -9.1 ps of hold
+       slack at BC from the ``prod.credit[0]`` register to its port, and
+       -8.7 ps on ``strm.data``. The clock reached that register 137.6 ps
+       after the clock port at BC in the timing of global routing and
+       106.7 ps in the routed layout. This run is the reason for the margin
+       of 50 ps
+   * - ``make pnr-unit-hbf_xbar SIZE=reduced`` on commit 1709e7e
+     - missed. It passed clock tree synthesis after 16,951 hold buffers for
+       7,937 endpoints, mostly the registered ``engine.rsp_data`` and
+       ``group.req_row`` inputs, which added 37.4% to the cell area, with no
+       setup violation. Global routing then stopped with 149 overflows
+       (``GRT-0116``), 78 on M4 and 53 on M2
+   * - the same with a core utilization of 28% and a placement density of
+       0.40 for this unit, not kept in the config
+     - missed. The larger core gave a longer tree (average sink wire
+       169.8 um), and the hold repair of clock tree synthesis reached its
+       limit of one buffer per instance (``RSZ-0060``) after 24,646 buffers
+       for 4,535 endpoints, with +30.6 ps of hold slack left against the
+       margin of 50 ps. No setting that routes ``hbf_xbar`` with its hold
+       buffers has been found
+   * - ``make pnr-unit-hbf_out``, full size, commit e53e730 (stock hold
+       repair, margin of 20 ps), 1 thread
+     - missed. Hold was met with its margin after 7,018 buffers for 2,837
+       endpoints in clock tree synthesis. Setup failed at WC on 13
+       registered outputs, worst -50.6 ps at ``ctl.out_read_error`` and
+       -38.0 ps at ``ctl.release_valid`` after global routing, because its
+       tree, with 5,722 sinks among 28 macros, reached them 382 to 558 ps
+       after the clock port at WC in the timing of global routing, far past
+       the insertion budget of 200 ps. A lag as for ``hbf_store`` has not
+       been tried. Global routing used 20.2% of the capacity with no
+       overflow. Detailed routing was stopped after
+       73 minutes at 16.2 GB, at 80% of its first iteration with 9,747
+       violations, to free memory on the shared machine
+   * - ``make pnr-unit-hbf_interp SIZE=reduced``, one lane, 53,687 cells
+       after synthesis, commit e53e730, 1 thread
+     - missed. Hold was met with its margin after 1,398 buffers for 1,145
+       endpoints in clock tree synthesis, and after global routing (no
+       overflow, 13.2% of the capacity) the worst setup slack was
+       +101.0 ps at WC. Detailed routing was stopped at 30% of its first
+       iteration at 10.8 GB (4.0 GB at 10%, 8.2 GB at 20%), to free memory
+       on the shared machine
    * - ``make pnr-unit-hbf_store SIZE=reduced``
      - stopped in clock tree synthesis (``RSZ-0060``, the resizer's buffer
        limit). With a macro halo of 4 um at a core utilization of 20%,
@@ -914,13 +982,15 @@ edge at BC as well, where the tree is faster, and are expected to need hold
 buffers. The second attempt has not been run. Its report gives the earliest
 and latest clock arrival at both corners, against which the lag can be
 checked.
-``hbf_ingress``, ``hbf_out``, ``hbf_interp``, ``hbf_iq``, ``hbf_dly``,
-``hbf_ctl`` and ``hbf_geom`` have not been laid out at all.
+``hbf_ingress``, ``hbf_iq``, ``hbf_dly``, ``hbf_ctl`` and ``hbf_geom``
+have not been laid out at all.
 
-Only the layouts of ``hbf_timebase`` and ``hbf_engine_seq`` are of the
-present constraints. Every other unit must be laid out again for sign-off
-at both corners, and each report's clock latency must be checked against
-the unit's lag (200 ps with none).
+The clean layouts of the present constraints are those of
+``hbf_timebase``, ``hbf_engine_seq`` and ``hbf_sum``, and the first two
+have not been repeated with the hold margin of 50 ps. ``hbf_xbar``,
+``hbf_out`` and ``hbf_interp`` missed as listed above. Every other unit must
+be laid out again for sign-off at both corners, and each report's clock
+latency must be checked against the unit's lag (200 ps with none).
 
 Assembled block
 ~~~~~~~~~~~~~~~
@@ -990,13 +1060,13 @@ without a reset, it is driven to X until reset ends.
      - ``row.take`` X in reset and low after it, a 40 MHz frame clock,
        ``afe_rst_n`` low with ``rst_n`` for 64 core cycles
 
-``make gate-timebase`` passes on the final netlist of the clean layout
-above. The other five pass on the synthesized netlist (``1_2_yosys.v``) of
-their unit at its layout size, given to the target with ``GATE_NETLIST``,
-and have not run on a final netlist, because no layout of these units has
-finished. With ``rst_n`` held high from the start, ``hbf_gate_sum``,
-``hbf_gate_store`` and ``hbf_gate_ingress`` fail. ``hbf_gate_xbar`` still
-passes then, because each of its valid outputs is registered straight from
+``make gate-timebase`` and ``make gate-sum`` pass on the final netlists of
+the clean layouts above. The other four pass on the synthesized netlist
+(``1_2_yosys.v``) of their unit at its layout size, given to the target
+with ``GATE_NETLIST``, and have not run on a final netlist, because no
+layout of these units has finished. With ``rst_n`` held high from the
+start, ``hbf_gate_sum``, ``hbf_gate_store`` and ``hbf_gate_ingress`` fail.
+``hbf_gate_xbar`` still passes then, because each of its valid outputs is registered straight from
 an input valid one cycle earlier, so it cannot tell a missing reset from a
 present one.
 
