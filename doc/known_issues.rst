@@ -323,15 +323,16 @@ runs side by side. What is open:
        drive or output load, and ``make synth`` has not run on those
        constraints
    * - constraints against the layouts
-     - only ``hbf_timebase`` and ``hbf_engine_seq`` are laid out on the
-       constraints of ``syn/clocks.sdc``, and every other unit must be laid
-       out again for sign-off. ``make pnr-top-reduced``, which times the
-       block's ports with propagated clocks, has not run, because the
+     - only ``hbf_timebase``, ``hbf_engine_seq`` and ``hbf_sum`` are laid
+       out clean on the constraints of ``syn/clocks.sdc``, and every other
+       unit must be laid out again for sign-off. ``make
+       pnr-top-reduced``, which times the block's ports with propagated
+       clocks, has not run, because the
        reduced top holds all of ``hbf_ctl`` and ``hbf_geom``, which have no
        size parameter. OpenSTA takes one clock latency for both corners, so
        at the fast corner the hold of registered inputs is checked about
        100 ps too optimistically where the tree there is shorter than the
-       200 ps of the hand-off, against 50 ps of hold uncertainty and repair
+       200 ps of the hand-off, against 80 ps of hold uncertainty and repair
        margin. The first layout of ``hbf_store`` put its tree at about
        650 ps, and if that holds the hand-off latency must be raised to it
    * - per-block list of ``make synth-top``
@@ -491,7 +492,11 @@ Not built
    * - ``make pnr``
      - lays out every unit, those past about 40,000 cells at a reduced size
        of their own parameters (see the synthesis page, "Layout"). Only
-       ``hbf_timebase`` and ``hbf_engine_seq`` have clean layouts.
+       ``hbf_timebase``, ``hbf_engine_seq`` and ``hbf_sum`` have clean
+       layouts. ``hbf_xbar`` does not route with its hold buffers,
+       ``hbf_out`` misses setup at WC by 50.6 ps on registered outputs, and
+       the detailed routing of ``hbf_out`` and ``hbf_interp`` was stopped
+       past 10 GB.
        ``hbf_apod`` at full size meets setup and hold at both corners and
        ends with two router DRC violations (M5 spacing between the ``clk``
        pin and its neighbouring pins at the die edge, first attempt), and
@@ -500,8 +505,8 @@ Not built
        the ``ring.rsp_valid`` port and 4,213 hold endpoints at the bank
        macros' write data pins (see the synthesis page, "Layout"). ``hbf_ctl``
        and ``hbf_geom`` have no size parameter that brings them near 40,000
-       cells, so their layouts would run far longer than two hours, and
-       ``hbf_interp`` has no size parameter. ``hbf_out`` is laid out at
+       cells, so their layouts would run far longer than two hours.
+       ``hbf_out`` is laid out at
        full size (43,895 cells), because two engines give hardly fewer. The
        other units have not finished a layout with the present
        constraints. No netlist of the block
