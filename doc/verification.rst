@@ -395,7 +395,8 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
        log gives the row. Every event must form in full with no flag,
        ``STATUS.PORT_LOST`` and ``PORT_MISSING`` must stay clear, and the
        image must be bit-exact. At the reduced size the windows of the first
-       event all lie before its base, so its ``Z`` is 0
+       event all lie before its base, and its ``Z`` is 138 (``F + 4``), so
+       the drop after row 148 comes 10 rows after the rows are in
    * - ``rate_rise``
      - a 10 MS/s event with ``loss_cycles`` 60, the frame clocks raised to
        40 MHz six sample periods before the trigger of a 40 MS/s event with
