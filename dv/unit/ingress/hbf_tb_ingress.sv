@@ -416,13 +416,7 @@ module hbf_tb_ingress;
 
   // a port misses edges within the newest event
   task automatic drop_edges(input int unsigned port, input int unsigned count);
-    @(adc_fall);
-    port_stopped[port] = 1'b1;
-    disturb(port, SKIP);
-    dropouts.push_back('{event_index: triggers.size() - 1, port: port,
-                        first_missing: adc_index + 1});
-    repeat (count) @(adc_fall);
-    port_stopped[port] = 1'b0;
+    miss_edges(port, count, 1'b1);
   endtask
 
   // A port lost from its first missing sample holds its samples up to that
