@@ -45,7 +45,7 @@ module hbf_ctl_chk
 
   // bus handshakes
   a_reset_ready :
-  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready);
+  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid);
 
   a_aw_w_together :
   assert property (@(posedge clk) disable iff (!rst_n) awready == wready);

@@ -197,11 +197,16 @@ module hbf_ctl_regs
   endfunction
 
   // write channel
-  // the readies also take rst_n itself, because live still holds its value
-  // from before the reset in the first cycle that rst_n is low
-  assign aw_fire = rst_n && live && axil.awvalid && axil.wvalid && !wr_stage && !axil.bvalid;
+  // Every ready and valid of the slave also takes rst_n itself, because the
+  // registers behind them keep their values from before the reset until the
+  // first edge that samples rst_n low, and no handshake may pass at that edge.
+  logic bvalid_q;
+  logic rvalid_q;
+
+  assign aw_fire = rst_n && live && axil.awvalid && axil.wvalid && !wr_stage && !bvalid_q;
   assign axil.awready = aw_fire;
   assign axil.wready = aw_fire;
+  assign axil.bvalid = rst_n && bvalid_q;
 
   assign wr_dec = decode(wr_addr, table_busy);
   assign wr_reg_ok = (wr_addr[15:12] == PAGE_REGS) && reg_mapped(wr_addr);
@@ -214,7 +219,7 @@ module hbf_ctl_regs
       wr_addr <= '0;
       wr_data <= '0;
       wr_strb <= '0;
-      axil.bvalid <= 1'b0;
+      bvalid_q <= 1'b0;
       axil.bresp <= RESP_OKAY;
     end else begin
       live <= 1'b1;
@@ -229,10 +234,10 @@ module hbf_ctl_regs
       end
 
       if (wr_stage) begin
-        axil.bvalid <= 1'b1;
-        axil.bresp  <= (wr_reg_ok || wr_dec.mapped) ? RESP_OKAY : RESP_SLVERR;
+        bvalid_q   <= 1'b1;
+        axil.bresp <= (wr_reg_ok || wr_dec.mapped) ? RESP_OKAY : RESP_SLVERR;
       end else if (axil.bready) begin
-        axil.bvalid <= 1'b0;
+        bvalid_q <= 1'b0;
       end
     end
   end
@@ -445,8 +450,9 @@ module hbf_ctl_regs
   end
 
   // read channel
-  assign ar_fire = rst_n && live && axil.arvalid && !rd_stage && !rd_ram && !axil.rvalid;
+  assign ar_fire = rst_n && live && axil.arvalid && !rd_stage && !rd_ram && !rvalid_q;
   assign axil.arready = ar_fire;
+  assign axil.rvalid = rst_n && rvalid_q;
 
   assign rd_window_ok = window_mapped(rd_addr, table_busy);
   assign rd_is_event = (rd_addr[15:12] == PAGE_EVENT);
@@ -511,7 +517,7 @@ module hbf_ctl_regs
       rd_stage <= 1'b0;
       rd_ram <= 1'b0;
       rd_addr <= '0;
-      axil.rvalid <= 1'b0;
+      rvalid_q <= 1'b0;
       axil.rdata <= '0;
       axil.rresp <= RESP_OKAY;
     end else begin
@@ -522,15 +528,15 @@ module hbf_ctl_regs
       rd_ram   <= evt_re;
 
       if (rd_stage && !evt_re) begin
-        axil.rvalid <= 1'b1;
+        rvalid_q    <= 1'b1;
         axil.rresp  <= (rd_reg_ok || rd_window_ok) ? RESP_OKAY : RESP_SLVERR;
         axil.rdata  <= rd_reg_ok ? rd_reg_value : '0;
       end else if (rd_ram) begin
-        axil.rvalid <= 1'b1;
+        rvalid_q    <= 1'b1;
         axil.rresp  <= RESP_OKAY;
         axil.rdata  <= evt_rdata;
       end else if (axil.rready) begin
-        axil.rvalid <= 1'b0;
+        rvalid_q <= 1'b0;
       end
     end
   end

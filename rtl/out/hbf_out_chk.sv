@@ -97,10 +97,13 @@ module hbf_out_chk
   a_write_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && bready |-> writes_out != '0);
 
-  // nothing moves in the cycle after a reset cycle
+  // no AXI valid or ready is high in a cycle with rst_n low, the first one
+  // included, and nothing moves in the cycle after a reset cycle
   a_reset_quiet :
-  assert property (@(posedge clk)
-      !rst_n |=> !arvalid && !awvalid && !wvalid && !rready && !bready && !release_valid &&
-      !desc_written);
+  assert property (@(posedge clk) !rst_n |-> !arvalid && !awvalid && !wvalid && !rready && !bready);
+
+  a_reset_status_quiet :
+  assert property (@(posedge clk) !rst_n |=> !arvalid && !awvalid && !wvalid && !rready && !bready &&
+      !release_valid && !desc_written);
 
 endmodule

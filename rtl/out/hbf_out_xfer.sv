@@ -185,7 +185,7 @@ module hbf_out_xfer
   logic read_error_q;
 
   assign r_slot  = read_slot_q[read_pop_q];
-  assign r_fire  = axi.rvalid && r_ready_q;
+  assign r_fire  = axi.rvalid && axi.rready;
   assign r_done  = r_fire && axi.rlast;
   assign r_error = r_error_q || axi.rresp[1];
 
@@ -217,7 +217,7 @@ module hbf_out_xfer
   logic desc_written_q;
 
   assign b_slot = b_ptr_q[OUT_SLOT_W-1:0];
-  assign b_fire = axi.bvalid && b_ready_q;
+  assign b_fire = axi.bvalid && axi.bready;
   assign jobs.desc_done = b_fire && slot_kind_q[b_slot] == JOB_DESC;
 
   // write data merged with the old block
@@ -327,7 +327,8 @@ module hbf_out_xfer
     end
   end
 
-  assign axi.wvalid = w_count_q != '0;
+  // wvalid takes rst_n as the other valids and readies do (AXI4 master below)
+  assign axi.wvalid = rst_n && w_count_q != '0;
   assign axi.wdata  = w_data_q[w_pop_q];
   assign axi.wlast  = w_last_q[w_pop_q];
   assign axi.wstrb  = '1;
@@ -505,7 +506,9 @@ module hbf_out_xfer
     end
   end
 
-  // AXI4 master
+  // AXI4 master. Every valid and ready also takes rst_n itself, because the
+  // registers behind them keep their values from before the reset until the
+  // first edge that samples rst_n low, and no transfer may pass at that edge.
   assign axi.arid = '0;
   assign axi.araddr = ar_addr_q;
   assign axi.arlen = AXI_LEN;
@@ -513,8 +516,8 @@ module hbf_out_xfer
   assign axi.arburst = AXI_INCR;
   assign axi.arcache = AXI_CACHE;
   assign axi.arprot = AXI_PROT;
-  assign axi.arvalid = ar_valid_q;
-  assign axi.rready = r_ready_q;
+  assign axi.arvalid = rst_n && ar_valid_q;
+  assign axi.rready = rst_n && r_ready_q;
   assign axi.awid = '0;
   assign axi.awaddr = aw_addr_q;
   assign axi.awlen = AXI_LEN;
@@ -522,8 +525,8 @@ module hbf_out_xfer
   assign axi.awburst = AXI_INCR;
   assign axi.awcache = AXI_CACHE;
   assign axi.awprot = AXI_PROT;
-  assign axi.awvalid = aw_valid_q;
-  assign axi.bready = b_ready_q;
+  assign axi.awvalid = rst_n && aw_valid_q;
+  assign axi.bready = rst_n && b_ready_q;
 
   // status
   assign release_valid = release_valid_q;
