@@ -397,6 +397,9 @@ Reset
 
 ``rst_n`` clears the unit. After reset ``W``, ``V`` and the frame number are 0
 and no frame is open. Software must set ``R`` to 0 at the same time. While
-``rst_n`` is low, ``strm.ready`` and every AXI valid and ready output are low.
-``strm.ready`` rises in the second cycle after reset ends. A reset with
+``rst_n`` is low, every AXI valid and ready output is low, the first cycle
+included. ``strm.ready`` is low from the first edge that samples ``rst_n`` low
+and rises in the second cycle after reset ends. A word offered to ``hbf_out``
+at that first edge is dropped by both ``hbf_iq`` and ``hbf_out``, because the
+edge resets both. A reset with
 transfers outstanding abandons them, so the slave must be reset with the unit.

@@ -27,9 +27,7 @@ module hbf_out_intake
   strm_t word;
   logic word_valid;
 
-  // ready takes rst_n itself, because live_q is still high in the first cycle
-  // that rst_n is low
-  assign strm.ready = rst_n && live_q && (in_count_q < 2'(IN_DEPTH));
+  assign strm.ready = live_q && (in_count_q < 2'(IN_DEPTH));
   assign in_push = strm.valid && strm.ready;
   assign word_valid = in_count_q != '0;
 

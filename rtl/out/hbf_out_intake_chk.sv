@@ -34,8 +34,7 @@ module hbf_out_intake_chk
   a_free_pending :
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> free_pending);
 
-  // ready is low in every cycle with rst_n low, the first one included
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !strm_ready);
+  assert property (@(posedge clk) !rst_n |=> !strm_ready);
 
 endmodule
