@@ -2,6 +2,8 @@ module hbf_tb_out;
 
   import hbf_pkg::*;
 
+  timeunit 1ns; timeprecision 100ps;
+
   typedef logic [511:0] block_data_t;
 
   localparam longint FB_BASE = 64'h10_0000_0000;
@@ -434,6 +436,40 @@ module hbf_tb_out;
     end
   end
 
+  // AXI valids and readies and strm.ready in every cycle with rst_n low
+  int reset_cycle;
+  int reset_cycles_checked;
+  int reset_violations;
+  bit first_arready;
+  bit first_awready;
+  bit first_wready;
+  bit first_rvalid;
+  bit first_bvalid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (axi.arvalid || axi.awvalid || axi.wvalid || axi.rready || axi.bready || strm.ready) begin
+        reset_violations++;
+        if (reset_violations <= 20) begin
+          $display("cycle %0d, reset cycle %0d: arvalid %b awvalid %b wvalid %b", cycle,
+                   reset_cycle + 1, axi.arvalid, axi.awvalid, axi.wvalid);
+          $display("  rready %b bready %b strm.ready %b", axi.rready, axi.bready, strm.ready);
+        end
+      end
+      if (reset_cycle == 0) begin
+        first_arready = axi.arready;
+        first_awready = axi.awready;
+        first_wready  = axi.wready;
+        first_rvalid  = axi.rvalid;
+        first_bvalid  = axi.bvalid;
+      end
+      reset_cycle++;
+      reset_cycles_checked++;
+    end else begin
+      reset_cycle = 0;
+    end
+  end
+
   task automatic drain();
     int quiet = 0;
     longint start = cycle;
@@ -821,6 +857,124 @@ module hbf_tb_out;
     consume();
   endtask
 
+  // Resets of 1 to 8 cycles at seed-drawn points of a compounding frame, each
+  // where one kind of transfer is pending, with the slave's readies held high
+  // or low from shortly before the reset.
+  typedef enum int {
+    PENDING_READ_ADDRESS,
+    PENDING_WRITE_ADDRESS,
+    PENDING_WRITE_DATA,
+    PENDING_READ_DATA,
+    PENDING_WRITE_RESPONSE,
+    PENDING_NONE
+  } pending_e;
+
+  function automatic bit pending_now(pending_e kind);
+    case (kind)
+      PENDING_READ_ADDRESS: return axi.arvalid;
+      PENDING_WRITE_ADDRESS: return axi.awvalid;
+      PENDING_WRITE_DATA: return axi.wvalid;
+      PENDING_READ_DATA: return axi.rvalid;
+      PENDING_WRITE_RESPONSE: return axi.bvalid;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  task automatic test_reset_pending(int cases);
+    int read_address_ready[2] = '{0, 0};
+    int write_address_ready[2] = '{0, 0};
+    int write_data_ready[2] = '{0, 0};
+    int stream_offered = 0;
+    int read_data = 0;
+    int write_responses = 0;
+    int missed = 0;
+
+    for (int r = 0; r < cases; r++) begin
+      pending_e kind = pending_e'(r % 6);
+      bit ready_high = (r / 6) % 2 == 0;
+      int delay = 50 + int'($urandom % 2500);
+      int length = 1 + int'($urandom % 8);
+      bit found;
+      bit ar_pending;
+      bit aw_pending;
+      bit w_pending;
+      bit strm_pending;
+      int violations = reset_violations;
+
+      u_mem.latency = 40 + int'($urandom % 160);
+      u_mem.ready_percent = 50;
+      abort = 1'b0;
+      fork
+        send_frame(3, 8, 80, 160, 1'($urandom), 0, 1'b0);
+        begin
+          repeat (delay) @(negedge clk);
+          u_mem.ready_percent = ready_high ? 100 : 0;
+          found = 1'b0;
+          for (int waited = 0; waited < 3000; waited++) begin
+            @(negedge clk);
+            #0.1;
+            found = pending_now(kind);
+            if (found) break;
+          end
+          if (!found) missed++;
+          ar_pending = axi.arvalid;
+          aw_pending = axi.awvalid;
+          w_pending = axi.wvalid;
+          strm_pending = strm.valid && strm.ready;
+
+          // The slave model drives its outputs on the falling edge, and the
+          // reset is driven just after it. The slave then serves the first
+          // reset cycle as a slave with its own synchronous reset would.
+          rst_n = 1'b0;
+          abort = 1'b1;
+          repeat (length) @(negedge clk);
+          #0.1;
+          rst_n = 1'b1;
+        end
+      join
+      strm.valid = 1'b0;
+
+      // what the first reset cycle offered to the slave
+      if (ar_pending) read_address_ready[first_arready]++;
+      if (aw_pending) write_address_ready[first_awready]++;
+      if (w_pending) write_data_ready[first_wready]++;
+      if (strm_pending) stream_offered++;
+      if (first_rvalid) read_data++;
+      if (first_bvalid) write_responses++;
+      if (reset_violations != violations) begin
+        $fatal(1, "reset_pending %0d: %0d of %0d reset cycles with a valid or ready high", r,
+               reset_violations - violations, length);
+      end
+
+      // the first event is offered in the first cycle after reset
+      model_reset();
+      abort = 1'b0;
+      u_mem.ready_percent = 50;
+      new_event(4, 20, 80, 0, 2, 1'($urandom), 1'b1, 1'b0);
+      ev_gap = 0;
+      send_event();
+      new_event(4, 20, 80, 1, 2, ev_iq, 1'b0, 1'b1);
+      send_event();
+      drain();
+      check($sformatf("reset_pending_%0d", r));
+      consume();
+    end
+    u_mem.latency = 167;
+
+    $display("reset_pending: %0d resets, first cycle pending with the slave ready low and high:",
+             cases);
+    $display("  read address %0d %0d, write address %0d %0d, write data %0d %0d",
+             read_address_ready[0], read_address_ready[1], write_address_ready[0],
+             write_address_ready[1], write_data_ready[0], write_data_ready[1]);
+    $display("  stream word %0d, read data %0d, write response %0d, no pending transfer found %0d",
+             stream_offered, read_data, write_responses, missed);
+    if (read_address_ready[0] == 0 || read_address_ready[1] == 0 || write_address_ready[0] == 0 ||
+        write_address_ready[1] == 0 || write_data_ready[0] == 0 || write_data_ready[1] == 0 ||
+        read_data == 0 || write_responses == 0) begin
+      $fatal(1, "reset_pending: a kind of pending transfer was never met in a first reset cycle");
+    end
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -832,6 +986,9 @@ module hbf_tb_out;
     abort = 1'b0;
     words_sent = 0;
     checks_run = 0;
+    reset_cycle = 0;
+    reset_cycles_checked = 0;
+    reset_violations = 0;
     trigger_counter = 0;
     m_frame_next = 0;
     strm.valid = 1'b0;
@@ -870,9 +1027,14 @@ module hbf_tb_out;
     test_rate(8, 400);
     test_rate(MAX_LINES, 200);
     test_reset(300 + int'($urandom % 2000));
+    test_reset_pending(24);
     test_random(10);
 
     if (checks_run < 15) $fatal(1, "only %0d checks ran", checks_run);
+    if (reset_violations != 0) begin
+      $fatal(1, "%0d cycles with a valid or ready high in reset", reset_violations);
+    end
+    $display("reset cycles checked: %0d", reset_cycles_checked);
     $display("max outstanding: %0d reads, %0d writes", u_mem.max_reads_out, u_mem.max_writes_out);
     $display("TEST PASSED");
     $finish;
