@@ -656,8 +656,9 @@ Unit testbenches
        cross-checked with SciPy's filter design and ``resample_poly``
      - integer references of the page and the SciPy case file
    * - ``out``
-     - blocks, compounding, hazard guard, frame and descriptor rings, errors
-     - an image model of the DRAM page
+     - blocks, compounding, hazard guard, frame and descriptor rings, errors,
+       resets with transfers pending (below)
+     - an image model of the DRAM page, and the rule of its Reset section
    * - ``ctl``, ``ctl_reduced``
      - register access, SLVERR, write-one-to-clear against a hardware set,
        tables, checker and its delay-span and engine-lag rules, the hold-off
@@ -734,6 +735,27 @@ The quoted cases of the register manual and the cases of the design review
 run with the codes that the register manual gives for them. At the reduced
 size the aperture-limit cases, the sweep and the former-rule condition of
 the phased cases are left out, because they need the full array.
+
+``unit-out`` resets the unit 24 times in the middle of a three-angle
+compounding frame, for 1 to 8 cycles at a point drawn from the seed. Each
+reset waits until one kind of transfer is pending (a read address, a write
+address, write data, a read beat, a write response, or none), with the
+slave's readies held high in half of the resets and low in the other half.
+The reset is driven just after the falling edge on which the testbench's
+slave drives its outputs, so the slave serves the first reset cycle as a
+slave with its own synchronous reset would. In each cycle with ``rst_n`` low,
+at these and at the other resets of the test, ``arvalid``, ``awvalid``,
+``wvalid``, ``rready``, ``bready`` and ``strm.ready`` must be low (DRAM
+interface, Reset). After each reset a two-angle frame is offered from the
+first cycle and its image is compared with the model, which starts again
+from the contents of the memory. The test fails unless the first reset
+cycles include a pending read address, write address and write data, each
+once with the slave's ready low and once with it high, a read beat and a
+write response.
+
+On the output unit as it was before its valids and readies took ``rst_n``
+(every file of ``rtl/out``), all 24 resets at seed 1 failed in their first
+cycle and in no other.
 
 Regression
 ----------
@@ -942,7 +964,7 @@ has a unit testbench, and it leaves out the configuration-checker and
 line-geometry files whose lines were being rewritten at the time, so that
 the new rows would not lose their lines at once. The draw landed in
 ``hbf_engine_seq``, ``hbf_afe_port`` and ``hbf_ingress_batch``, and the 30
-active rows hold 15 control and 15 data faults.
+drawn active rows hold 15 control and 15 data faults.
 
 .. code-block:: text
 
@@ -969,6 +991,19 @@ now checks it (lane page, "Verification"), and the rerun of m38 was killed
 in 81 s. An earlier run of the whole table with ``PARALLEL=2`` on the shared
 machine, at a load average of 20 to 30, took 4,245 s, with rows m05 (1,077
 s) and m19 (963 s) stopped by the cycle watchdog of ``unit-geom``.
+
+Rows m42 and m43 were chosen by hand and come on top of the 30 drawn rows.
+Each takes ``rst_n`` out of one output of ``hbf_out_xfer`` (``arvalid`` and
+``wvalid``), a fault that only a check in the first cycle of a reset can
+show. Rows m09, m10, m11, m28, m42 and m43 were run alone with
+``python3 scripts/mutants.py run DIR m09 m10 m11 m28 m42 m43`` and
+``PARALLEL=2`` on the shared machine, and ``unit-out`` killed all six in 43
+to 52 s each. Rows m42 and m43 were stopped by ``a_reset_quiet`` of
+``hbf_out_chk``, m42 in the reset at power-up, where the register behind
+``arvalid`` starts at a random value, and m43 in the reset of the older
+mid-traffic case. With assertion failures counted instead of stopping the run
+(``+verilator+error+limit``), the reset monitor of the testbench stopped them
+in the first and the third reset case.
 
 A fault that no test can show may be proved equivalent instead.
 ``dv/mutants/hbf_geom.eqy`` compares the original and a faulty ``hbf_geom``
