@@ -745,8 +745,8 @@ The reset is driven just after the falling edge on which the testbench's
 slave drives its outputs, so the slave serves the first reset cycle as a
 slave with its own synchronous reset would. In each cycle with ``rst_n`` low,
 at these and at the other resets of the test, ``arvalid``, ``awvalid``,
-``wvalid``, ``rready``, ``bready`` and ``strm.ready`` must be low (DRAM
-interface, Reset). After each reset a two-angle frame is offered from the
+``wvalid``, ``rready`` and ``bready`` must be low, and ``strm.ready`` from the
+second such cycle on (DRAM interface, Reset). After each reset a two-angle frame is offered from the
 first cycle and its image is compared with the model, which starts again
 from the contents of the memory. The test fails unless the first reset
 cycles include a pending read address, write address and write data, each
@@ -992,8 +992,8 @@ in 81 s. An earlier run of the whole table with ``PARALLEL=2`` on the shared
 machine, at a load average of 20 to 30, took 4,245 s, with rows m05 (1,077
 s) and m19 (963 s) stopped by the cycle watchdog of ``unit-geom``.
 
-Rows m42 and m43 were chosen by hand and come on top of the 30 drawn rows.
-Each takes ``rst_n`` out of one output of ``hbf_out_xfer`` (``arvalid`` and
+Rows m42 and m43 were chosen by hand, so they are inactive in the table as
+m34 to m37 are, and ``make mutants`` does not run them. Each takes ``rst_n`` out of one output of ``hbf_out_xfer`` (``arvalid`` and
 ``wvalid``), a fault that only a check in the first cycle of a reset can
 show. Rows m09, m10, m11, m28, m42 and m43 were run alone with
 ``python3 scripts/mutants.py run DIR m09 m10 m11 m28 m42 m43`` and

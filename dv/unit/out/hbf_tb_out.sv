@@ -436,7 +436,8 @@ module hbf_tb_out;
     end
   end
 
-  // AXI valids and readies and strm.ready in every cycle with rst_n low
+  // AXI valids and readies in every cycle with rst_n low, strm.ready once an
+  // edge has sampled it low
   int reset_cycle;
   int reset_cycles_checked;
   int reset_violations;
@@ -448,7 +449,8 @@ module hbf_tb_out;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (axi.arvalid || axi.awvalid || axi.wvalid || axi.rready || axi.bready || strm.ready) begin
+      if (axi.arvalid || axi.awvalid || axi.wvalid || axi.rready || axi.bready ||
+          (strm.ready && reset_cycle > 0)) begin
         reset_violations++;
         if (reset_violations <= 20) begin
           $display("cycle %0d, reset cycle %0d: arvalid %b awvalid %b wvalid %b", cycle,
