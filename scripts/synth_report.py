@@ -6,7 +6,8 @@ import sys
 from pathlib import Path
 
 SUMMARY_LINE = re.compile(
-    r"(clock|unit) (\S+) (?:unconstrained|slack (-?[\d.]+) depth (\d+) start (\S+) end (\S+))$")
+    r"(clock|unit|reset) (\S+) "
+    r"(?:unconstrained|slack (-?[\d.]+) depth (\d+) start (\S+) end (\S+))$")
 CELLS_LINE = re.compile(r"^\s*(\d+)\s+([\d.]+(?:[eE][+-]?\d+)?)\s+cells$")
 TYPE_LINE = re.compile(r"^\s*(\d+)\s+([\d.]+(?:[eE][+-]?\d+)?)\s+(\S+)$")
 AREA_LINE = re.compile(r"Chip area for (?:top )?module '\\?([^']+)': ([\d.]+)")
@@ -79,11 +80,12 @@ def print_unit(reports):
         print(f"  {name} {count}")
 
     for heading, kind in (("worst setup slack per clock, slow corner", "clock"),
+                          ("worst setup slack from each reset, slow corner", "reset"),
                           ("worst setup slack per unit, slow corner", "unit")):
         print(heading)
         for _, name, slack, depth, start, end in (path for path in paths if path[0] == kind):
             if slack is None:
-                print(f"  {name} unconstrained")
+                print(f"  {name} " + ("no timed path" if kind == "reset" else "unconstrained"))
             else:
                 print(f"  {name} {float(slack):.1f} ps, depth {depth}, {start} -> {end}")
 

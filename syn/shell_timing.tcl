@@ -101,8 +101,11 @@ read_verilog $results/1_2_yosys.v
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
-# resets stay unbuffered until placement, so only data pins are timed here
-set_false_path -from [get_ports {rst_n afe_rst_n*}]
+# Paths from a reset into registers are cut, as in the timing of a unit
+# alone. The boxes carry no arcs from a reset, because each unit's own run
+# times rst_n to its output ports with the block's delays.
+set_false_path -from [get_ports -quiet {rst_n afe_rst_n*}] \
+  -to [get_clocks -quiet {core_clk afe_clk_*}]
 
 # A block port that meets a black box would count its driving cell twice,
 # because the unit's own run already timed it from the port.

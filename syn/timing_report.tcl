@@ -31,6 +31,18 @@ foreach clock [all_clocks] {
   }
 }
 
+# worst path from each reset port
+set resets [get_ports -quiet {rst_n afe_rst_n*}]
+foreach port $resets {
+  set name [get_full_name $port]
+  set paths [find_timing_paths -path_delay max {*}$corner_args -from $port -sort_by_slack]
+  if {[llength $paths] == 0} {
+    puts $summary "reset $name unconstrained"
+  } else {
+    puts $summary [path_line reset $name [lindex $paths 0]]
+  }
+}
+
 # worst path per top-level instance, by the endpoint's instance, and per
 # instance two levels down in a file of its own
 set units [dict create]
@@ -63,5 +75,10 @@ report_checks -path_delay max {*}$corner_args -group_path_count 5 -fields {fanou
   > $report
 report_checks -path_delay max {*}$corner_args -group_path_count 20 -endpoint_path_count 1 \
   -format end >> $report
+if {[llength $resets] > 0} {
+  report_checks -path_delay max {*}$corner_args -from $resets -fields {fanout} -digits 1 >> $report
+  report_checks -path_delay max {*}$corner_args -from $resets -group_path_count 100 \
+    -endpoint_path_count 1 -format end >> $report
+}
 report_tns -max >> $report
 report_wns -max >> $report
