@@ -255,10 +255,37 @@ The exceptions and their reasons are:
    * - false path from ``tx_trigger`` to ``core_clk``
      - the core copy of the trigger is taken through a two-stage
        ``hbf_sync``
-   * - false path from ``rst_n`` and ``afe_rst_n`` in the synthesis timing
-       only
-     - the reset nets are not buffered before placement, so only data pins
-       are timed there
+   * - false path from ``rst_n`` and ``afe_rst_n`` to registers, in the
+       synthesis timing only
+     - the flow removes the buffers that synthesis puts on the reset nets
+       and builds the reset trees again at placement, so these paths are
+       timed in the layouts
+
+The synthesis timing does time the paths from ``rst_n`` to output ports,
+on the reset net as synthesized and without wire delay, and the report of a
+unit gives the worst path from each reset port. ``make synth-unit-hbf_out``
+and ``make synth-unit-hbf_ctl`` on the RTL of commit cc602aa give:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Unit
+     - Outputs reached from ``rst_n``
+     - Worst slack at WC
+   * - ``hbf_out``
+     - ``axi.arvalid``, ``axi.rready``, ``axi.awvalid``, ``axi.bready``,
+       ``axi.wvalid``
+     - +1,342.1 ps (``axi.rready``)
+   * - ``hbf_out``
+     - ``strm.ready`` (output delay 1,500 ps)
+     - +608.6 ps
+   * - ``hbf_ctl``
+     - ``axil.bvalid``, ``axil.rvalid``
+     - +1,130.9 ps
+   * - ``hbf_ctl``
+     - ``axil.awready``, ``axil.wready``, ``axil.arready``
+     - +1,113.0 ps (``axil.wready``)
 
 Units alone
 ~~~~~~~~~~~
