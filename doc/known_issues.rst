@@ -290,7 +290,7 @@ Synthesis timing
 
 ``make synth`` synthesizes every unit alone at full size and the top with
 the units as black boxes (ASAP7, slow corner, 3,000 ps, before placement,
-data pins only), with port delays taken from the register boundary of each
+paths from the resets into registers cut), with port delays taken from the register boundary of each
 interface. It was run from an empty build folder on commit e11e41b, three
 runs side by side. What is open:
 
@@ -305,13 +305,17 @@ runs side by side. What is open:
        first two missed by 261.0 ps (166c901) and 188.0 ps (957cbea) in the
        checker's line setup (``hbf_ctl_span_setup``), whose pairs now have a
        register ahead of the squaring multipliers. On a975a28, with the
-       clock uncertainty of ``syn/clocks.sdc``, it gives 714,581 cells,
+       clock uncertainty of ``syn/clocks.sdc``, it gave 714,581 cells,
        112,717 um2 and -79.0 ps, from ``current_meta.order.first`` of
        ``hbf_ctl_span_interval`` through the first-station select and the
        source subtract into the first stage of the ``g_along[4]`` multiplier
        of ``hbf_ctl_span_sets``. A register between the subtracts and those
-       multipliers would remove the path. The block's own ports meet the
-       period with 12.1 ps
+       multipliers would remove the path. On cc602aa, after the reach of an
+       event was added to the checker, it gives 713,470 cells,
+       112,666.7 um2 and -194.2 ps (TNS -5,666.8 ps), from ``center_z[1]`` of
+       ``hbf_ctl_span_event`` into the ``g_cross[0]`` multiplier of
+       ``hbf_ctl_span_ends``, a path that has not been worked on. The
+       block's own ports meet the period with 11.9 ps
    * - units changed since
      - ``hbf_sum`` and
        ``hbf_iq`` (queues built from ``hbf_fifo``) have not been

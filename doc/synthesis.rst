@@ -277,9 +277,6 @@ and ``make synth-unit-hbf_ctl`` on the RTL of commit cc602aa give:
      - ``axi.arvalid``, ``axi.rready``, ``axi.awvalid``, ``axi.bready``,
        ``axi.wvalid``
      - +1,342.1 ps (``axi.rready``)
-   * - ``hbf_out``
-     - ``strm.ready`` (output delay 1,500 ps)
-     - +608.6 ps
    * - ``hbf_ctl``
      - ``axil.bvalid``, ``axil.rvalid``
      - +1,130.9 ps
