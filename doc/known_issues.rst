@@ -339,6 +339,14 @@ runs side by side. What is open:
        200 ps of the hand-off, against 80 ps of hold uncertainty and repair
        margin. The first layout of ``hbf_store`` put its tree at about
        650 ps, and if that holds the hand-off latency must be raised to it
+   * - reset distribution
+     - the ``rst_n`` pin of every unit alone takes the input delay of the
+       block's ``rst_n`` port, so the tree that carries the reset from that
+       port to the units is in no budget. The paths from ``rst_n`` through
+       the reset gates of the AXI valids and readies to the block's outputs
+       keep at least 1,113.0 ps at WC in the synthesis of ``hbf_out`` and
+       ``hbf_ctl`` alone, but no layout of the assembled block has measured
+       that tree
    * - per-block list of ``make synth-top``
      - the timing step lists the worst 20,000 endpoints, which at full size
        are all direct wires between units at 0.0 ps, so the list names only
