@@ -665,8 +665,9 @@ Unit testbenches
        through ``FIGURE_INDEX`` while the block is disabled, swap, contexts, skipped
        triggers with the hold-off of the register manual run on the
        testbench's own cycle count of each ``evt.core_trigger`` pulse and
-       ``HOLD_DELAY`` compared, at full size and at two groups and engines
-       with rings of 1,008 rows
+       ``HOLD_DELAY`` compared, core resets while a response waits for its
+       ready or a request is held, at full size and at two groups and
+       engines with rings of 1,008 rows
      - a register model of the testbench, and the model's C prototype of the
        span and lag rules and of the hold-off figures, with its exact figures
        on the tables the testbench writes (``dv/unit/ctl/hbf_span_ref.c``)
@@ -734,6 +735,24 @@ The quoted cases of the register manual and the cases of the design review
 run with the codes that the register manual gives for them. At the reduced
 size the aperture-limit cases, the sweep and the former-rule condition of
 the phased cases are left out, because they need the full array.
+
+``unit-ctl`` checks that every ready and valid of the register slave is low in
+each cycle of a core reset, from the first cycle with ``rst_n`` low, as the
+AXI protocol asks of a slave in reset, and in the cycle before the first edge
+that samples ``rst_n`` high. It runs 32 resets of 1 to 8 cycles, in turn
+while a read response waits with ``RREADY`` low, while a write response waits
+with ``BREADY`` low, while both wait, and while a read and a write are
+presented. The reset length, the cycles before it and the requests presented
+are drawn from the seed. A request presented before or with the reset is held
+through it and must be accepted at the edge after the first edge that
+samples ``rst_n`` high. A held read returns the reset value that the register
+manual gives, and the responses that waited at the reset are dropped, so no
+other response may follow. The reset in mid-traffic at the end of the test is
+checked from its first cycle as well. With the slave's ``RVALID`` and
+``BVALID`` taken from their registers alone, as before they were gated with
+``rst_n``, the first of these resets fails in its first cycle, and so does
+the bound check ``a_reset_ready``. Planted fault m44 removes the gating of
+``RVALID`` again, and ``unit-ctl`` kills it.
 
 Regression
 ----------

@@ -219,6 +219,15 @@ module hbf_tb_ctl;
     expect_eq($sformatf("read response at 0x%04h", addr), 64'(resp), 64'(OKAY));
   endtask
 
+  // every ready and valid driven by the slave
+  task automatic expect_bus_quiet(input string when);
+    expect_eq({"awready ", when}, 64'(axil.awready), 0);
+    expect_eq({"wready ", when}, 64'(axil.wready), 0);
+    expect_eq({"arready ", when}, 64'(axil.arready), 0);
+    expect_eq({"bvalid ", when}, 64'(axil.bvalid), 0);
+    expect_eq({"rvalid ", when}, 64'(axil.rvalid), 0);
+  endtask
+
   // read-write registers: offset, writable bits, reset value
   rw_reg_t rw_regs[$];
   logic [31:0] mirror[logic [15:0]];

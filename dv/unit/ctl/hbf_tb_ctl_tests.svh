@@ -18,9 +18,7 @@ task automatic test_access_after_reset();
   )) begin
     @(negedge clk);
     #1;
-    expect_eq("arready in reset", 64'(axil.arready), 0);
-    expect_eq("awready in reset", 64'(axil.awready), 0);
-    expect_eq("wready in reset", 64'(axil.wready), 0);
+    expect_bus_quiet("in reset");
   end
 
   // the edge after this negedge is the first one that sees rst_n high
@@ -58,6 +56,199 @@ task automatic test_access_after_reset();
   read_expect(IRQ_MASK, mask);
   write_ok(IRQ_MASK, 32'h0);
   mirror[IRQ_MASK] = 32'h0;
+endtask
+
+// a write whose response is left waiting with bready low
+task automatic write_unanswered(input logic [15:0] addr, input logic [31:0] data);
+  @(negedge clk);
+  axil.bready  = 1'b0;
+  axil.awvalid = 1'b1;
+  axil.awaddr  = addr;
+  axil.wvalid  = 1'b1;
+  axil.wdata   = data;
+  axil.wstrb   = 4'hF;
+  #1;
+  while (!axil.awready) begin
+    @(negedge clk);
+    #1;
+  end
+  @(negedge clk);
+  axil.awvalid = 1'b0;
+  axil.wvalid  = 1'b0;
+  #1;
+  while (!axil.bvalid) begin
+    @(negedge clk);
+    #1;
+  end
+  expect_eq("waiting write response", 64'(axil.bresp), 64'(OKAY));
+endtask
+
+// a read whose response is left waiting with rready low
+task automatic read_unanswered(input logic [15:0] addr, input logic [31:0] want);
+  @(negedge clk);
+  axil.rready  = 1'b0;
+  axil.arvalid = 1'b1;
+  axil.araddr  = addr;
+  #1;
+  while (!axil.arready) begin
+    @(negedge clk);
+    #1;
+  end
+  @(negedge clk);
+  axil.arvalid = 1'b0;
+  #1;
+  while (!axil.rvalid) begin
+    @(negedge clk);
+    #1;
+  end
+  expect_eq("waiting read response", 64'(axil.rresp), 64'(OKAY));
+  expect_eq("waiting read data", 64'(axil.rdata), 64'(want));
+endtask
+
+// Core resets of 1 to 8 cycles while a response waits for its ready, or while
+// a request is presented and held through the reset. The waiting response is
+// dropped, and a held request is taken at the edge after the first edge that
+// samples rst_n high.
+task automatic test_reset_on_bus();
+  rw_reg_t targets[$];
+
+  foreach (rw_regs[i]) begin
+    if (rw_regs[i].addr != CTRL && rw_regs[i].mask != 0) targets.push_back(rw_regs[i]);
+  end
+
+  // the rejoin timeout follows TIMING, whose mirror lags a write held through reset
+  reach_watch = 0;
+
+  for (int round = 0; round < 32; round++) begin
+    int unsigned kind = round % 4;
+    bit read_waits = (kind == 0 || kind == 2);
+    bit write_waits = (kind == 1 || kind == 2);
+    bit present_read = (kind == 3) || ($urandom_range(0, 1) != 0);
+    bit present_write = (kind == 3) || ($urandom_range(0, 1) != 0);
+    int unsigned lead = $urandom_range(0, 2);
+    int unsigned length = $urandom_range(1, 8);
+    rw_reg_t first;
+    rw_reg_t second;
+    logic [31:0] value;
+    logic [31:0] held_data;
+    bit read_done;
+    bit write_done;
+
+    // a register away from its reset value, and responses left waiting
+    first = targets[$urandom_range(0, targets.size() - 1)];
+    do value = $urandom() & first.mask; while (value == first.reset);
+    if (write_waits) begin
+      write_unanswered(first.addr, value);
+    end else begin
+      write_ok(first.addr, value);
+    end
+    mirror[first.addr] = value;
+    if (read_waits) read_unanswered(first.addr, value);
+    repeat ($urandom_range(0, 3)) @(negedge clk);
+
+    // requests held off by their own waiting response before the reset
+    second = targets[$urandom_range(0, targets.size() - 1)];
+    held_data = $urandom();
+    repeat (lead) begin
+      @(negedge clk);
+      if (present_read && read_waits) begin
+        axil.arvalid = 1'b1;
+        axil.araddr  = first.addr;
+      end
+      if (present_write && write_waits) begin
+        axil.awvalid = 1'b1;
+        axil.awaddr  = second.addr;
+        axil.wvalid  = 1'b1;
+        axil.wdata   = held_data;
+        axil.wstrb   = 4'hF;
+      end
+      #1;
+      expect_eq("arready while a read response waits", 64'(axil.arready), 0);
+      expect_eq("awready while a write response waits", 64'(axil.awready), 0);
+    end
+
+    // reset, checked from its first cycle
+    @(negedge clk);
+    rst_n = 1'b0;
+    if (present_read) begin
+      axil.arvalid = 1'b1;
+      axil.araddr  = first.addr;
+    end
+    if (present_write) begin
+      axil.awvalid = 1'b1;
+      axil.awaddr  = second.addr;
+      axil.wvalid  = 1'b1;
+      axil.wdata   = held_data;
+      axil.wstrb   = 4'hF;
+    end
+    #1;
+    expect_bus_quiet("in the first cycle of a reset");
+    for (int c = 2; c <= int'(length); c++) begin
+      @(negedge clk);
+      axil.rready = ($urandom_range(0, 1) != 0);
+      axil.bready = ($urandom_range(0, 1) != 0);
+      #1;
+      expect_bus_quiet($sformatf("in cycle %0d of a reset", c));
+    end
+
+    // release
+    @(negedge clk);
+    rst_n = 1'b1;
+    axil.rready = 1'b0;
+    axil.bready = 1'b0;
+    ref_reset();
+    mirror_reset();
+    #1;
+    expect_bus_quiet("before the first edge that samples rst_n high");
+    @(negedge clk);
+    #1;
+    expect_eq("arready after the first edge that samples rst_n high", 64'(axil.arready),
+              64'(present_read));
+    expect_eq("awready after the first edge that samples rst_n high", 64'(axil.awready),
+              64'(present_write));
+    expect_eq("wready after the first edge that samples rst_n high", 64'(axil.wready),
+              64'(present_write));
+    expect_eq("bvalid after reset", 64'(axil.bvalid), 0);
+    expect_eq("rvalid after reset", 64'(axil.rvalid), 0);
+
+    // only the held requests are answered, a read with the reset value
+    @(negedge clk);
+    axil.arvalid = 1'b0;
+    axil.awvalid = 1'b0;
+    axil.wvalid  = 1'b0;
+    axil.rready  = 1'b1;
+    axil.bready  = 1'b1;
+    read_done = !present_read;
+    write_done = !present_write;
+    repeat (6) begin
+      #1;
+      if (axil.rvalid) begin
+        if (read_done) $fatal(1, "read response after reset without a read (cycle %0d)", cycle);
+        expect_eq("response of a read held through reset", 64'(axil.rresp), 64'(OKAY));
+        expect_eq("data of a read held through reset", 64'(axil.rdata), 64'(first.reset));
+        read_done = 1;
+      end
+      if (axil.bvalid) begin
+        if (write_done) $fatal(1, "write response after reset without a write (cycle %0d)", cycle);
+        expect_eq("response of a write held through reset", 64'(axil.bresp), 64'(OKAY));
+        write_done = 1;
+      end
+      @(negedge clk);
+    end
+    axil.rready = 1'b0;
+    axil.bready = 1'b0;
+    checks++;
+    if (!read_done || !write_done) $fatal(1, "no response to a request held through reset");
+    if (present_write) mirror[second.addr] = held_data & second.mask;
+
+    // the bus works with the reset values
+    check_glb();
+    read_expect(first.addr, mirror[first.addr]);
+    if (present_write) read_expect(second.addr, mirror[second.addr]);
+  end
+
+  note_event();
+  reach_watch = 1;
 endtask
 
 task automatic test_reset_values();
@@ -1098,13 +1289,14 @@ task automatic test_reset_mid_traffic();
 
   @(negedge clk);
   rst_n = 1'b0;
+  #1;
+  expect_bus_quiet("in the first cycle of a reset in mid-traffic");
   repeat ($urandom_range(
       1, 8
   )) begin
     @(negedge clk);
     #1;
-    expect_eq("arready in reset", 64'(axil.arready), 0);
-    expect_eq("awready in reset", 64'(axil.awready), 0);
+    expect_bus_quiet("in reset");
   end
   idle_inputs();
   ref_reset();
@@ -1148,6 +1340,8 @@ initial begin
   test_access_after_reset();
   $display("%0d: reset values", cycle);
   test_reset_values();
+  $display("%0d: reset on the register bus", cycle);
+  test_reset_on_bus();
   $display("%0d: rw registers", cycle);
   test_rw_registers();
   $display("%0d: read write overlap", cycle);
