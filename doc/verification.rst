@@ -737,22 +737,35 @@ size the aperture-limit cases, the sweep and the former-rule condition of
 the phased cases are left out, because they need the full array.
 
 ``unit-ctl`` checks that every ready and valid of the register slave is low in
-each cycle of a core reset, from the first cycle with ``rst_n`` low, as the
-AXI protocol asks of a slave in reset, and in the cycle before the first edge
-that samples ``rst_n`` high. It runs 32 resets of 1 to 8 cycles, in turn
-while a read response waits with ``RREADY`` low, while a write response waits
-with ``BREADY`` low, while both wait, and while a read and a write are
-presented. The reset length, the cycles before it and the requests presented
-are drawn from the seed. A request presented before or with the reset is held
-through it and must be accepted at the edge after the first edge that
-samples ``rst_n`` high. A held read returns the reset value that the register
-manual gives, and the responses that waited at the reset are dropped, so no
-other response may follow. The reset in mid-traffic at the end of the test is
-checked from its first cycle as well. With the slave's ``RVALID`` and
-``BVALID`` taken from their registers alone, as before they were gated with
-``rst_n``, the first of these resets fails in its first cycle, and so does
-the bound check ``a_reset_ready``. Planted fault m44 removes the gating of
-``RVALID`` again, and ``unit-ctl`` kills it.
+each cycle of a core reset, from the first cycle with ``rst_n`` low, and in
+the cycle before the first edge that samples ``rst_n`` high. The readies
+follow the register manual, and the valids follow the rule of the AXI protocol
+for a slave in reset. It runs 32 resets of 1 to 8 cycles, in turn while a read
+response waits with ``RREADY`` low, while a write response waits with
+``BREADY`` low, while both wait, and while a read and a write are presented.
+The reset length, the cycles before it and the requests presented are drawn
+from the seed. A request presented before or with the reset is held through it
+and must be accepted at the edge after the first edge that samples ``rst_n``
+high. A held read returns the reset value that the register manual gives, and
+the responses that waited at the reset are dropped, so no other response may
+follow. The reset in mid-traffic at the end of the test is checked from its
+first cycle as well. With the slave's ``RVALID`` and ``BVALID`` taken from
+their registers alone, as before they were gated with ``rst_n``, the first of
+these resets fails in its first cycle, and so does the bound check
+``a_reset_ready``. Run to the end at seed 1, with the registers started at
+zero, assertions off and these checks only reported, all 24 resets with a
+waiting response fail and the 8 with requests alone pass, because the readies
+were gated already. With the registers started at random (seed 1),
+``a_reset_ready`` fails already at the first edge of the power-on reset.
+
+Planted fault m44, placed by hand beside the rows drawn by the script, removes
+the gating of ``RVALID`` again. ``python3 scripts/mutants.py run DIR m18 m44``
+killed it in 134 s, with ``a_reset_ready`` failing at the first edge of the
+power-on reset of seed 1. With the registers started at zero
+(``+verilator+rand+reset+0``) the first reset of the cases above stops it
+instead, on ``RVALID`` high in its first cycle. Row m18 still finds its line
+in ``hbf_ctl_regs`` and was killed in the same run (125 s), by the table
+broadcast check. Both ran with ``PARALLEL=2`` on the shared machine.
 
 Regression
 ----------
