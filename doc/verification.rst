@@ -666,8 +666,9 @@ Unit testbenches
        through ``FIGURE_INDEX`` while the block is disabled, swap, contexts, skipped
        triggers with the hold-off of the register manual run on the
        testbench's own cycle count of each ``evt.core_trigger`` pulse and
-       ``HOLD_DELAY`` compared, at full size and at two groups and engines
-       with rings of 1,008 rows
+       ``HOLD_DELAY`` compared, core resets while a response waits for its
+       ready or a request is held, at full size and at two groups and
+       engines with rings of 1,008 rows
      - a register model of the testbench, and the model's C prototype of the
        span and lag rules and of the hold-off figures, with its exact figures
        on the tables the testbench writes (``dv/unit/ctl/hbf_span_ref.c``)
@@ -745,9 +746,9 @@ The reset is driven just after the falling edge on which the testbench's
 slave drives its outputs, so the slave serves the first reset cycle as a
 slave with its own synchronous reset would. In each cycle with ``rst_n`` low,
 at these and at the other resets of the test, ``arvalid``, ``awvalid``,
-``wvalid``, ``rready`` and ``bready`` must be low, and ``strm.ready`` from the
-second such cycle on (DRAM interface, Reset). After each reset a two-angle frame is offered from the
-first cycle and its image is compared with the model, which starts again
+``wvalid``, ``rready`` and ``bready`` must be low, and ``strm.ready`` from
+the second such cycle on (DRAM interface, Reset). After each reset a
+two-angle frame is offered from the first cycle and its image is compared with the model, which starts again
 from the contents of the memory. The test fails unless the first reset
 cycles include a pending read address, write address and write data, each
 once with the slave's ready low and once with it high, a read beat and a
@@ -756,6 +757,36 @@ write response.
 On the output unit as it was before its valids and readies took ``rst_n``
 (every file of ``rtl/out``), all 24 resets at seed 1 failed in their first
 cycle and in no other.
+
+``unit-ctl`` checks that every ready and valid of the register slave is low in
+each cycle of a core reset, from the first cycle with ``rst_n`` low, and in
+the cycle before the first edge that samples ``rst_n`` high (register
+manual, Reset). It runs 32 resets of 1 to 8 cycles, in turn while a read
+response waits with ``RREADY`` low, while a write response waits with
+``BREADY`` low, while both wait, and while a read and a write are presented.
+The reset length, the cycles before it and the requests presented are drawn
+from the seed. A request presented before or with the reset is held through it
+and must be accepted at the edge after the first edge that samples ``rst_n``
+high. A held read returns the reset value that the register manual gives, and
+the responses that waited at the reset are dropped, so no other response may
+follow. The reset in mid-traffic at the end of the test is checked from its
+first cycle as well. With the slave's ``RVALID`` and ``BVALID`` taken from
+their registers alone, as before they were gated with ``rst_n``, the first of
+these resets fails in its first cycle, and so does the bound check
+``a_reset_ready``. Run to the end at seed 1, with the registers started at
+zero, assertions off and these checks only reported, all 24 resets with a
+waiting response fail and the 8 with requests alone pass, because the readies
+were gated already. With the registers started at random (seed 1),
+``a_reset_ready`` fails already at the first edge of the power-on reset.
+
+Planted fault m44, chosen by hand and so inactive in the table as m42 and m43
+are, removes the gating of ``RVALID`` again. ``python3 scripts/mutants.py run DIR m18 m44``
+killed it in 134 s, with ``a_reset_ready`` failing at the first edge of the
+power-on reset of seed 1. With the registers started at zero
+(``+verilator+rand+reset+0``) the first reset of the cases above stops it
+instead, on ``RVALID`` high in its first cycle. Row m18 still finds its line
+in ``hbf_ctl_regs`` and was killed in the same run (125 s), by the table
+broadcast check. Both ran with ``PARALLEL=2`` on the shared machine.
 
 Regression
 ----------
