@@ -88,6 +88,14 @@ storage of each FIFO sits behind the dual-clock wrapper ``hbf_ram_2clk``,
 written on the frame clock and read without a clock on the core side. Control
 state is reset; no register relies on an initial value.
 
+The registers of the core take their reset values at the first edge that
+samples ``rst_n`` low, so a register output still shows its old value in the
+cycle before. Every valid and ready of the AXI4 master and the AXI4-Lite slave,
+and ``strm.ready`` of ``hbf_out``, is therefore gated with ``rst_n`` after its
+register and is low in every cycle in which ``rst_n`` is low. These gates put
+a path from the ``rst_n`` port to the block's outputs, which is timed with
+the block's port delays.
+
 Core schedule
 -------------
 
@@ -408,7 +416,7 @@ taken from it.
      - logic in ``hbf_out`` (``valid``), register (``data``)
    * - ``hbf_strm_if``, ``hbf_iq`` to ``hbf_out``
      - ``ready``
-     - ``hbf_out``, from its intake count
+     - ``hbf_out``, from its intake count and ``rst_n``
      - logic in ``hbf_iq``
    * - ``hbf_dly_if``
      - ``seed_valid``, ``seed_block``, ``setup_valid``, ``setup``

@@ -1850,5 +1850,7 @@ The ``frame_first`` bit of every entry counts as clear until the entry is
 written, because the sequencer keeps its own copy of those bits and clears it
 at reset. The
 slave keeps every ready low while ``rst_n`` is low and until the first clock
-edge at which ``rst_n`` is sampled high. A request presented in the first cycle
-after reset, or held through reset, is accepted at the following edge.
+edge at which ``rst_n`` is sampled high. ``bvalid`` and ``rvalid`` are low in
+every cycle in which ``rst_n`` is low, the first one included, and a response
+that was waiting for its ready is dropped. A request presented in the first
+cycle after reset, or held through reset, is accepted at the following edge.
