@@ -90,11 +90,11 @@ state is reset; no register relies on an initial value.
 
 The registers of the core take their reset values at the first edge that
 samples ``rst_n`` low, so a register output still shows its old value in the
-cycle before. Every valid and ready of the AXI4 master and the AXI4-Lite slave,
-and ``strm.ready`` of ``hbf_out``, is therefore gated with ``rst_n`` after its
-register and is low in every cycle in which ``rst_n`` is low. These gates put
-a path from the ``rst_n`` port to the block's outputs, which is timed with
-the block's port delays.
+cycle before. Every valid and ready of the AXI4 master and the AXI4-Lite slave
+is therefore gated with ``rst_n`` after its register and is low in every cycle
+in which ``rst_n`` is low. These gates put a path from the ``rst_n`` port to
+the block's outputs, which is timed with the block's port delays. Handshakes
+between units need no gate, because both sides are reset by the same edge.
 
 Core schedule
 -------------
@@ -416,7 +416,7 @@ taken from it.
      - logic in ``hbf_out`` (``valid``), register (``data``)
    * - ``hbf_strm_if``, ``hbf_iq`` to ``hbf_out``
      - ``ready``
-     - ``hbf_out``, from its intake count and ``rst_n``
+     - ``hbf_out``, from its intake count
      - logic in ``hbf_iq``
    * - ``hbf_dly_if``
      - ``seed_valid``, ``seed_block``, ``setup_valid``, ``setup``
