@@ -429,10 +429,14 @@ taken from it.
      - logic of the engine at its emit stage
      - logic in the engine sequencer
 
-The ports of the block itself are timed by the constraints of the top.
-There, the AXI4-Lite ``arready``, ``awready`` and ``wready`` are driven by
-logic in ``hbf_ctl``, and the AXI4 ``wvalid``, ``wdata`` and ``wlast`` by
-logic in ``hbf_out``.
+The ports of the block itself take the block's own delays, in the
+constraints of the top and in the runs of the units that drive them. The
+AXI4-Lite ``arready``, ``awready`` and ``wready`` are driven by logic in
+``hbf_ctl``, and the AXI4 ``wvalid``, ``wdata`` and ``wlast`` by logic in
+``hbf_out``. Every other valid and ready of the two AXI ports leaves its
+register through the reset gate of `Clocks and resets`_, so it has a path from
+``rst_n`` as well, which only the runs of ``hbf_ctl`` and ``hbf_out`` alone
+can time, because the top's timing models each unit by its port budgets.
 
 Output stream
 -------------
