@@ -88,6 +88,14 @@ storage of each FIFO sits behind the dual-clock wrapper ``hbf_ram_2clk``,
 written on the frame clock and read without a clock on the core side. Control
 state is reset; no register relies on an initial value.
 
+The registers of the core take their reset values at the first edge that
+samples ``rst_n`` low, so a register output still shows its old value in the
+cycle before. Every valid and ready of the AXI4 master and the AXI4-Lite slave
+is therefore gated with ``rst_n`` after its register and is low in every cycle
+in which ``rst_n`` is low. These gates put a path from the ``rst_n`` port to
+the block's outputs, which is timed with the block's port delays. Handshakes
+between units need no gate, because both sides are reset by the same edge.
+
 Core schedule
 -------------
 
@@ -421,10 +429,14 @@ taken from it.
      - logic of the engine at its emit stage
      - logic in the engine sequencer
 
-The ports of the block itself are timed by the constraints of the top.
-There, the AXI4-Lite ``arready``, ``awready`` and ``wready`` are driven by
-logic in ``hbf_ctl``, and the AXI4 ``wvalid``, ``wdata`` and ``wlast`` by
-logic in ``hbf_out``.
+The ports of the block itself take the block's own delays, in the
+constraints of the top and in the runs of the units that drive them. The
+AXI4-Lite ``arready``, ``awready`` and ``wready`` are driven by logic in
+``hbf_ctl``, and the AXI4 ``wvalid``, ``wdata`` and ``wlast`` by logic in
+``hbf_out``. Every other valid and ready of the two AXI ports leaves its
+register through the reset gate of `Clocks and resets`_, so it has a path from
+``rst_n`` as well, which only the runs of ``hbf_ctl`` and ``hbf_out`` alone
+can time, because the top's timing models each unit by its port budgets.
 
 Output stream
 -------------
