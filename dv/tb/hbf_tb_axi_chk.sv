@@ -64,13 +64,31 @@ module hbf_tb_axi_chk
     end
   end
 
-  // no request while in reset, and none unknown
-  a_aw_reset :
-  assert property (@(posedge clk) !rst_n |=> !awvalid || rst_n);
-  a_w_reset :
-  assert property (@(posedge clk) !rst_n |=> !wvalid || rst_n);
-  a_ar_reset :
-  assert property (@(posedge clk) !rst_n |=> !arvalid || rst_n);
+  // Resets and cycles seen with rst_n low, and the edges in a row that
+  // sampled it low before the current one, for the reports.
+  int resets;
+  longint reset_cycles;
+  int reset_run;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (reset_run == 0) resets++;
+      reset_cycles++;
+    end
+    reset_run <= rst_n ? 0 : reset_run + 1;
+  end
+
+  // Every valid and ready of the master is low while rst_n is low. The first
+  // cycle counts, in which no edge has sampled rst_n yet and the outputs
+  // come from the registers as they were before the reset.
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !awvalid && !wvalid && !bready && !arvalid && !rready)
+  else
+    hbf_tb_pkg::fail($sformatf(
+        "AXI4 master in cycle %0d of a reset, ending at edge %0d: awvalid %0b wvalid %0b bready %0b arvalid %0b rready %0b, expected all 0",
+        $sampled(reset_run) + 1, hbf_tb_pkg::clk_edge_after($realtime) - 1, $sampled(awvalid),
+        $sampled(wvalid), $sampled(bready), $sampled(arvalid), $sampled(rready)));
+
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {awvalid, wvalid, arvalid, bready, rready}

@@ -64,6 +64,26 @@
   ) |-> !(s_axil_awvalid && s_axil_awready) && !(s_axil_wvalid && s_axil_wready) &&
       !(s_axil_arvalid && s_axil_arready));
 
+  // Every valid and ready of the register slave is low while rst_n is low,
+  // from the first cycle, in which no edge has sampled it yet.
+  longint axil_reset_cycles;
+  int axil_reset_run;
+
+  always @(posedge clk) begin
+    if (!rst_n) axil_reset_cycles++;
+    axil_reset_run <= rst_n ? 0 : axil_reset_run + 1;
+  end
+
+  a_axil_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready &&
+      !s_axil_bvalid && !s_axil_arready && !s_axil_rvalid)
+  else
+    fail($sformatf(
+        "AXI4-Lite slave in cycle %0d of a reset, ending at edge %0d: awready %0b wready %0b bvalid %0b arready %0b rvalid %0b, expected all 0",
+        $sampled(axil_reset_run) + 1, clk_edge_after($realtime) - 1, $sampled(s_axil_awready),
+        $sampled(s_axil_wready), $sampled(s_axil_bvalid), $sampled(s_axil_arready),
+        $sampled(s_axil_rvalid)));
+
   function automatic void init_plusargs();
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
