@@ -434,6 +434,29 @@ The tests are listed in ``dv/tests/top_tests.txt`` and run with
        entry at the spacing of the rules. ``FIGURE_ENGINE`` must be the
        model's 586, the second trigger must be bound, and the image
        bit-exact
+   * - ``axi_reset``
+     - core resets at both sizes with the AXI ports idle, with a register
+       response waiting for its ready and with DRAM bursts outstanding.
+       First ``rst_n`` is low for 8 cycles, high for 19 and low again on an
+       idle bus. Then a read of ``IRQ_MASK`` is accepted with
+       ``s_axil_rready`` held low and a write with ``s_axil_bready`` held low,
+       and each is cut by a reset while its response is valid. Last come
+       three resets in the second event of a compounded pair of one line per
+       engine, 300 samples at 40 MS/s on the linear probe, with a DRAM
+       latency of 60 to 160 cycles and every slave ready high, once the
+       compounding reads have begun and three or more bursts are
+       outstanding. One of them starts after a rising edge and two at the
+       falling edge of a cycle in which ``m_axi_wvalid`` or ``m_axi_arvalid``
+       is high. Resets last 1 to 8 cycles, and the lengths, the delays and
+       the order of the three points are drawn from the seed. Every valid
+       and ready of both ports is read in the first cycle of each reset and
+       must be 0. Each reset ends with a register access in its first cycle
+       and a read of the reset values, an abandoned register response must
+       not come back, and a final compounded pair must match the model bit
+       for bit. The AXI4 and AXI4-Lite bus checkers require the same outputs
+       to be 0 in every cycle with ``rst_n`` low in every test, the first
+       included, and the closing line gives the resets and the cycles they
+       checked
 
 Event-switch idle cycles
 ~~~~~~~~~~~~~~~~~~~~~~~~

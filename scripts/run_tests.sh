@@ -2,9 +2,11 @@
 # Builds once per unit and per top-level size, then runs every unit testbench
 # and every test of dv/tests/top_tests.txt at each seed of SEEDS. Tests in the
 # failing-tests table of doc/known_issues.rst do not fail the run while they
-# fail, and fail it once they pass. TOP_SIZE=full runs every top-level test at
-# full size, and TOP_SIZE=both runs every test at full size and the tests
-# listed as reduced at the reduced size as well, named top-NAME:reduced.
+# fail, and fail it once they pass. A test listed with the size both runs at
+# full size as top-NAME and at the reduced size as top-NAME:reduced.
+# TOP_SIZE=full runs every top-level test at full size, and TOP_SIZE=both
+# runs every test at full size and the tests listed as reduced or both at
+# the reduced size as well.
 # TOP_SIZES keeps only the top-level tests of the sizes it names.
 # FULLSIZE_LOCK names lock files, separated by colons, of which a full-size
 # build holds one on a shared machine. A build is stopped after BUILD_TIMEOUT
@@ -89,13 +91,14 @@ top_names=()
 if [ -s dv/tests/top_tests.txt ]; then
   while read -r name size _; do
     size=${size:-full}
-    if [ "$size" != full ] && [ "$size" != reduced ]; then
-      record FAIL "top-$name" - "size '$size' is neither full nor reduced"
+    if [ "$size" != full ] && [ "$size" != reduced ] && [ "$size" != both ]; then
+      record FAIL "top-$name" - "size '$size' is neither full, reduced nor both"
       continue
     fi
-    case $top_size in
-      full) runs=("$name|full") ;;
-      both) runs=("$name|full") && [ "$size" = reduced ] && runs+=("$name:reduced|reduced") ;;
+    case $top_size:$size in
+      full:*) runs=("$name|full") ;;
+      both:full) runs=("$name|full") ;;
+      both:* | *:both) runs=("$name|full" "$name:reduced|reduced") ;;
       *) runs=("$name|$size") ;;
     esac
     for run in "${runs[@]}"; do

@@ -267,7 +267,7 @@
     int edges = 0;
     int unsigned value;
     pulses++;
-    $display("short_reset: reset %0d of %0d cycles after edge %0d, phase %0d, access %0d", pulses,
+    $display("%s: reset %0d of %0d cycles after edge %0d, phase %0d, access %0d", test_name, pulses,
              cycles, edge_now(), (edge_now() - release_edge - 1) % longint'(SUPER_CYCLES), access);
     fork
       watch_axi_reset();
@@ -299,12 +299,12 @@
       end
     join
     u_axil.max_gap = 3;
-    check(edges == 2, $sformatf("short_reset: reset %0d of %0d cycles, access %0d accepted at edge %0d",
-                                pulses, cycles, access, edges));
-    check(resp == 2'b00, $sformatf("short_reset: reset %0d, response %0d", pulses, resp));
+    check(edges == 2, $sformatf("%s: reset %0d of %0d cycles, access %0d accepted at edge %0d",
+                                test_name, pulses, cycles, access, edges));
+    check(resp == 2'b00, $sformatf("%s: reset %0d, response %0d", test_name, pulses, resp));
     if (access == 2) hbf_model_reg_write(addr_of("IRQ_MASK"), mask_value);
     else
-      check(data == HBF_ID_VALUE, $sformatf("short_reset: reset %0d, ID 0x%08h", pulses, data));
+      check(data == HBF_ID_VALUE, $sformatf("%s: reset %0d, ID 0x%08h", test_name, pulses, data));
   endtask
 
   // registers that a core reset returns to their reset values
@@ -439,6 +439,235 @@
     $display("short_reset: %0d core resets, %0d triggers", pulses, triggers.size());
   endtask
 
+  // AXI ports in reset
+
+  localparam int TRAFFIC_RESETS = 3;
+
+  typedef enum int {
+    POINT_ANY,
+    POINT_WRITE_DATA,
+    POINT_READ_ADDRESS
+  } traffic_point_e;
+
+  int first_cycles;
+
+  // Both ports in the first cycle of a reset. rst_n falls after a rising
+  // clock edge or at a falling one, and the pins are read half or a quarter
+  // of a period later, before any edge has sampled it.
+  task automatic check_first_cycle(string point);
+    string names[10] = '{
+        "m_axi_awvalid",
+        "m_axi_wvalid",
+        "m_axi_bready",
+        "m_axi_arvalid",
+        "m_axi_rready",
+        "s_axil_awready",
+        "s_axil_wready",
+        "s_axil_bvalid",
+        "s_axil_arready",
+        "s_axil_rvalid"
+    };
+    logic [9:0] seen;
+    string high = "";
+    @(negedge rst_n);
+    if (clk) @(negedge clk);
+    else #(CLK_PERIOD_NS / 4.0);
+    seen = {m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready, s_axil_awready,
+            s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid};
+    for (int i = 0; i < 10; i++) if (seen[9-i]) high = {high, " ", names[i]};
+    first_cycles++;
+    check(seen == '0, $sformatf(
+          "axi_reset: reset %0d (%s), first cycle before edge %0d: high:%s, expected every valid and ready 0",
+          pulses, point, edge_now() + 1, high));
+  endtask
+
+  // a response abandoned by the reset must not come back after it
+  task automatic watch_stale_response();
+    @(posedge rst_n);
+    for (int edge_index = 1; edge_index <= 2; edge_index++) begin
+      @(posedge clk);
+      check(!s_axil_rvalid && !s_axil_bvalid, $sformatf(
+            "axi_reset: reset %0d, rvalid %0b bvalid %0b at edge %0d after it with no request",
+            pulses, s_axil_rvalid, s_axil_bvalid, edge_index));
+    end
+  endtask
+
+  function automatic int bursts_out();
+    return u_dram.r_q.size() + u_dram.writes_out();
+  endfunction
+
+  // Resets of 8 cycles, 19 high and 1 to 8 low on an idle bus.
+  task automatic idle_resets();
+    @(posedge clk);
+    fork
+      check_first_cycle("idle");
+    join_none
+    core_pulse(8, 0);
+    while (edge_now() - release_edge < 19) @(posedge clk);
+    fork
+      check_first_cycle("idle, 19 cycles after the last");
+    join_none
+    core_pulse($urandom_range(8, 1), $urandom_range(2, 0));
+    check_reset_state();
+  endtask
+
+  // A read of IRQ_MASK whose response waits for rready, then a write whose
+  // response waits for bready, each cut by a reset. The written value is
+  // mirrored to the model, which clears it with the reset.
+  task automatic register_resets();
+    int unsigned mask_value = $urandom_range(32'h7ff, 1);
+    int unsigned addr = addr_of("IRQ_MASK");
+    int waited;
+    bit address_done;
+    bit data_done;
+
+    // read held by rready
+    reg_write(addr, mask_value);
+    @(posedge clk);
+    u_axil.araddr  <= AXIL_ADDR_W'(addr);
+    u_axil.arprot  <= 3'b000;
+    u_axil.arvalid <= 1'b1;
+    u_axil.rready  <= 1'b0;
+    do @(posedge clk); while (!(s_axil_arvalid && s_axil_arready));
+    u_axil.arvalid <= 1'b0;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!s_axil_rvalid && waited < 64);
+    repeat ($urandom_range(3, 0)) @(posedge clk);
+    check(s_axil_rvalid && !s_axil_rready, $sformatf(
+          "axi_reset: rvalid %0b rready %0b before the reset of the held read", s_axil_rvalid,
+          s_axil_rready));
+    fork
+      check_first_cycle("read response held");
+      watch_stale_response();
+    join_none
+    core_pulse($urandom_range(8, 1), $urandom_range(1, 0) * 2);
+    check_reset_state();
+
+    // write held by bready
+    mask_value = $urandom_range(32'h7ff, 1);
+    @(posedge clk);
+    u_axil.awaddr  <= AXIL_ADDR_W'(addr);
+    u_axil.awprot  <= 3'b000;
+    u_axil.awvalid <= 1'b1;
+    u_axil.wdata   <= mask_value;
+    u_axil.wstrb   <= 4'hf;
+    u_axil.wvalid  <= 1'b1;
+    u_axil.bready  <= 1'b0;
+    address_done = 1'b0;
+    data_done = 1'b0;
+    while (!(address_done && data_done)) begin
+      @(posedge clk);
+      if (u_axil.awvalid && s_axil_awready) begin
+        address_done = 1'b1;
+        u_axil.awvalid <= 1'b0;
+      end
+      if (u_axil.wvalid && s_axil_wready) begin
+        data_done = 1'b1;
+        u_axil.wvalid <= 1'b0;
+      end
+    end
+    hbf_model_reg_write(addr, mask_value);
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!s_axil_bvalid && waited < 64);
+    repeat ($urandom_range(3, 0)) @(posedge clk);
+    check(s_axil_bvalid && !s_axil_bready, $sformatf(
+          "axi_reset: bvalid %0b bready %0b before the reset of the held write", s_axil_bvalid,
+          s_axil_bready));
+    fork
+      check_first_cycle("write response held");
+      watch_stale_response();
+    join_none
+    core_pulse($urandom_range(8, 1), 0);
+    check_reset_state();
+  endtask
+
+  // two compounded angles of one line per engine, on a fresh setup
+  task automatic setup_pair();
+    hbf_model_expect_clear();
+    u_dram.forget_writes();
+    u_dram.latency_cycles = $urandom_range(160, 60);
+    setup_after_reset();
+    for (int angle = 0; angle < 2; angle++) begin
+      linear_fields(ENGINES, 40000, 300);
+      set_field("angle", angle);
+      set_field("angles", 2);
+      set_field("frame_first", angle == 0);
+      set_field("frame_last", angle == 1);
+      write_current(angle);
+    end
+    start(2);
+    fire();
+    fire();
+    report(triggers.size() - 1);
+  endtask
+
+  // A reset in the second event once its compounding reads have begun and
+  // three or more bursts are outstanding. At the write-data and
+  // read-address points rst_n falls at the falling clock edge of a cycle in
+  // which that valid is high, because a valid of a rising edge is gone
+  // again by the cycle that the reset meets.
+  task automatic traffic_reset(traffic_point_e point);
+    int delay = $urandom_range(64, 0);
+    int cycles = $urandom_range(8, 1);
+    int waited = 0;
+    bit reached;
+    setup_pair();
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (u_dram.blocks_read.size() == 0 && waited < 20000);
+    repeat (delay) @(negedge clk);
+    forever begin
+      reached = bursts_out() >= 3 && (point == POINT_ANY ||
+          point == POINT_WRITE_DATA && m_axi_wvalid || point == POINT_READ_ADDRESS && m_axi_arvalid);
+      if (reached || waited >= 20000) break;
+      @(negedge clk);
+      waited++;
+    end
+    check(reached, $sformatf("axi_reset: %s with three bursts outstanding not reached", point.name()));
+    $display(
+        "axi_reset: %s %0d cycles into the reads, DRAM latency %0d, %0d reads and %0d writes outstanding, awvalid %0b wvalid %0b arvalid %0b, reset of %0d cycles",
+        point.name(), delay, u_dram.latency_cycles, u_dram.r_q.size(), u_dram.writes_out(),
+        m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, cycles);
+    if (point == POINT_ANY) @(posedge clk);
+    fork
+      check_first_cycle(point.name());
+    join_none
+    core_pulse(cycles, $urandom_range(2, 0));
+    check_reset_state();
+  endtask
+
+  // Core resets on an idle bus, with register responses waiting for their
+  // ready, and with DRAM bursts outstanding. Every valid and ready of both
+  // ports is read in the first cycle of each reset, and the bus checkers
+  // cover every cycle of it. After the last, a compounded pair runs on a
+  // fresh setup and its image must match the model.
+  task automatic test_axi_reset();
+    $display("axi_reset: %0d channel groups, %0d engines", GROUPS, ENGINES);
+    prepare();
+    idle_resets();
+    register_resets();
+    for (int round = 0; round < TRAFFIC_RESETS; round++)
+      traffic_reset(traffic_point_e'((round + int'(seed)) % 3));
+
+    setup_pair();
+    settle();
+    expect_lines(triggers.size() - 2, 1);
+    expect_lines(triggers.size() - 1, 1);
+    expect_compounded(1'b1);
+    check(first_cycles == pulses, $sformatf(
+          "axi_reset: %0d first cycles read in %0d resets", first_cycles, pulses));
+    $display(
+        "axi_reset: %0d core resets with %0d first cycles read at the pins; with power-on, %0d resets and %0d cycles with rst_n low checked on the AXI4 port and %0d on the AXI4-Lite port",
+        pulses, first_cycles, u_dram.u_chk.resets, u_dram.u_chk.reset_cycles, axil_reset_cycles);
+  endtask
+
   // The plane-wave line off the end of a wide probe whose engine time E is
   // 586 cycles by the rule of the hold-off figures, and a trigger after it
   // at the spacing of both trigger rules, which must be bound.
@@ -511,6 +740,7 @@
       "dropout_short": test_dropout_short();
       "short_reset": test_short_reset();
       "holdoff_plane": test_holdoff_plane();
+      "axi_reset": test_axi_reset();
       default: found = 1'b0;
     endcase
   endtask
