@@ -48,8 +48,11 @@ def expected_data(build, seed):
     with open("dv/tests/top_tests.txt") as handle:
         for text in handle:
             words = text.split()
-            if len(words) > 1 and words[1] == "reduced" and f"top-{words[0]}" not in failing:
-                runs[f"top-{words[0]}"] = f"{build}/top-reduced/{words[0]}-{seed}.dat"
+            if len(words) < 2 or words[1] not in ("reduced", "both"):
+                continue
+            name = f"top-{words[0]}" + (":reduced" if words[1] == "both" else "")
+            if name not in failing:
+                runs[name] = f"{build}/top-reduced/{words[0]}-{seed}.dat"
     return runs
 
 

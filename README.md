@@ -93,8 +93,8 @@ data of its own test runs. `dv/tests/top_tests.txt` gives the size at which
 CI runs each top-level test: the tests that measure a target of the
 128-channel block, or need eight engines, 32 lines or the full ring, run at
 full size, and the rest at the reduced size (two channel groups, two
-engines, rings of 1,008 rows, frames padded to the full-size length). Every
-top-level test runs on echo data from the model (a point grid or speckle
+engines, rings of 1,008 rows, frames padded to the full-size length). A
+test listed as `both` runs at each size. Every top-level test runs on echo data from the model (a point grid or speckle
 with noise) and compares the DRAM image with the model bit for bit.
 
 The CI run on two cores and its timing are described on the verification
