@@ -135,7 +135,7 @@ margins").
 | `hbf_engine_seq` alone, RTL of e11e41b | 4,522 cells, 571 um2, +492.8 ps | no negative slack | `make synth` |
 | `hbf_apod` alone, RTL of e11e41b | 32,518 cells, 9,649 um2, 16 macros, +502.0 ps, 5.5 min | no negative slack | `make synth` |
 | `hbf_sum` alone, RTL of e11e41b (queue built from `hbf_fifo` since) | 60,000 cells, 9,101 um2, +464.3 ps, 3.9 min | no negative slack | `make synth` |
-| `hbf_out` alone, RTL of e11e41b | 43,895 cells, 12,298 um2, 28 macros, +491.7 ps, 2.6 min | no negative slack | `make synth` |
+| `hbf_out` alone, RTL of cc602aa (AXI valids and readies gated with `rst_n`) | 43,725 cells, 12,290 um2, 28 macros, +335.7 ps; paths from `rst_n` to the AXI valids and readies +1,342.1 ps | no negative slack | `make synth-unit-hbf_out` |
 | `hbf_xbar` alone, RTL of e11e41b | 158,864 cells, 20,770 um2, +502.0 ps, 6.2 min and 10.0 min of timing | no negative slack | `make synth` |
 | `hbf_geom` alone, RTL of e11e41b (line setup shared since) | 359,454 cells, 57,209 um2, 48 macros, +499.7 ps (worst path into logic +1,284.6 ps in `u_issue`), 65 min at 1.4 GB | no negative slack | `make synth` |
 | `hbf_geom` alone with the shared line setup, RTL of 8e9fbdd | 259,291 cells, 45,290 um2, 48 macros, +383.6 ps (the iterated CORDIC stage, from its step register through 55 cells), 45 min at 1.0 GB | no negative slack | `make synth-unit-hbf_geom` |
@@ -145,7 +145,7 @@ margins").
 | `hbf_interp` alone, RTL of e11e41b | 492,079 cells, 57,017 um2, +502.0 ps, 60 min | no negative slack | `make synth` |
 | the top at full size with its units as black boxes, RTL of e11e41b | 350,887 cells, 58,205 um2 without the black boxes; +0.0 ps on the wire from `u_ctl` to `irq` and on the context wires into the engines, whose two budgets fill the period; 47 min at 1.2 GB | no negative slack | `make synth` (`make synth-top`) |
 | `hbf_store` alone, RTL of e11e41b | 271,868 cells, 379,124 um2, 1,024 macros, +472.1 ps (`ring.committed_row` register to its port, and +1,797.9 ps from `row.count` into the banks), 21 min at 2.5 GB and 43 min of timing | no negative slack | `make synth` |
-| `hbf_ctl` alone, RTL of a975a28 (third attempt) | missed: 714,581 cells, 112,717 um2, 73 macros, -79.0 ps from `current_meta` of the checker's interval stage through the first-station select and a subtract into a multiplier of `hbf_ctl_span_sets`; the two earlier attempts missed by 261.0 ps (166c901) and 188.0 ps (957cbea) in the line setup; 48 min at 2.2 GB | no negative slack | `make synth-unit-hbf_ctl` |
+| `hbf_ctl` alone, RTL of cc602aa | missed: 713,470 cells, 112,667 um2, 73 macros, -194.2 ps from `center_z` of the checker's event stage into a multiplier of `hbf_ctl_span_ends`, on the RTL with the reach of an event; the third attempt (a975a28, before the reach) missed by 79.0 ps and the two before by 261.0 ps (166c901) and 188.0 ps (957cbea) in the line setup; paths from `rst_n` to the AXI4-Lite valids and readies +1,113.0 ps; 38 min at 2.2 GB | no negative slack | `make synth-unit-hbf_ctl` |
 | the top at the reduced size with its units as 17 black boxes, RTL of 360a5af (changed since) | 85,275 cells; worst path +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; worst path into logic +1,034.2 ps in the engine's weight product | no negative slack | `make synth-top SIZE=reduced` |
 | layout of `hbf_timebase` at full size, clock uncertainty and port loads of `syn/clocks.sdc` | 83 cells, 11.5 of 26.6 um2; setup +277.0 ps (slow) and +407.1 ps (fast), hold +61.2 and +22.9 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_timebase`, `make gate-timebase` |
 | layout of `hbf_engine_seq` at full size, clock uncertainty and port loads of `syn/clocks.sdc` | 5,411 cells, 645 of 1,417 um2; setup +220.2 ps (slow) and +297.7 ps (fast), hold +68.6 and +4.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_engine_seq`, `make gate-engine_seq` |
@@ -189,8 +189,9 @@ This is not release 1.0. What stands between it and 1.0:
   was not worked through, so a drop of the frame clocks' rate right after
   those rows may delay the next event's start (known issues, "reach of an
   event").
-- `hbf_ctl` misses 3.0 ns by 79.0 ps in a multiplier of the checker's
-  interval sets (`make synth-unit-hbf_ctl`, three attempts), and
+- `hbf_ctl` misses 3.0 ns by 194.2 ps in a multiplier of the checker's
+  window ends (`make synth-unit-hbf_ctl`, after three attempts at the
+  checker's line setup), and
   `make synth` has not run on the constraints with clock uncertainty and
   port loads.
 - `make pnr` has clean layouts of `hbf_timebase`, `hbf_engine_seq` and
