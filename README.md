@@ -135,7 +135,7 @@ margins").
 | `hbf_engine_seq` alone, RTL of e11e41b | 4,522 cells, 571 um2, +492.8 ps | no negative slack | `make synth` |
 | `hbf_apod` alone, RTL of e11e41b | 32,518 cells, 9,649 um2, 16 macros, +502.0 ps, 5.5 min | no negative slack | `make synth` |
 | `hbf_sum` alone, RTL of e11e41b (queue built from `hbf_fifo` since) | 60,000 cells, 9,101 um2, +464.3 ps, 3.9 min | no negative slack | `make synth` |
-| `hbf_out` alone, RTL of cc602aa (AXI valids and readies gated with `rst_n`) | 43,725 cells, 12,290 um2, 28 macros, +335.7 ps; paths from `rst_n` to the AXI valids and readies +1,342.1 ps | no negative slack | `make synth-unit-hbf_out` |
+| `hbf_out` alone, RTL of cc602aa (the gate on `strm.ready` removed since) | 43,725 cells, 12,290 um2, 28 macros, +335.7 ps; paths from `rst_n` to the AXI valids and readies +1,342.1 ps | no negative slack | `make synth-unit-hbf_out` |
 | `hbf_xbar` alone, RTL of e11e41b | 158,864 cells, 20,770 um2, +502.0 ps, 6.2 min and 10.0 min of timing | no negative slack | `make synth` |
 | `hbf_geom` alone, RTL of e11e41b (line setup shared since) | 359,454 cells, 57,209 um2, 48 macros, +499.7 ps (worst path into logic +1,284.6 ps in `u_issue`), 65 min at 1.4 GB | no negative slack | `make synth` |
 | `hbf_geom` alone with the shared line setup, RTL of 8e9fbdd | 259,291 cells, 45,290 um2, 48 macros, +383.6 ps (the iterated CORDIC stage, from its step register through 55 cells), 45 min at 1.0 GB | no negative slack | `make synth-unit-hbf_geom` |
