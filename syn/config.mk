@@ -71,6 +71,17 @@ export CORE_UTILIZATION = 20
 export HBF_TREE_LAG = 450
 endif
 
+# In the first layout of hbf_out the tree reached its 5,722 sinks among the
+# 28 macros 382 to 558 ps after the clock port at WC, and setup failed by
+# 50.6 ps at the registered ctl.out_read_error output. Its ports are timed
+# 150 ps later, which leaves that output about 100 ps. A lag near the middle
+# of the tree (270 ps) would ask every registered output to hold about
+# 200 ps past its launch at BC, where the tree is about half as long, and
+# each hold buffer takes twice its BC delay from the setup slack at WC.
+ifeq ($(HBF_UNIT),hbf_out)
+export HBF_TREE_LAG = 150
+endif
+
 # hbf_timebase has 14 registers, and its whole tree is 63 to 69 ps at WC.
 # Against the insertion of 200 ps, every registered output had to hold 135 ps
 # longer than on the block's tree, and the hold repair stopped at its buffer
