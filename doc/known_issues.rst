@@ -493,10 +493,13 @@ Not built
      - lays out every unit, those past about 40,000 cells at a reduced size
        of their own parameters (see the synthesis page, "Layout"). Only
        ``hbf_timebase``, ``hbf_engine_seq`` and ``hbf_sum`` have clean
-       layouts. ``hbf_xbar`` does not route with its hold buffers,
-       ``hbf_out`` misses setup at WC by 50.6 ps on registered outputs, and
-       the detailed routing of ``hbf_out`` and ``hbf_interp`` was stopped
-       past 10 GB.
+       layouts. ``hbf_xbar`` does not route with its hold buffers, and
+       the detailed routing of ``hbf_interp`` was stopped past 10 GB.
+       ``hbf_out`` routes with no DRC violation and meets setup at both
+       corners and hold at WC, but misses hold at BC by up to 2.8 ps on 15
+       registered outputs of its AXI4 master, because its routed tree is
+       faster at BC than the estimate of the hold repair by more than the
+       margin of 50 ps.
        ``hbf_apod`` at full size meets setup and hold at both corners and
        ends with two router DRC violations (M5 spacing between the ``clk``
        pin and its neighbouring pins at the die edge, first attempt), and
@@ -507,7 +510,7 @@ Not built
        and ``hbf_geom`` have no size parameter that brings them near 40,000
        cells, so their layouts would run far longer than two hours.
        ``hbf_out`` is laid out at
-       full size (43,895 cells), because two engines give hardly fewer. The
+       full size (43,725 cells), because two engines give hardly fewer. The
        other units have not finished a layout with the present
        constraints. No netlist of the block
        has run a top-level test. ``make gate-top`` runs ``smoke`` on the

@@ -742,8 +742,8 @@ full size.
    * - ``hbf_out``
      - full
      - none
-     - 43,895
-     - 28 macros, 42,972 cells at two engines
+     - 43,725
+     - 28 macros, 42,972 cells at two engines on earlier RTL
    * - ``hbf_interp``
      - reduced
      - ``LANE_COUNT=1`` (one lane, both coefficient sets)
@@ -794,55 +794,72 @@ raised from 20 to 50 ps and before the hook of the hold repair, which they
 did not need. ``hbf_sum`` was laid out on commit 1709e7e with 2 threads at
 a load average of 4 to 11. Its floorplan and placement steps are those of
 the attempt before it in the same build folder, whose config differed only
-in the hold margin, which these steps do not use.
+in the hold margin, which these steps do not use. ``hbf_out`` was laid out
+on commit cc602aa with its lag of 150 ps, at a load average of 1 to 11. The
+steps up to global routing ran with 6 threads and the rest with 4, because
+detailed routing with 6 threads ran out of memory on the shared machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 25 25 25
+   :widths: 20 20 20 20 20
 
    * - Figure
      - ``hbf_timebase``, full size
      - ``hbf_engine_seq``, full size
      - ``hbf_sum``, reduced size
+     - ``hbf_out``, full size
    * - Measured by
      - ``make pnr-unit-hbf_timebase``
      - ``make pnr-unit-hbf_engine_seq``
      - ``make pnr-unit-hbf_sum SIZE=reduced``
+     - ``make pnr-unit-hbf_out``
    * - Cells after layout (buffers and clock tree included, fill and taps
        left out)
      - 83
      - 5,411
      - 24,751
+     - 62,329 and 28 macros
    * - Cell area, core area, utilization
      - 11.5 um2, 26.6 um2, 43.2%
      - 644.9 um2, 1,416.6 um2, 45.5%
      - 3,084.9 um2, 5,772.6 um2, 53.4%
+     - 13,946.3 um2, 31,018.6 um2, 45.0%
    * - Worst setup slack, WC
      - +277.0 ps (``issue_cycle`` register to ``sched.issue_k``)
      - +220.2 ps (``eng_ctx`` register to its port)
      - +202.1 ps (a ``strm.data`` register of ``u_merge`` to its port)
+     - +116.0 ps (the ``write_error`` register of ``u_xfer`` to
+       ``ctl.out_write_error``)
    * - Worst setup slack, BC
      - +407.1 ps (the same path)
      - +297.7 ps (``sched.issue_frame_start`` to its register)
      - +428.4 ps (the same path)
+     - +149.0 ps (``strm.data[39]`` to its register in ``u_intake``)
    * - Worst hold slack, WC
      - +61.2 ps (``rst_n`` to a ``ring_cycle`` register)
      - +68.6 ps (register to register)
      - +97.7 ps (``prod.slot[0]`` to a ``tag_q`` register of engine 0)
+     - +126.5 ps (register to register)
    * - Worst hold slack, BC
      - +22.9 ps (register to register)
      - +4.2 ps (a ``release_pending_buf`` register to ``release_buf``)
      - +15.7 ps (a ``strm.data`` register of ``u_merge`` to its port)
+     - -2.8 ps (a ``w_data_q`` register to ``axi.wdata[3]``), 15
+       outputs failing with -10.7 ps in all
    * - Clock latency at the sinks, WC and BC
      - 62.7 to 68.8 ps, 29.9 to 32.7 ps
      - 161.6 to 186.1 ps, 77.3 to 91.2 ps
      - 204.8 to 234.6 ps, 104.0 to 123.9 ps
+     - 299.1 to 532.7 ps, 173.5 to 402.9 ps
    * - Hold buffers
      - none
      - 136, for 50 endpoints, in clock tree synthesis
      - 8,669 for 2,476 endpoints in clock tree synthesis, 30 for 41
        endpoints after global routing
+     - 15,728 for 6,255 endpoints in clock tree synthesis, 785 for 310
+       endpoints after global routing
    * - Unrouted nets, router DRC violations
+     - 0, 0
      - 0, 0
      - 0, 0
      - 0, 0
@@ -850,10 +867,12 @@ in the hold margin, which these steps do not use.
      - 1.1 min
      - 7.6 min
      - 38.9 min, of which detailed routing 26.1 min at 6.4 GB
+     - 89.6 min, of which detailed routing 57.5 min at 19.7 GB
    * - Result
      - clean, and ``make gate-timebase`` passes on the final netlist
      - clean, and ``make gate-engine_seq`` passes on the final netlist
      - clean, and ``make gate-sum`` passes on the final netlist
+     - missed by hold at BC. There is no gate-level test of ``hbf_out``
 
 Every layout times ``rst_n`` with the block's own delays, and every slack
 above includes the clock uncertainty. The worst hold slack at BC of
@@ -862,6 +881,67 @@ margin to which hold was repaired, on a registered output in both, because
 the routed tree is faster than the estimate of the repair (see "Layout").
 In ``hbf_sum`` the registered lane and tag inputs of both engines needed the
 hold buffers, which added 25.5% to its cell area.
+
+``hbf_out`` misses in the same way by more. With its lag, a registered
+output must hold until 330 ps after the ideal clock edge, which is the
+minimum port delay of 50 ps against a clock 350 ps late, plus the hold
+uncertainty. The hold repair after global routing brought every path to
+50 ps of slack in its own estimate, which put the sinks 214.5 to 495.1 ps
+after the clock port at BC. The routed tree reaches them 41 to 92 ps
+sooner, so 15 registered outputs of the AXI4 master end below zero (9 bits
+of ``axi.wdata``, 2 of ``axi.awaddr``, 1 of ``axi.araddr``, and
+``axi.bready``, ``axi.rready`` and ``axi.arvalid``). A larger hold margin
+for this unit or a smaller lag may cover the difference. Neither has been
+tried. The hold buffers of the registered outputs are about twice as slow at
+WC as at BC, and the worst of these outputs (``ctl.out_write_error``) had
++39.5 ps of setup slack at WC after global routing and +116.0 ps in the
+final layout. Against the lag, the routed tree reaches the sinks
+around the 350 ps at which the ports are timed at WC (299.1 to 532.7 ps),
+and mostly before it at BC (173.5 to 402.9 ps).
+
+The paths from ``rst_n`` to the AXI4 valid and ready outputs and to
+``strm.ready`` are timed with the block's port delays. Their slack in the
+final layout of ``hbf_out``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Output
+     - Setup, WC
+     - Setup, BC
+     - Hold, WC
+     - Hold, BC
+   * - ``axi.arvalid``
+     - +1,219.3 ps
+     - +1,425.5 ps
+     - +470.0 ps
+     - +278.0 ps
+   * - ``axi.rready``
+     - +1,324.1 ps
+     - +1,479.7 ps
+     - +370.1 ps
+     - +224.8 ps
+   * - ``axi.awvalid``
+     - +1,248.7 ps
+     - +1,438.1 ps
+     - +437.4 ps
+     - +261.5 ps
+   * - ``axi.wvalid``
+     - +1,160.5 ps
+     - +1,415.7 ps
+     - +505.1 ps
+     - +283.3 ps
+   * - ``axi.bready``
+     - +1,324.2 ps
+     - +1,479.8 ps
+     - +370.0 ps
+     - +224.7 ps
+   * - ``strm.ready``
+     - +485.5 ps
+     - +618.7 ps
+     - +319.0 ps
+     - +189.3 ps
 
 ``hbf_apod`` was laid out on the earlier constraints, alone with 2 threads
 at a load average of 4 to 14, on the RTL of e11e41b (``make
@@ -939,18 +1019,11 @@ The other layout runs, in this tree or in copies of it and of its earlier state:
        margin of 50 ps. No setting that routes ``hbf_xbar`` with its hold
        buffers has been found
    * - ``make pnr-unit-hbf_out``, full size, commit e53e730 (stock hold
-       repair, margin of 20 ps), 1 thread
-     - missed. Hold was met with its margin after 7,018 buffers for 2,837
-       endpoints in clock tree synthesis. Setup failed at WC on 13
-       registered outputs, worst -50.6 ps at ``ctl.out_read_error`` and
-       -38.0 ps at ``ctl.release_valid`` after global routing, because its
-       tree, with 5,722 sinks among 28 macros, reached them 382 to 558 ps
-       after the clock port at WC in the timing of global routing, far past
-       the insertion budget of 200 ps. A lag as for ``hbf_store`` has not
-       been tried. Global routing used 20.2% of the capacity with no
-       overflow. Detailed routing was stopped after
-       73 minutes at 16.2 GB, at 80% of its first iteration with 9,747
-       violations, to free memory on the shared machine
+       repair, margin of 20 ps), without a lag
+     - missed. Setup failed at WC on 13 registered outputs after global
+       routing, worst -50.6 ps at ``ctl.out_read_error``, because the tree
+       reached the sinks 382 to 558 ps after the clock port at WC. This run
+       is the reason for the lag of ``hbf_out``
    * - ``make pnr-unit-hbf_interp SIZE=reduced``, one lane, 53,687 cells
        after synthesis, commit e53e730, 1 thread
      - missed. Hold was met with its margin after 1,398 buffers for 1,145
