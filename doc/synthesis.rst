@@ -925,7 +925,8 @@ and mostly before it at BC (173.5 to 402.9 ps).
 
 The paths from ``rst_n`` to the AXI4 valid and ready outputs and to
 ``strm.ready`` are timed with the block's port delays. Their slack in the
-final layout of ``hbf_out``:
+final layout of ``hbf_out`` is given below. The gate of ``strm.ready`` was
+taken out of the RTL after this run, so that path now starts at a register.
 
 .. list-table::
    :header-rows: 1

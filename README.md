@@ -151,7 +151,7 @@ margins").
 | layout of `hbf_engine_seq` at full size, clock uncertainty and port loads of `syn/clocks.sdc` | 5,411 cells, 645 of 1,417 um2; setup +220.2 ps (slow) and +297.7 ps (fast), hold +68.6 and +4.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_engine_seq`, `make gate-engine_seq` |
 | layout of `hbf_sum` at its reduced size (2 engines), commit 1709e7e | 24,751 cells, 3,085 of 5,773 um2; setup +202.1 ps (slow) and +428.4 ps (fast), hold +97.7 and +15.7 ps; 8,699 hold buffers; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_sum SIZE=reduced`, `make gate-sum` |
 | layout of `hbf_xbar` at its reduced size (2 groups, 2 engines), commit 1709e7e | missed: clock tree synthesis passed with 16,951 hold buffers for 7,937 registered inputs and no setup violation, then global routing stopped with 149 overflows | no negative slack, every net routed | `make pnr-unit-hbf_xbar SIZE=reduced` |
-| layout of `hbf_out` at full size, commit e53e730 | missed: setup -50.6 ps (slow) after global routing on 13 registered outputs (worst `ctl.out_read_error`), the clock tree reaching them 382 to 558 ps after the clock port against a budget of 200 ps; hold met after global routing; detailed routing stopped at 16.2 GB in its first iteration | no negative slack | `make pnr-unit-hbf_out` |
+| layout of `hbf_out` at full size, RTL of cc602aa (the gate on `strm.ready` removed since), ports timed 150 ps later for its late clock tree (second attempt) | missed: hold -2.8 ps (fast) on 15 registered outputs of the AXI4 master, -10.7 ps in all; setup +116.0 ps (slow) and +149.0 ps (fast), hold +126.5 ps (slow); 62,329 cells and 28 macros, 13,946 of 31,019 um2; no unrouted net, no router DRC violation; paths from `rst_n` to the AXI valids and readies at least +1,160.5 ps; 90 min at 19.7 GB. The first attempt (e53e730, no lag) missed setup by 50.6 ps | no negative slack | `make pnr-unit-hbf_out` |
 | layout of `hbf_interp` at one lane, commit e53e730 | missed: setup +101.0 ps (slow) and hold met after global routing, but detailed routing stopped at 10.8 GB at 30% of its first iteration | no negative slack | `make pnr-unit-hbf_interp SIZE=reduced` |
 | layout of `hbf_apod` at full size, RTL and constraints of e11e41b (no clock uncertainty or port loads) | missed by 2 router DRC violations (M5 spacing between the `clk` pin and its two neighbouring pins at the die edge); 33,280 cells and 16 macros, 9,897 of 24,372 um2; setup +166.5 ps (slow) and +351.9 ps (fast), hold +48.9 and +23.0 ps; no unrouted net; 175 min at 12.5 GB; `make gate-apod` not run | no negative slack, no DRC violation | `make pnr-unit-hbf_apod` |
 
@@ -197,9 +197,9 @@ This is not release 1.0. What stands between it and 1.0:
 - `make pnr` has clean layouts of `hbf_timebase`, `hbf_engine_seq` and
   `hbf_sum` (reduced size) only, all on the present constraints. `hbf_xbar`
   needs about 17,000 hold buffers for its registered port inputs and then
-  does not route, `hbf_out` misses setup on its registered outputs because
-  its clock tree ends far past the 200 ps budget, and the detailed routing
-  of `hbf_out` and `hbf_interp` needs more than 10 GB (synthesis page,
+  does not route, `hbf_out` misses hold at the fast corner by 2.8 ps on
+  registered outputs (two attempts), its detailed routing needs about
+  20 GB, and that of `hbf_interp` more than 10 GB (synthesis page,
   "Layout"). Every other unit must be laid out again on them. `hbf_ctl`
   and `hbf_geom` have no size parameter that brings them near 40,000
   cells, the block's ports have not been timed with propagated clocks
