@@ -479,17 +479,15 @@
     return !is_write;
   endfunction
 
-  // AXI outputs during a core reset and right after it; the ready check
-  // allows one cycle beyond the second after reset for sampling
+  // AXI readies right after a core reset, allowing one cycle beyond the
+  // second after reset for sampling; a_reset_quiet of the bus checker covers
+  // every cycle of the reset itself
   task automatic watch_axi_reset();
     int after = 0;
     do @(posedge clk); while (rst_n);
     while (after < 8) begin
       @(posedge clk);
-      if (!rst_n) begin
-        check(!m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid, "AXI valid high in reset");
-        check(!m_axi_rready && !m_axi_bready, "AXI ready high in reset");
-      end else begin
+      if (rst_n) begin
         after++;
         if (after >= 3)
           check(m_axi_rready && m_axi_bready, $sformatf(
