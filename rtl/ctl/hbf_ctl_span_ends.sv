@@ -249,6 +249,8 @@ module hbf_ctl_span_ends
   // the convex test of the weighted ends, one cross product a slot
   logic signed [AXIS_W-1:0] cross_a[2];
   logic signed [AXIS_W-1:0] cross_b[2];
+  logic signed [AXIS_W-1:0] next_a[2];
+  logic signed [AXIS_W-1:0] next_b[2];
   logic signed [PRODUCT_W-1:0] cross_product[2];
   logic signed [PRODUCT_W:0] cross_value;
   logic [STEP_W-1:0] cross_step;
@@ -261,42 +263,54 @@ module hbf_ctl_span_ends
   logic [1:0] to_first_sign[2];
   logic [1:0] to_last_sign[2];
 
-  assign cross_step = slot - STEP_W'(CROSS_FIRST);
+  // The operands of a step are formed a slot ahead into cross_a and cross_b
+  // to keep the subtracts and the step mux out of the multiplier's first
+  // stage. The arc goes second because the weighted high element is not held
+  // until the slot after the first operands are formed.
+  assign cross_step = slot - STEP_W'(CROSS_FIRST - 1);
   assign cross_done = slot - STEP_W'(CROSS_FIRST + PRODUCT_DELAY);
   assign centre_first_z = AXIS_W'(request.first.point_z) - AXIS_W'(center_z);
   assign centre_last_z = AXIS_W'(request.last.point_z) - AXIS_W'(center_z);
   assign weighted_low_z = weighted_z[0] - AXIS_W'(center_z);
   assign weighted_high_z = weighted_z[1] - AXIS_W'(center_z);
 
-  // u x v = ux vz - uz vx for the arc, then X0 x P and P x X1 at each end
+  // X0 x P at the first end, u x v = ux vz - uz vx for the arc, P x X1, then
+  // X0 x P and P x X1 at the last end
   always_comb begin
-    cross_a[0] = weighted_x[0];
-    cross_b[0] = weighted_high_z;
-    cross_a[1] = weighted_low_z;
-    cross_b[1] = weighted_x[1];
+    next_a[0] = weighted_x[0];
+    next_b[0] = weighted_high_z;
+    next_a[1] = weighted_low_z;
+    next_b[1] = weighted_x[1];
     case (cross_step)
-      STEP_W'(1): begin
-        cross_b[0] = centre_first_z;
-        cross_b[1] = AXIS_W'(request.first.point_x);
+      STEP_W'(0): begin
+        next_b[0] = centre_first_z;
+        next_b[1] = AXIS_W'(request.first.point_x);
       end
       STEP_W'(2): begin
-        cross_a[0] = AXIS_W'(request.first.point_x);
-        cross_b[0] = weighted_high_z;
-        cross_a[1] = centre_first_z;
-        cross_b[1] = weighted_x[1];
+        next_a[0] = AXIS_W'(request.first.point_x);
+        next_b[0] = weighted_high_z;
+        next_a[1] = centre_first_z;
+        next_b[1] = weighted_x[1];
       end
       STEP_W'(3): begin
-        cross_b[0] = centre_last_z;
-        cross_b[1] = AXIS_W'(request.last.point_x);
+        next_b[0] = centre_last_z;
+        next_b[1] = AXIS_W'(request.last.point_x);
       end
       STEP_W'(4): begin
-        cross_a[0] = AXIS_W'(request.last.point_x);
-        cross_b[0] = weighted_high_z;
-        cross_a[1] = centre_last_z;
-        cross_b[1] = weighted_x[1];
+        next_a[0] = AXIS_W'(request.last.point_x);
+        next_b[0] = weighted_high_z;
+        next_a[1] = centre_last_z;
+        next_b[1] = weighted_x[1];
       end
       default: ;
     endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (busy && cross_step < STEP_W'(CROSS_STEPS)) begin
+      cross_a <= next_a;
+      cross_b <= next_b;
+    end
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_cross
@@ -316,8 +330,8 @@ module hbf_ctl_span_ends
   always_ff @(posedge clk) begin
     if (busy) begin
       case (cross_done)
-        STEP_W'(0): arc_positive <= cross_value >= 0;
-        STEP_W'(1): to_first_sign[0] <= {cross_value >= 0, cross_value <= 0};
+        STEP_W'(0): to_first_sign[0] <= {cross_value >= 0, cross_value <= 0};
+        STEP_W'(1): arc_positive <= cross_value >= 0;
         STEP_W'(2): to_last_sign[0] <= {cross_value >= 0, cross_value <= 0};
         STEP_W'(3): to_first_sign[1] <= {cross_value >= 0, cross_value <= 0};
         STEP_W'(4): to_last_sign[1] <= {cross_value >= 0, cross_value <= 0};
