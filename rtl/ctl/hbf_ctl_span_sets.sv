@@ -95,7 +95,8 @@ module hbf_ctl_span_sets
 
   // the sample point against the centre of the circle and the source
   logic signed [AXIS_W-1:0] along_in[8];
-  logic signed [DIR_W-1:0] along_dir[8];
+  logic signed [AXIS_W-1:0] along_operand[8];
+  logic signed [DIR_W-1:0] dir_operand[2];
   logic signed [AXIS_W+DIR_W-1:0] along_product[8];
 
   always_comb begin
@@ -107,7 +108,19 @@ module hbf_ctl_span_sets
     along_in[5] = AXIS_W'(req_first.point_z) - AXIS_W'(source_z);
     along_in[6] = AXIS_W'(req_last.point_x) - AXIS_W'(source_x);
     along_in[7] = AXIS_W'(req_last.point_z) - AXIS_W'(source_z);
-    for (int k = 0; k < 8; k++) along_dir[k] = (k % 2 == 0) ? req_dir_x : req_dir_z;
+  end
+
+  // Every multiplier operand is taken from a register, because the request
+  // fields reach this unit through selects and subtracts.
+  logic signed [HEIGHT_W-1:0] height;
+  logic signed [SPEED_ROOT_W+1:0] cap_operand;
+
+  always_ff @(posedge clk) begin
+    along_operand <= along_in;
+    dir_operand[0] <= req_dir_x;
+    dir_operand[1] <= req_dir_z;
+    height <= HEIGHT_W'(req_span);
+    cap_operand <= (SPEED_ROOT_W + 2)'(req_speed_root) + (SPEED_ROOT_W + 2)'(1);
   end
 
   for (genvar k = 0; k < 8; k++) begin : g_along
@@ -116,18 +129,15 @@ module hbf_ctl_span_sets
         .B_W(DIR_W)
     ) u_mul (
         .clk    (clk),
-        .a      (along_in[k]),
-        .b      (along_dir[k]),
+        .a      (along_operand[k]),
+        .b      (dir_operand[k%2]),
         .product(along_product[k])
     );
   end
 
   // chord bounds: h^2 and the cap v h / 2
-  logic signed [HEIGHT_W-1:0] height;
   logic signed [2*HEIGHT_W-1:0] height_square;
   logic signed [HEIGHT_W+SPEED_ROOT_W+1:0] cap_product;
-
-  assign height = HEIGHT_W'(req_span);
 
   hbf_geom_mul #(
       .A_W(HEIGHT_W),
@@ -145,45 +155,53 @@ module hbf_ctl_span_sets
   ) u_mul_cap (
       .clk    (clk),
       .a      (height),
-      .b      ((SPEED_ROOT_W + 2)'(req_speed_root) + (SPEED_ROOT_W + 2)'(1)),
+      .b      (cap_operand),
       .product(cap_product)
   );
 
-  // inputs held beside the products
-  logic valid_m[2];
-  sets_t sets_m[2];
-  logic signed [AXIS_W-1:0] radial_m[2][2];
-  logic [ROOT_W-1:0] source_m[2][2];
-  logic signed [AXIS_W-1:0] plane_low_m[2];
-  logic before_m[2];
-  logic short_m[2];
-  logic [SPEED_W-1:0] speed2_m[2];
+  // inputs held beside the operands and the products
+  logic valid_m[3];
+  sets_t sets_m[3];
+  logic signed [AXIS_W-1:0] radial_m[3][2];
+  logic [ROOT_W-1:0] source_m[3][2];
+  logic signed [AXIS_W-1:0] plane_end[2];
+  logic first_lower;
+  logic signed [AXIS_W-1:0] plane_low_m[1:2];
+  logic before_m[3];
+  logic short_m[3];
+  logic [SPEED_W-1:0] speed2_m[3];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_m[0] <= 1'b0;
       valid_m[1] <= 1'b0;
+      valid_m[2] <= 1'b0;
     end else begin
       valid_m[0] <= req_valid;
       valid_m[1] <= valid_m[0];
+      valid_m[2] <= valid_m[1];
     end
     sets_m[0] <= sets_in;
     radial_m[0][0] <= req_first.radial;
     radial_m[0][1] <= req_last.radial;
     source_m[0][0] <= req_first.source;
     source_m[0][1] <= req_last.source;
-    plane_low_m[0] <= ((req_first.point_z < req_last.point_z) ? AXIS_W'(req_first.point_z) :
-                       AXIS_W'(req_last.point_z)) - AXIS_W'(surface_z);
+    plane_end[0] <= AXIS_W'(req_first.point_z) - AXIS_W'(surface_z);
+    plane_end[1] <= AXIS_W'(req_last.point_z) - AXIS_W'(surface_z);
+    first_lower <= req_first.point_z < req_last.point_z;
     before_m[0] <= req_before_focal;
     short_m[0] <= req_span <= depth_t'(1);
     speed2_m[0] <= req_speed2;
-    sets_m[1] <= sets_m[0];
-    radial_m[1] <= radial_m[0];
-    source_m[1] <= source_m[0];
-    plane_low_m[1] <= plane_low_m[0];
-    before_m[1] <= before_m[0];
-    short_m[1] <= short_m[0];
-    speed2_m[1] <= speed2_m[0];
+    plane_low_m[1] <= first_lower ? plane_end[0] : plane_end[1];
+    plane_low_m[2] <= plane_low_m[1];
+    for (int s = 1; s < 3; s++) begin
+      sets_m[s]   <= sets_m[s-1];
+      radial_m[s] <= radial_m[s-1];
+      source_m[s] <= source_m[s-1];
+      before_m[s] <= before_m[s-1];
+      short_m[s]  <= short_m[s-1];
+      speed2_m[s] <= speed2_m[s-1];
+    end
   end
 
   // least distances over the interval: the end nearer the point, or zero
@@ -198,19 +216,19 @@ module hbf_ctl_span_sets
     end
 
     if (kind != PROBE_CONVEX) begin
-      reach_receive = plane_low_m[1];
+      reach_receive = plane_low_m[2];
     end else if (along[0] >= 0) begin
-      reach_receive = radial_m[1][0];
+      reach_receive = radial_m[2][0];
     end else if (along[1] <= 0) begin
-      reach_receive = radial_m[1][1];
+      reach_receive = radial_m[2][1];
     end else begin
       reach_receive = '0;
     end
 
     if (along[2] >= 0) begin
-      reach_source = AXIS_W'({1'b0, source_m[1][0]});
+      reach_source = AXIS_W'({1'b0, source_m[2][0]});
     end else if (along[3] <= 0) begin
-      reach_source = AXIS_W'({1'b0, source_m[1][1]});
+      reach_source = AXIS_W'({1'b0, source_m[2][1]});
     end else begin
       reach_source = '0;
     end
@@ -222,23 +240,19 @@ module hbf_ctl_span_sets
   logic [CAP_W-1:0] cap_r;
   logic before_r;
   logic short_r;
-  logic signed [2*HEIGHT_W-1:0] height_square_r;
-  logic [SPEED_W-1:0] speed2_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_r <= 1'b0;
     end else begin
-      valid_r <= valid_m[1];
+      valid_r <= valid_m[2];
     end
-    sets_r <= sets_m[1];
+    sets_r <= sets_m[2];
     reach_r[0] <= reach_receive;
     reach_r[1] <= reach_source;
     cap_r <= CAP_W'((cap_product + 1) >>> 1);
-    before_r <= before_m[1];
-    short_r <= short_m[1];
-    height_square_r <= height_square;
-    speed2_r <= speed2_m[1];
+    before_r <= before_m[2];
+    short_r <= short_m[2];
   end
 
   // v^2 h^2
@@ -249,36 +263,29 @@ module hbf_ctl_span_sets
       .B_W(SPEED_W + 1)
   ) u_mul_need (
       .clk    (clk),
-      .a      (height_square_r),
-      .b      ((SPEED_W + 1)'(speed2_r)),
+      .a      (height_square),
+      .b      ((SPEED_W + 1)'(speed2_m[2])),
       .product(need_product)
   );
 
-  logic valid_n[2];
-  sets_t sets_n[2];
-  logic signed [AXIS_W-1:0] reach_n[2][2];
-  logic [CAP_W-1:0] cap_n[2];
-  logic before_n[2];
-  logic short_n[2];
+  logic valid_n;
+  sets_t sets_n;
+  logic signed [AXIS_W-1:0] reach_n[2];
+  logic [CAP_W-1:0] cap_n;
+  logic before_n;
+  logic short_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_n[0] <= 1'b0;
-      valid_n[1] <= 1'b0;
+      valid_n <= 1'b0;
     end else begin
-      valid_n[0] <= valid_r;
-      valid_n[1] <= valid_n[0];
+      valid_n <= valid_r;
     end
-    sets_n[0] <= sets_r;
-    reach_n[0] <= reach_r;
-    cap_n[0] <= cap_r;
-    before_n[0] <= before_r;
-    short_n[0] <= short_r;
-    sets_n[1] <= sets_n[0];
-    reach_n[1] <= reach_n[0];
-    cap_n[1] <= cap_n[0];
-    before_n[1] <= before_n[0];
-    short_n[1] <= short_n[0];
+    sets_n <= sets_r;
+    reach_n <= reach_r;
+    cap_n <= cap_r;
+    before_n <= before_r;
+    short_n <= short_r;
   end
 
   // least j with v^2 h^2 <= 2^(j + 3) x, from the bit lengths of both sides
@@ -313,7 +320,7 @@ module hbf_ctl_span_sets
     logic [NEED_W+DISTANCE_W-1:0] reach_shifted;
     logic [LENGTH_W-1:0] power;
 
-    assign reach = DISTANCE_W'(reach_n[1][k]) << REACH_SHIFT;
+    assign reach = DISTANCE_W'(reach_n[k]) << REACH_SHIFT;
 
     always_comb begin
       reach_length = '0;
@@ -325,13 +332,13 @@ module hbf_ctl_span_sets
       reach_shifted = (NEED_W + DISTANCE_W)'(reach) << shift;
       power = shift + LENGTH_W'((NEED_W + DISTANCE_W)'(need) > reach_shifted);
 
-      if (short_n[1]) begin
+      if (short_n) begin
         sag[k] = '0;
-      end else if (reach_n[1][k] <= 0 || power >= LENGTH_W'(SAG_W - 1)) begin
-        sag[k] = SAG_W'(cap_n[1]);
+      end else if (reach_n[k] <= 0 || power >= LENGTH_W'(SAG_W - 1)) begin
+        sag[k] = SAG_W'(cap_n);
       end else begin
         sag[k] = SAG_W'(1) << power;
-        if (SAG_W'(cap_n[1]) < sag[k]) sag[k] = SAG_W'(cap_n[1]);
+        if (SAG_W'(cap_n) < sag[k]) sag[k] = SAG_W'(cap_n);
       end
     end
   end
@@ -341,18 +348,18 @@ module hbf_ctl_span_sets
     if (!rst_n) begin
       set_valid <= 1'b0;
     end else begin
-      set_valid <= valid_n[1];
+      set_valid <= valid_n;
     end
-    set.counted_low <= sets_n[1].counted_low;
-    set.counted_high <= sets_n[1].counted_high;
-    set.weighted_low <= sets_n[1].weighted_low;
-    set.weighted_high <= sets_n[1].weighted_high;
-    set.counted <= sets_n[1].counted;
-    set.weighted <= sets_n[1].weighted;
-    set.on_array <= sets_n[1].on_array;
+    set.counted_low <= sets_n.counted_low;
+    set.counted_high <= sets_n.counted_high;
+    set.weighted_low <= sets_n.weighted_low;
+    set.weighted_high <= sets_n.weighted_high;
+    set.counted <= sets_n.counted;
+    set.weighted <= sets_n.weighted;
+    set.on_array <= sets_n.on_array;
     set.sag_high <= '0;
     set.sag_low <= SAG_W'(sag[0]);
-    if (tx_mode == TX_FOCUSED && before_n[1]) begin
+    if (tx_mode == TX_FOCUSED && before_n) begin
       set.sag_high <= sag[1];
     end else if (tx_mode != TX_PLANE) begin
       set.sag_low <= sag[0] + sag[1];
