@@ -197,6 +197,7 @@ module hbf_ctl_span_station
   logic signed [AXIS_W-1:0] source_v;
   logic signed [AXIS_W-1:0] radial_u;
   logic signed [AXIS_W-1:0] radial_v;
+  logic signed [AXIS_W-1:0] plane_u;
   logic signed [CENTER_W-1:0] edge_low;
   logic signed [CENTER_W-1:0] edge_high;
 
@@ -220,6 +221,7 @@ module hbf_ctl_span_station
     source_v <= AXIS_W'(point_z_p) - AXIS_W'(source_z);
     radial_u <= AXIS_W'(point_x_p);
     radial_v <= AXIS_W'(point_z_p) - AXIS_W'(center_z);
+    plane_u <= AXIS_W'(point_x_p) - AXIS_W'(origin_x);
   end
 
   // squares, and the plane-wave projection beside them
@@ -233,7 +235,7 @@ module hbf_ctl_span_station
   assign square_in[1] = source_v;
   assign square_in[2] = radial_u;
   assign square_in[3] = radial_v;
-  assign plane_in[0] = AXIS_W'(partial_d.point_x) - AXIS_W'(origin_x);
+  assign plane_in[0] = plane_u;
   assign plane_in[1] = AXIS_W'(partial_d.point_z);
   assign plane_weight[0] = AXIS_W'(tx_sine);
   assign plane_weight[1] = AXIS_W'(tx_cosine);
