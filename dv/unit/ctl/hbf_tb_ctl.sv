@@ -369,6 +369,7 @@ module hbf_tb_ctl;
 
   `include "hbf_tb_ctl_seq.svh"
   `include "hbf_tb_ctl_span.svh"
+  `include "hbf_tb_ctl_walk.svh"
   `include "hbf_tb_ctl_tests.svh"
 
 endmodule

@@ -1369,6 +1369,8 @@ initial begin
   test_reach();
   $display("%0d: reset mid traffic", cycle);
   test_reset_mid_traffic();
+  $display("%0d: requests without a reset between them", cycle);
+  test_walk_sequences();
   if (checks == 0 || allocations == 0 || span_checks == 0 || walk_reads == 0 || figure_checks == 0)
   begin
     $fatal(1, "no checks ran");

@@ -73,6 +73,7 @@ module hbf_tb_ctl_span;
   localparam int SET_INTERVALS = 16;
   localparam int SET_FIELDS = 10;
   localparam int BOUND_EVENTS = 600;
+  localparam int STREAM_EVENTS = 200;
   localparam int NAMED = 1_000_000;
   localparam int NAMED_CASES = 6;
   localparam int unsigned SPAN_VALUE_W = VALUE_W - 13;
@@ -295,6 +296,77 @@ module hbf_tb_ctl_span;
       .root     (ends_result_root),
       .out_tag  (ends_result_bits)
   );
+
+  // a second ends unit, fed from recorded sets as a stream
+  logic stream_req;
+  logic stream_ready;
+  station_t stream_first;
+  station_t stream_last;
+  interval_set_t stream_set;
+  logic stream_element_re;
+  logic [$clog2(PROBES*MAX_ELEMENTS)-1:0] stream_element_raddr;
+  pos_t stream_element_x;
+  pos_t stream_element_z;
+  logic stream_root_valid;
+  logic [ROOT_IN_W-1:0] stream_root_operand;
+  root_tag_t stream_root_tag;
+  logic stream_result_valid;
+  logic [ROOT_W-1:0] stream_result_root;
+  logic [$bits(root_tag_t)-1:0] stream_result_bits;
+  logic stream_end_valid;
+  line_end_t stream_end;
+
+  hbf_ctl_span_ends u_stream_ends (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .kind         (kind),
+      .probe        (probe),
+      .scale        (scale),
+      .center_z     (center_z),
+      .surface_z    (surface_z),
+      .req_valid    (stream_req),
+      .req_ready    (stream_ready),
+      .req_first    (stream_first),
+      .req_last     (stream_last),
+      .req_set      (stream_set),
+      .element_re   (stream_element_re),
+      .element_raddr(stream_element_raddr),
+      .element_x    (stream_element_x),
+      .element_z    (stream_element_z),
+      .root_valid   (stream_root_valid),
+      .root_operand (stream_root_operand),
+      .root_tag     (stream_root_tag),
+      .result_valid (stream_result_valid),
+      .result_root  (stream_result_root),
+      .result_tag   (root_tag_t'(stream_result_bits)),
+      .end_valid    (stream_end_valid),
+      .line_end     (stream_end)
+  );
+
+  hbf_geom_sqrt #(
+      .IN_W (ROOT_IN_W),
+      .TAG_W($bits(root_tag_t))
+  ) u_stream_sqrt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (stream_root_valid),
+      .operand  (stream_root_operand),
+      .in_tag   (stream_root_tag),
+      .out_valid(stream_result_valid),
+      .root     (stream_result_root),
+      .out_tag  (stream_result_bits)
+  );
+
+  always @(posedge clk) begin
+    if (stream_element_re) begin
+      stream_element_x <= pos_t'(span_tb_element_word(
+          int'(stream_element_raddr) / MAX_ELEMENTS, int'(stream_element_raddr) % MAX_ELEMENTS, 0
+      ));
+      stream_element_z <= pos_t'(span_tb_element_word(
+          int'(stream_element_raddr) / MAX_ELEMENTS, int'(stream_element_raddr) % MAX_ELEMENTS, 1
+      ));
+    end
+  end
 
   // element table of the model, read one cycle after the address
   always @(posedge clk) begin
@@ -796,6 +868,7 @@ module hbf_tb_ctl_span;
 
     lines = span_tb_lines();
     intervals = (count > 1) ? count - 1 : 1;
+    tx_mode = tx_mode_e'(span_tb_tx_mode());
     probe = 2'(span_tb_probe());
     scale = SCALE_W'(span_tb_scale());
     per_engine = (SLOT_W + 1)'((lines + int'(ENGINES) - 1) / int'(ENGINES));
@@ -982,6 +1055,151 @@ module hbf_tb_ctl_span;
     join
   endtask
 
+  // Sets of every line over every interval, recorded from the sets unit and
+  // then sent to the second ends unit as one stream. With idle set to zero
+  // a request waits only for req_ready, and otherwise a gap of up to three
+  // cycles follows a request with that chance in percent.
+  int streams_checked;
+  int stream_ends_checked;
+  int stream_stalls;
+
+  task automatic check_stream(input int index, input int count, input int idle);
+    int lines;
+    int intervals;
+    station_t firsts[$];
+    station_t lasts[$];
+    interval_set_t sets[$];
+    longint expected[$];
+    int labels[$];
+    int outputs;
+    logic done;
+
+    lines = span_tb_lines();
+    intervals = (count > 1) ? count - 1 : 1;
+    tx_mode = tx_mode_e'(span_tb_tx_mode());
+    probe = 2'(span_tb_probe());
+    scale = SCALE_W'(span_tb_scale());
+    lane_elements = 8'(span_tb_lane_elements());
+    surface_z = COORD_W'(span_tb_surface());
+    kind = probe_kind_e'(span_tb_kind());
+    center_z = COORD_W'(span_tb_event_field(3));
+    source_x = COORD_W'(span_tb_event_field(1));
+    source_z = COORD_W'(span_tb_event_field(2));
+
+    // record
+    for (int k = 0; k < intervals; k++) begin
+      for (int l = 0; l < lines; l++) begin
+        int last;
+        last = (k + 1 < count) ? k + 1 : k;
+        set_span = depth_t'(span_tb_interval(l, k));
+        for (int side = 0; side < 2; side++) begin
+          set_ends[side].line = line_t'(l);
+          set_ends[side].point_x = POINT_W'(span_tb_end_field(side, 0));
+          set_ends[side].point_z = POINT_W'(span_tb_end_field(side, 1));
+          set_ends[side].transmit = SPAN_AXIS_W'(span_tb_end_field(side, 2));
+          set_ends[side].source = ROOT_W'(span_tb_end_field(side, 3));
+          set_ends[side].aperture_low = END_W'(span_tb_end_field(side, 4));
+          set_ends[side].aperture_high = END_W'(span_tb_end_field(side, 5));
+          set_ends[side].radial = SPAN_AXIS_W'(span_tb_end_field(side, 6));
+          set_cone_low[side] = CONE_INDEX_W'(span_tb_end_field(side, 7));
+          set_cone_high[side] = CONE_INDEX_W'(span_tb_end_field(side, 8));
+        end
+        set_before_focal = span_tb_point(last) < int'(span_tb_line_field(l, 5));
+        set_dir_x = DIR_W'(span_tb_line_field(l, 2));
+        set_dir_z = DIR_W'(span_tb_line_field(l, 3));
+        set_speed2 = SPEED_W'(span_tb_interval_field(10));
+        set_speed_root = SPEED_ROOT_W'(span_tb_interval_field(11));
+        for (int side = 0; side < 2; side++) begin
+          for (int f = 0; f < 3; f++) expected.push_back(span_tb_end_value(side, f));
+        end
+        expected.push_back(span_tb_interval_field(4));
+        expected.push_back(span_tb_interval_field(5));
+        labels.push_back(k * MAX_LINES + l);
+        set_req = 1'b1;
+        @(negedge clk);
+        set_req = 1'b0;
+        while (!set_valid) @(negedge clk);
+        firsts.push_back(set_ends[0]);
+        lasts.push_back(set_ends[1]);
+        sets.push_back(set);
+      end
+    end
+
+    // replay
+    outputs = 0;
+    done = 1'b0;
+    @(negedge clk);
+    fork
+      begin
+        foreach (sets[r]) begin
+          stream_req = 1'b1;
+          stream_first = firsts[r];
+          stream_last = lasts[r];
+          stream_set = sets[r];
+          @(posedge clk);
+          while (!stream_ready) begin
+            stream_stalls++;
+            @(posedge clk);
+          end
+          @(negedge clk);
+          if (idle > 0 && $urandom_range(0, 99) < idle) begin
+            stream_req = 1'b0;
+            repeat ($urandom_range(1, 3)) @(negedge clk);
+          end
+        end
+        stream_req = 1'b0;
+        done = 1'b1;
+      end
+      begin
+        forever begin
+          @(posedge clk);
+          if (stream_end_valid) begin
+            longint got[6];
+            longint want[6];
+            longint counted;
+            longint weighted;
+            if (expected.size() == 0) $fatal(1, "event %0d: stream end without a request", index);
+            for (int f = 0; f < 6; f++) want[f] = expected.pop_front();
+            counted  = expected.pop_front();
+            weighted = expected.pop_front();
+            for (int side = 0; side < 2; side++) begin
+              got[3*side]   = longint'(stream_end.counted_high[side]);
+              got[3*side+1] = longint'(stream_end.weighted_high[side]);
+              got[3*side+2] = longint'(stream_end.weighted_low[side]);
+            end
+            if (longint'(stream_end.counted) != counted ||
+                longint'(stream_end.weighted) != weighted) begin
+              failures++;
+              if (failures <= 10) begin
+                $display("event %0d, interval %0d, line %0d: streamed end flags differ", index,
+                         labels[outputs] / MAX_LINES, labels[outputs] % MAX_LINES);
+              end
+            end
+            for (int f = 0; f < 6; f++) begin
+              if ((f % 3 == 0 && counted == 0) || (f % 3 != 0 && weighted == 0)) continue;
+              if (got[f] != want[f]) begin
+                failures++;
+                if (failures <= 10) begin
+                  $display("event %0d, interval %0d, line %0d: streamed end value %0d is %0d, expected %0d",
+                           index, labels[outputs] / MAX_LINES, labels[outputs] % MAX_LINES, f,
+                           got[f], want[f]);
+                end
+              end
+            end
+            stream_ends_checked++;
+            outputs++;
+          end
+          if (done && outputs == sets.size()) break;
+        end
+      end
+    join
+    repeat (40) begin
+      @(posedge clk);
+      if (stream_end_valid) $fatal(1, "event %0d: a streamed end without a request", index);
+    end
+    streams_checked++;
+  endtask
+
   initial begin
     int seed;
 
@@ -1008,6 +1226,10 @@ module hbf_tb_ctl_span;
     bound_start = 1'b0;
     bound_line_valid = 1'b0;
     bound_close = 1'b0;
+    stream_req = 1'b0;
+    stream_first = '0;
+    stream_last = '0;
+    stream_set = '0;
     setup_req = 1'b0;
     setup_line = '0;
     setup_tag = '0;
@@ -1039,6 +1261,16 @@ module hbf_tb_ctl_span;
                  span_tb_rule(1), span_tb_rule(2));
       end
     end
+
+    // every interval of further random events as one stream, back to back and with gaps
+    for (int i = 0; i < STREAM_EVENTS; i++) begin
+      int count;
+      count = span_tb_event(i);
+      if (count * span_tb_lines() <= BOUND_WORK) check_stream(i, count, (i % 2 == 0) ? 0 : 30);
+    end
+    $display("streamed ends: %0d events, %0d ends compared, %0d cycles with req_ready low",
+             streams_checked, stream_ends_checked, stream_stalls);
+    if (streams_checked == 0 || stream_ends_checked == 0) $fatal(1, "no streamed ends compared");
 
     $display("checkpoints: %0d events, %0d checkpoints compared", events_checked, points_checked);
     $display("stations: %0d compared", stations_checked);
