@@ -113,7 +113,9 @@ module hbf_ctl_span_cone_eval
       scaled_z[r] <= COORD_W'((scaled_z_product + (1 <<< (SCALE_SHIFT - 1))) >>> SCALE_SHIFT);
     end
 
-    // projection step along the line
+    // Projection step along the line, taken from stage 2 because request is
+    // a select of the fresh or the stored context and must not drive a
+    // multiplier directly.
     logic signed [STEP_DOT_W-1:0] step_x_product;
     logic signed [STEP_DOT_W-1:0] step_z_product;
     logic signed [STEP_DOT_W:0] step_sum;
@@ -124,8 +126,8 @@ module hbf_ctl_span_cone_eval
         .B_W(NORMAL_W)
     ) u_step_x (
         .clk    (clk),
-        .a      (request_stage[1].dir_x),
-        .b      (normal_x[1]),
+        .a      (request_stage[2].dir_x),
+        .b      (normal_x[2]),
         .product(step_x_product)
     );
 
@@ -134,8 +136,8 @@ module hbf_ctl_span_cone_eval
         .B_W(NORMAL_W)
     ) u_step_z (
         .clk    (clk),
-        .a      (request_stage[1].dir_z),
-        .b      (normal_z[1]),
+        .a      (request_stage[2].dir_z),
+        .b      (normal_z[2]),
         .product(step_z_product)
     );
 
@@ -228,7 +230,7 @@ module hbf_ctl_span_cone_eval
     ) u_proj_turn (
         .clk    (clk),
         .a      (proj_step),
-        .b      ($signed({1'b0, request_stage[5].offset})),
+        .b      ($signed({1'b0, request_stage[6].offset})),
         .product(proj_turn)
     );
 
@@ -236,13 +238,11 @@ module hbf_ctl_span_cone_eval
     logic signed [DIST_SQ_W-1:0] block_square;
     logic signed [ALONG_W:0] along_sum;
     logic signed [NORMAL_DOT_W:0] normal_sum;
-    logic signed [PROJ_STEP_W-1:0] proj_turn_held;
 
     always_ff @(posedge clk) begin
       block_square <= DIST_SQ_W'(square_x) + DIST_SQ_W'(square_z);
       along_sum <= (ALONG_W + 1)'(along_x) + (ALONG_W + 1)'(along_z);
       normal_sum <= (NORMAL_DOT_W + 1)'(normal_dot_x) + (NORMAL_DOT_W + 1)'(normal_dot_z);
-      proj_turn_held <= proj_turn;
     end
 
     // half the first difference less the curvature term, and the block
@@ -277,7 +277,7 @@ module hbf_ctl_span_cone_eval
     );
 
     always_ff @(posedge clk) begin
-      proj_depth <= PROJ_SUM_W'(block_proj) + PROJ_SUM_W'(proj_turn_held);
+      proj_depth <= PROJ_SUM_W'(block_proj) + PROJ_SUM_W'(proj_turn);
       proj_held[0] <= proj_depth;
       proj_held[1] <= proj_held[0];
       proj_held[2] <= proj_held[1];
