@@ -389,7 +389,10 @@ module hbf_ctl_span
   logic signed [SCHEDULE_W-1:0] lag_behind[2];
   logic signed [SCHEDULE_W-1:0] schedule;
 
-  assign per_engine = (SLOT_W + 1)'((7'(cfg.lines) + 7'(ENGINES - 1)) >> ENGINE_SHIFT);
+  // registered ahead of the step multiplier of the bound
+  always_ff @(posedge clk) begin
+    per_engine <= (SLOT_W + 1)'((7'(cfg.lines) + 7'(ENGINES - 1)) >> ENGINE_SHIFT);
+  end
 
   hbf_ctl_span_bound #(
       .RATE_LIMIT_KHZ(RATE_LIMIT_KHZ),

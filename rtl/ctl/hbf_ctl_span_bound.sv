@@ -217,6 +217,7 @@ module hbf_ctl_span_bound
   logic signed [SCHEDULE_W-1:0] ring_limit;
   logic signed [LIMIT_W-1:0] ring_rows;
   logic [DEPTH_SPAN_W-1:0] height;
+  logic [DEPTH_SPAN_W+SLOT_W:0] height_engines;
 
   always_ff @(posedge clk) begin
     if (close) height <= DEPTH_SPAN_W'(last_depth) - DEPTH_SPAN_W'(first_depth);
@@ -242,7 +243,7 @@ module hbf_ctl_span_bound
     if (close_taken) begin
       weighted_q <= weighted_any;
       ready_q <= ready_any;
-      engine_step <= STEP_W'(height) * STEP_W'(per_engine) * STEP_W'(fs_khz) << ROW_SHIFT;
+      height_engines <= $bits(height_engines)'(height) * $bits(height_engines)'(per_engine);
       for (int side = 0; side < 2; side++) begin
         ready_scaled[side] <= SCHEDULE_W'(RATE_LIMIT_KHZ) * SCHEDULE_W'(ready_high[side]);
         low_scaled[side] <= SCHEDULE_W'(RATE_LIMIT_KHZ) * SCHEDULE_W'(weighted_low[side]);
@@ -255,8 +256,11 @@ module hbf_ctl_span_bound
   logic signed [SCHEDULE_W-1:0] engine_first;
   logic signed [VALUE_W-1:0] rows[2];
 
+  // the step is formed over two stages, one multiply in each, and is first
+  // used in stage 3
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
+      engine_step <= STEP_W'(height_engines) * STEP_W'(fs_khz) << ROW_SHIFT;
       engine_first <= (ready_q[0] && ready_scaled[0] > engine) ? ready_scaled[0] : engine;
       for (int side = 0; side < 2; side++) begin
         rows[side] <= (spread[side] >>> ROW_SHIFT) + VALUE_W'(WINDOW_ROWS);

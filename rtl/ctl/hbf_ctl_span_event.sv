@@ -200,11 +200,18 @@ module hbf_ctl_span_event
   pos_t surface_raw;
   logic signed [CONST_MUL_W-1:0] const_a[3];
   logic signed [2*CONST_MUL_W-1:0] const_product[3];
+  logic signed [CONST_MUL_W-1:0] radius_negated;
+
+  // the negated radius is registered ahead of its multiplier, because the
+  // probe select and the negation would share a cycle with the first stage
+  always_ff @(posedge clk) begin
+    radius_negated <= -CONST_MUL_W'({1'b0, radius});
+  end
 
   assign const_re   = scale_run && (const_step == '0);
   assign scale_done = scale_run && const_step == CONST_STEP_W'(CONST_WAIT);
   assign const_a[0] = CONST_MUL_W'(cfg.tx_origin_x);
-  assign const_a[1] = -CONST_MUL_W'({1'b0, radius});
+  assign const_a[1] = radius_negated;
   assign const_a[2] = CONST_MUL_W'(surface_raw);
 
   for (genvar k = 0; k < 3; k++) begin : g_const_mul
