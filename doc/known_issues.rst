@@ -280,6 +280,18 @@ Known defects
        at 40 MS/s with one slot. At full size the
        ring keeps 2,032 rows beyond the delay span, and ``top-ring_span``
        passes with this bound. Found by reasoning, not seen in a test
+   * - rejoin check of ``unit-ctl``
+     - the testbench updates its copy of ``TIMING`` when the write response
+       is taken, but the register takes a write at the edge at which
+       ``BVALID`` rises (register manual, Bus), and ``rejoin_cycles``
+       follows two cycles later. When ``BREADY`` stays low for the first two
+       cycles of ``BVALID`` after a write that changes ``TIMING.loss``, the
+       testbench compares ``rejoin_cycles`` with the old loss. ``unit-ctl``
+       and ``unit-ctl_reduced`` therefore fail at seeds 4 and 5 in the
+       register tests (seed 4: expected 118, seen 7), on a design that
+       follows the manual. CI runs seed 1. Moving the testbench's update of
+       ``TIMING`` to the first cycle of ``BVALID`` made seeds 1 to 5 pass at
+       both sizes in a trial copy
    * - delays past a probe's last element
      - the top-level delay monitor skips channels at and past the probe's
        element count, whose delays come from table words the tests never
@@ -291,8 +303,11 @@ Synthesis timing
 ``make synth`` synthesizes every unit alone at full size and the top with
 the units as black boxes (ASAP7, slow corner, 3,000 ps, before placement,
 paths from the resets into registers cut), with port delays taken from the register boundary of each
-interface. It was run from an empty build folder on commit e11e41b, three
-runs side by side. What is open:
+interface. From an empty build folder on commit d34bf7e, three runs side by
+side, the top and every unit but ``hbf_ctl`` met 3,000 ps. ``hbf_ctl`` meets
+it on 9d8672b (``make synth-unit-hbf_ctl``), and no other unit has changed
+between the two commits, but ``make synth`` has not been run as one on
+9d8672b. What is open:
 
 .. list-table::
    :header-rows: 1
@@ -300,32 +315,17 @@ runs side by side. What is open:
 
    * - Part
      - Reason
-   * - ``hbf_ctl``
-     - misses 3.0 ns after three attempts (``make synth-unit-hbf_ctl``). The
-       first two missed by 261.0 ps (166c901) and 188.0 ps (957cbea) in the
-       checker's line setup (``hbf_ctl_span_setup``), whose pairs now have a
-       register ahead of the squaring multipliers. On a975a28, with the
-       clock uncertainty of ``syn/clocks.sdc``, it gave 714,581 cells,
-       112,717 um2 and -79.0 ps, from ``current_meta.order.first`` of
-       ``hbf_ctl_span_interval`` through the first-station select and the
-       source subtract into the first stage of the ``g_along[4]`` multiplier
-       of ``hbf_ctl_span_sets``. A register between the subtracts and those
-       multipliers would remove the path. On cc602aa, after the reach of an
-       event was added to the checker, it gives 713,470 cells,
-       112,666.7 um2 and -194.2 ps (TNS -5,666.8 ps), from ``center_z[1]`` of
-       ``hbf_ctl_span_event`` into the ``g_cross[0]`` multiplier of
-       ``hbf_ctl_span_ends``, a path that has not been worked on. The
-       block's own ports meet the period with 11.9 ps
-   * - units changed since
-     - ``hbf_sum`` and
-       ``hbf_iq`` (queues built from ``hbf_fifo``) have not been
-       synthesized on their present RTL. ``hbf_geom`` with the shared line
-       setup meets 3.0 ns on 8e9fbdd (``make synth-unit-hbf_geom``, 259,291
-       cells, +383.6 ps in the iterated CORDIC stage), before the one
-       condition that skips the preparation of a skipped context. Every
-       figure before 957cbea was taken without clock uncertainty, input
-       drive or output load, and ``make synth`` has not run on those
-       constraints
+   * - margin of ``hbf_ctl``
+     - the unit meets the period with +11.9 ps on its ``ctl.tbl_data``
+       output and +152.9 ps inside, from the product of ``u_mul_need``
+       through the sag of ``hbf_ctl_span_sets`` (57 cells). Every multiplier
+       operand of the checker's own units comes from a register. The
+       checker's copy of ``hbf_geom_line``, which ``hbf_geom`` shares, still
+       feeds its one time-shared ray multiplier through the select of its
+       step, with a subtract in the two interpolation steps. None of its
+       paths is among the 20 worst endpoints of the unit, which end at
+       +248.2 ps, and a register there would lengthen the preparation of
+       every line in ``hbf_geom`` as well
    * - constraints against the layouts
      - only ``hbf_timebase``, ``hbf_engine_seq`` and ``hbf_sum`` are laid
        out clean on the constraints of ``syn/clocks.sdc``, and every other
@@ -499,8 +499,8 @@ Not built
        integration"), so the top level is still verilated flat
    * - ``make synth``
      - bottom-up, every unit alone at full size, then the top with the
-       units as black boxes. From an empty build folder on e11e41b every
-       unit but ``hbf_ctl`` met 3.0 ns (see "Synthesis timing")
+       units as black boxes. Every unit and the top meet 3.0 ns on the
+       present RTL, from two runs (see "Synthesis timing"), not yet from one
    * - ``make pnr``
      - lays out every unit, those past about 40,000 cells at a reduced size
        of their own parameters (see the synthesis page, "Layout"). Only

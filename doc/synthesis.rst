@@ -264,7 +264,8 @@ The exceptions and their reasons are:
 The synthesis timing does time the paths from ``rst_n`` to output ports,
 on the reset net as synthesized and without wire delay, and the report of a
 unit gives the worst path from each reset port. ``make synth-unit-hbf_out``
-and ``make synth-unit-hbf_ctl`` on the RTL of commit cc602aa give:
+on the RTL of commit cc602aa and ``make synth-unit-hbf_ctl`` on that of
+commit 9d8672b give:
 
 .. list-table::
    :header-rows: 1
@@ -279,10 +280,10 @@ and ``make synth-unit-hbf_ctl`` on the RTL of commit cc602aa give:
      - +1,342.1 ps (``axi.rready``)
    * - ``hbf_ctl``
      - ``axil.bvalid``, ``axil.rvalid``
-     - +1,130.9 ps
+     - +1,148.3 ps
    * - ``hbf_ctl``
      - ``axil.awready``, ``axil.wready``, ``axil.arready``
-     - +1,113.0 ps (``axil.wready``)
+     - +1,130.7 ps (``axil.wready``)
 
 Units alone
 ~~~~~~~~~~~
@@ -352,47 +353,20 @@ port.
 Results
 -------
 
-``make synth-unit-hbf_timebase`` on the present constraints gives 73 cells,
-11.0 um2 and +287.5 ps, from ``issue_cycle`` to the ``sched.issue_k``
-output (2 cells). Apart from this and the ``hbf_ctl`` row of the table of
-single-unit runs below, every figure in this section was taken before the
-clock uncertainty, the port loads and the clock latency of the hand-off
-were added to the constraints, and none has been repeated since.
-
-``make synth SYNTH_PARALLEL=3`` was run again from an empty build folder on
-commit e11e41b, at a load average of 6 to 14 on eight cores, and took 171
-minutes. Every unit but ``hbf_ctl`` met 3,000 ps at the slow corner before
-placement. ``hbf_ctl`` stopped at the flow's memory check, because the token
-pipeline of ``hbf_ctl_span_cone`` was written as an unpacked array (now
-packed). The cells, area and slack of ``hbf_timebase``, ``hbf_engine_seq``,
-``hbf_apod``, ``hbf_sum``, ``hbf_out``, ``hbf_xbar``, ``hbf_geom``,
-``hbf_dly``, ``hbf_iq``, ``hbf_ingress`` and ``hbf_interp`` are those of the
-table below. ``hbf_store`` has 271,868 cells, 1,024 macros and +472.1 ps
-(21 minutes of synthesis at 2.5 GB and 43 of timing), and the top with its
-units as black boxes 350,887 cells, with the same 0.0 ps on direct wires
-between units. The README gives the run times of this run. The table below
-is from the earlier run.
-
-``make synth SYNTH_PARALLEL=2`` was started from an empty build folder on
-commit 27ccf46, whose ``rtl/`` is that of ``main`` at b363ec3, on the shared
-development machine at a load average of 25 to 30. Each run of the flow had
-between a quarter and a half of one core. ``make synth-top`` and
-``hbf_geom`` finished, and ``hbf_interp`` and ``hbf_dly`` were still in the
-flow's synthesis step when these figures were taken (see the known issues,
-"Synthesis timing"). The six shortest units
-were run beside it with ``make synth-unit-NAME``, in a build folder of their
-own, on the same RTL. Every unit below meets 3,000 ps at the slow corner
-(WC) before placement, data pins only. Run time is the wall time of the
-flow's synthesis steps, as ``scripts/synth_report.py`` sums it from the
-logs, and memory is the largest peak of any step. For the top it includes
-the timing step. For a unit it leaves the timing step out, because that log
-recorded no time in this run (the step took 23 minutes for ``hbf_xbar``).
-``make synth-unit-NAME`` now appends the time of its timing step to that
-log.
+``make synth SYNTH_PARALLEL=3`` was run from an empty build folder on commit
+d34bf7e, on the present constraints, beside other work at a load average of
+3 to 12 on eight cores, and took 92 minutes. Every unit but ``hbf_ctl`` met
+3,000 ps at the slow corner before placement. The RTL of ``hbf_ctl`` has
+changed since, and its row below is of ``make synth-unit-hbf_ctl`` on the
+RTL of commit 9d8672b, on which every multiplier operand of the checker's
+own units is taken from a register. No other unit changed between the two
+commits. Run time is the wall time of the flow's
+synthesis and timing steps, as ``scripts/synth_report.py`` sums it from the
+logs, and memory is the largest peak of any step.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 9 9 16 32 10 10
+   :widths: 14 9 9 16 32 10
 
    * - Unit
      - Cells
@@ -400,205 +374,126 @@ log.
      - Macros
      - Worst setup slack, path
      - Run time, peak memory
-     - Measured by
    * - ``hbf_timebase``
      - 73
      - 11.0
      - none
-     - +463.3 ps, ``issue_cycle`` to the ``sched.issue_k`` output (2 cells)
-     - 0.8 min, 0.3 GB
-     - ``make synth-unit-hbf_timebase``
+     - +287.5 ps, ``issue_cycle`` to the ``sched.issue_k`` output (2 cells)
+     - 0.3 min, 0.3 GB
    * - ``hbf_engine_seq``
      - 4,522
      - 571.2
      - none
-     - +492.8 ps, the ``eng_ctx`` register to its output (1 cell)
-     - 2.2 min, 0.3 GB
-     - ``make synth-unit-hbf_engine_seq``
+     - +335.3 ps, the ``eng_ctx`` register to its output (1 cell)
+     - 0.7 min, 0.3 GB
    * - ``hbf_apod``
      - 32,518
      - 9,648.8
      - 16 ``fakeram7_256x32``
-     - +502.0 ps, the ``out_inside`` register to its output (1 cell)
-     - 18.5 min, 0.4 GB
-     - ``make synth-unit-hbf_apod``
+     - +342.4 ps, the ``out_inside`` register to its output (1 cell)
+     - 4.4 min, 0.4 GB
    * - ``hbf_sum``
-     - 60,000
-     - 9,101.3
+     - 60,119
+     - 9,100.0
      - none
-     - +464.3 ps, the stream data register of ``u_merge`` to ``strm.data``
+     - +288.3 ps, the stream data register of ``u_merge`` to ``strm.data``
        (2 cells)
-     - 16.1 min, 0.4 GB
-     - ``make synth-unit-hbf_sum``
-   * - ``hbf_out`` (RTL of 94d58c9)
-     - 43,895
-     - 12,297.7
+     - 4.5 min, 0.5 GB
+   * - ``hbf_out``
+     - 43,594
+     - 12,275.8
      - 24 ``fakeregfile_64x64``, 4 ``fakeregfile_128x64``
-     - +491.7 ps, the descriptor write index register of ``u_intake`` to
+     - +334.3 ps, the descriptor write index of ``u_intake`` to
        ``ctl.out_desc_write_index`` (1 cell)
-     - not recorded
-     - ``make synth-unit-hbf_out``
+     - 2.5 min, 0.5 GB
    * - ``hbf_xbar``
      - 158,864
      - 20,770.4
      - none
-     - +502.0 ps, a response data register of an engine port to its output
+     - +342.4 ps, a response data register of an engine port to its output
        (1 cell)
-     - 15.2 min, 0.7 GB
-     - ``make synth-unit-hbf_xbar``
+     - 6.5 min, 1.0 GB
    * - ``hbf_geom``
-     - 359,454
-     - 57,209.2
+     - 259,153
+     - 45,298.2
      - 32 ``fakeregfile_128x64``, 12 ``fakeregfile_32x46``, 4
        ``fakeregfile_64x64``
-     - +499.7 ps, the ``seed.wr_engine`` register of ``u_collect`` to its
-       output (1 cell)
-     - 121.4 min, 1.3 GB
-     - ``make synth``
-   * - ``hbf_top``, units as black boxes
-     - 345,536 (41 black boxes)
-     - 57,748.1 (black boxes left out)
-     - none
-     - 0.0 ps, the wire from ``u_ctl/irq`` to the ``irq`` port (1 cell)
-     - 75.2 min, 1.5 GB
-     - ``make synth`` (``make synth-top``)
-
-In every unit above the worst path is a register driving its port against
-the 600 ps left by the neighbour. The worst paths into logic are:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 12 72
-
-   * - Unit
-     - Slack
-     - Path
-   * - ``hbf_apod``
-     - +1,161.5 ps
-     - ``ctl.tbl_valid`` to the enable of a window macro (6 cells)
-   * - ``hbf_sum``
-     - +1,558.9 ps
-     - the event shift in ``ctl.ctx_cfg`` to the rounding register of an
-       engine (19 cells)
-   * - ``hbf_out``
-     - +526.6 ps
-     - ``strm.data``, which leaves ``hbf_iq`` from logic, into the input
-       FIFO of ``u_intake`` (2 cells)
-   * - ``hbf_out``
-     - +1,283.8 ps
-     - the read-pass pointer through the address match of ``u_xfer/u_guard``
-       back to the pointer (36 cells, RTL of 94d58c9)
-   * - ``hbf_geom``
-     - +597.1 ps
-     - an element position register of ``u_line`` to the first ray product
-       (52 cells)
-   * - ``hbf_geom_line``
-     - +427.4 ps
-     - the step register of ``u_cordic``, which drives more than 100 shift
-       selects, through one pair of iterations (2.56 ns, RTL of 4e94ab1)
-   * - ``hbf_top``
-     - +721.0 ps
-     - the slot selection of each engine, from ``u_dly/dly.setup`` to
-       ``u_apod/in_half_step`` (6 cells)
-
-The CORDIC of ``hbf_geom_line`` is now one stage of two iterations, run 14
-times. Its row comes from a synthesis of ``hbf_geom_cordic`` and
-``hbf_geom_line`` alone with the stock flow at the slow corner before
-layout, on the RTL of commit 4e94ab1. ``hbf_geom_cordic`` alone meets the
-period at 2.46 ns (+518.5 ps). Inside ``hbf_geom_line`` the same path takes
-2.56 ns (+427.4 ps) and is the worst internal path of the module. The
-``hbf_geom`` row is from the whole unit on the RTL of 27ccf46.
-
-In ``make synth-top`` every direct wire between two units has a slack of
-exactly zero, because the two budgets fill the period. The per-block list of
-the timing step takes the worst 20,000 endpoints, which at full size are all
-such wires, so it names only two of the eight engines. The engines' own
-worst path in the table above comes from an OpenSTA query of every endpoint
-of the same netlist, read with the libraries and constraints of
-``syn/shell_timing.tcl``, and is the same in all eight engines. ABC maps the
-eight engines one after another (42,966 to 43,525 cells each), about 8
-minutes each at this load.
-
-``make synth-top SIZE=reduced`` (two engines) gave 85,275 cells, the 17
-black boxes included, and 14,046.7 um2 without them, and met 3,000 ps with
-0.0 ps on the wire from ``u_ctl/irq`` to ``irq``, on the RTL of commit
-360a5af. The RTL has changed since.
-
-``hbf_geom`` spent 120 minutes in the flow's synthesis step, at 42% of one
-core (50 minutes of CPU time). Its hierarchy is kept, so ABC maps 59 modules
-one at a time. The largest was the CORDIC of that RTL, 79,244 generic gates
-(14 unrolled stages of two 52-bit rotations with their 32-bit angle update),
-which took about 20 minutes of this. It has since been replaced by the
-iterated stage. The other modules are mostly its 34 two-stage multipliers
-(``hbf_geom_mul``, two or three minutes each) and four dividers. No module is flattened into its parent, and the time is that of
-the load on the machine, not of one step that stalls.
-
-Figures of earlier single-unit runs, for the units whose run had not
-finished. The RTL of ``hbf_dly``, ``hbf_iq`` and ``hbf_ingress``, and the shared packages, interfaces and
-libraries, are unchanged from the commit named to this tree, and so are
-``syn/unit.sdc`` and ``syn/boundary.tcl``. The RTL of ``hbf_interp`` has
-changed since. The ``hbf_ctl`` row is of ``make synth-unit-hbf_ctl`` on the
-present constraints.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 10 10 20 30 16
-
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Macros
-     - Worst setup slack, path
-     - RTL of commit
+     - +233.6 ps, the step register of the iterated CORDIC stage of
+       ``u_line`` through one pair of iterations (55 cells)
+     - 23.5 min, 1.2 GB
    * - ``hbf_dly``
      - 264,084
      - 53,221.5
      - 64 ``fakeregfile_32x46``, 48 ``fakeregfile_64x64``
-     - +478.0 ps, a register driving its port
-     - 9013a8f, unchanged
+     - +313.6 ps, the ``dly.out_frac`` register to its output (2 cells)
+     - 22.5 min, 1.3 GB
    * - ``hbf_iq``
-     - 344,692
-     - 48,991.1
+     - 344,169
+     - 48,936.5
      - 64 ``fakeregfile_32x46``
-     - +500.7 ps, a register driving its port
-     - 9013a8f, unchanged
+     - +334.9 ps, the ``rf.ready`` register to its output (1 cell)
+     - 31.2 min, 1.5 GB
    * - ``hbf_ingress``
-     - 295,796
-     - 44,876.3
+     - 299,376
+     - 45,040.4
      - none
-     - +493.1 ps on the core clock, +2,844.0 ps on the frame clocks, a
-       register driving its port
-     - 9013a8f, unchanged
-   * - ``hbf_ctl``
-     - 714,581
-     - 112,716.8
-     - 58 ``fakeregfile_128x64``, 11 ``fakeregfile_32x46``, 4
-       ``fakeregfile_64x64``
-     - missed, -79.0 ps, from ``current_meta.order.first`` of
-       ``hbf_ctl_span_interval`` through the first-station select and the
-       source subtract into the first stage of the ``g_along[4]`` multiplier
-       of ``hbf_ctl_span_sets`` (69 cells). The two attempts before missed
-       by 261.0 ps (166c901) and 188.0 ps (957cbea) in the line setup. 48
-       minutes at 2.2 GB
-     - a975a28
+     - +334.4 ps on the core clock, the ``evt.admitted`` register of
+       ``u_align`` to its output (1 cell), and +2,391.7 ps on the frame
+       clocks
+     - 8.9 min, 1.7 GB
    * - ``hbf_interp``
      - 492,079
      - 57,017.4
      - none
-     - +502.0 ps, an output register to its port. Inside a lane +853.9 ps,
-       the set select ``in_set`` to the difference register (32 cells)
-     - 6762b89, changed since
+     - +342.4 ps, an output register to its port (1 cell)
+     - 34.5 min, 2.1 GB
+   * - ``hbf_store``
+     - 271,868
+     - 379,123.7
+     - 1,024 ``fakeram7_256x32``
+     - +307.8 ps, the ``ring.committed_row`` register of group 0 to its
+       port (2 cells)
+     - 27.0 min, 2.4 GB
+   * - ``hbf_ctl``
+     - 716,217
+     - 113,106.0
+     - 58 ``fakeregfile_128x64``, 11 ``fakeregfile_32x46``, 4
+       ``fakeregfile_64x64``
+     - +11.9 ps, the ``tbl_data`` register of ``u_regs`` to its output
+       (1 cell). Inside the unit +152.9 ps, the product of ``u_mul_need``
+       through the sag of ``hbf_ctl_span_sets`` to its ``set`` register
+       (57 cells)
+     - 46.1 min, 2.8 GB
+   * - ``hbf_top``, units as black boxes
+     - 345,503
+     - 57,748.0 (black boxes left out)
+     - none
+     - 0.0 ps, the wire from ``u_ctl/irq`` to the ``irq`` port (1 cell)
+     - 27.6 min, 1.5 GB
 
-``hbf_store`` gives 271,868 cells and 379,123.7 um2 with 1,024
-``fakeram7_256x32`` and meets 3,000 ps by +472.1 ps, on the
-``ring.committed_row`` register of group 0 driving its port (2 cells). The
-worst path into the banks is +1,797.9 ps, 10 cells from ``row.count`` to the
-enable of a bank macro of group 1 (``make synth-unit-hbf_store``, 60 minutes
-of synthesis and about 90 of timing at 2.5 GB beside other runs). The first
-run missed by 8,323.5 ps, because one write slot register drove the address
-of all 1,024 macros. Every group now keeps its own copy of the ring state
-and every lane its own write slot (Front end, Ring store). These figures are of the RTL of 5372f14.
+In most units the worst path is a register driving its port against the
+600 ps left by the neighbour. The worst paths into logic are +403.1 ps in
+``hbf_engine_seq`` (``sched.issue_frame_start`` to its register), +429.6 ps
+in ``hbf_apod``, +369.7 ps in ``hbf_out`` (``strm.data`` into the input
+FIFO of ``u_intake``), +382.8 ps in ``hbf_store``, +507.6 ps in
+``hbf_ingress``, +614.4 ps in ``hbf_iq``, +698.8 ps in ``hbf_interp`` (the
+set select ``in_set`` to the difference register of a lane, 32 cells),
++757.1 ps in ``hbf_dly``, +1,198.5 ps in ``hbf_xbar`` and +1,341.0 ps in
+``hbf_sum``.
 
+In ``make synth-top`` every direct wire between two units has a slack of
+exactly zero, because the two budgets fill the period. The timing step lists
+the worst 20,000 endpoints, which at full size are all such wires, so the
+per-block list names only two of the eight engines. ABC maps the eight
+engines one after another. ``make synth-top SIZE=reduced`` (two engines)
+gave 85,275 cells, the 17 black boxes included, and met 3,000 ps with 0.0 ps
+on the wire from ``u_ctl/irq`` to ``irq``, on the RTL of commit 360a5af,
+which has changed since.
+
+Every group of ``hbf_store`` keeps its own copy of the ring state and every
+lane its own write slot (Front end, Ring store), because a single write slot
+register driving the address of all 1,024 macros missed the period by
+8,323.5 ps.
 
 ``hbf_out`` has 43,895 cells at full size and 42,972 cells (9,797.7 um2,
 28 macros, +494.7 ps) at the reduced size (``make synth-unit-hbf_out

@@ -690,8 +690,9 @@ Unit testbenches
        triggers with the hold-off of the register manual run on the
        testbench's own cycle count of each ``evt.core_trigger`` pulse and
        ``HOLD_DELAY`` compared, core resets while a response waits for its
-       ready or a request is held, at full size and at two groups and
-       engines with rings of 1,008 rows
+       ready or a request is held, and a chain of requests without a reset
+       between them (below), at full size and at two groups and engines
+       with rings of 1,008 rows
      - a register model of the testbench, and the model's C prototype of the
        span and lag rules and of the hold-off figures, with its exact figures
        on the tables the testbench writes (``dv/unit/ctl/hbf_span_ref.c``)
@@ -708,7 +709,9 @@ Unit testbenches
        line setups of the span walk over 2,000 random events and the quoted
        cases, each unit alone, and the bound of both rules fed from the
        prototype's stations and ranges over the first 600 of them, with span,
-       lag and verdict compared
+       lag and verdict compared, and a second interval-end unit fed the
+       intervals of 200 further events as one stream, back to back and with
+       random gaps
      - the checker prototype of the C model and its exported checkpoints,
        stations and intervals
 
@@ -754,6 +757,23 @@ before it applied the new rules.
        and 16,384 samples, accepted with 1,445, 1,835 and 1,926 rows (exact
        1,432, 1,816 and 1,896)
      - refused with code 10 (``CHECK_SPAN`` 2,121, 2,554 and 2,675)
+
+At the end of ``unit-ctl`` the checker runs a chain of requests with a core
+reset only before the first and after the last, each compared with the
+prototype. A table of seven entries changes the probe kind, the sound speed
+and the rate from entry to entry, and holds entries of one and of the most
+lines, of one and two samples, lines on element positions (on the convex
+probe along an element normal, where a cross product of the convex test is
+zero) and lines that start past the end of the array. A refusal at the first
+interval is followed at once by another request, with ``SEQ_LEN`` written
+while the refused walk runs, and a refusal at the last interval, found by
+halving the sample count, is followed at once by the same entry one sample
+shorter, which is accepted. The most lines run over 16,384 samples while the
+shadow figures are loaded, and the figures of the active copy are read after
+each swap. Every request prints its walk time beside the bound of the
+register manual (Walk time) and fails past it. At the reduced size an entry
+breaks the lag rule at its first interval and another breaks it before the
+span rule.
 
 The quoted cases of the register manual and the cases of the design review
 run with the codes that the register manual gives for them. At the reduced

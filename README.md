@@ -130,22 +130,8 @@ margins").
 | formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; sum credits and the five context allocator proofs in full, the others bounded at 46 (AFE FIFO, every synchronizer bit crossing with its own latency, at least two core edges per frame edge), 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
 | RTL lines and branches covered, unit tests and the reduced-size top-level tests of CI | 99.8% and 99.4% after exclusions; 56 of 57 cover points hit, `c_mix_below` listed as unreachable | 90%, every cover point | `make coverage` |
 | planted faults | 30 active rows, 29 killed, m20 waived | 30, at most two waived | `make mutants` |
-| `make synth` from an empty build folder, three runs side by side, RTL of e11e41b | every unit below but `hbf_ctl` met 3.0 ns; `hbf_ctl` stopped at the flow's memory check (a pipeline of 5,184 bits in `hbf_ctl_span_cone` taken for a memory, over the limit of 4,096, packed since); 171 min | every unit, no negative slack | `make synth` |
-| `hbf_timebase` alone, RTL of e11e41b | 73 cells, 11 um2, +463.3 ps | no negative slack | `make synth` |
-| `hbf_engine_seq` alone, RTL of e11e41b | 4,522 cells, 571 um2, +492.8 ps | no negative slack | `make synth` |
-| `hbf_apod` alone, RTL of e11e41b | 32,518 cells, 9,649 um2, 16 macros, +502.0 ps, 5.5 min | no negative slack | `make synth` |
-| `hbf_sum` alone, RTL of e11e41b (queue built from `hbf_fifo` since) | 60,000 cells, 9,101 um2, +464.3 ps, 3.9 min | no negative slack | `make synth` |
-| `hbf_out` alone, RTL of cc602aa (the gate on `strm.ready` removed since) | 43,725 cells, 12,290 um2, 28 macros, +335.7 ps; paths from `rst_n` to the AXI valids and readies +1,342.1 ps | no negative slack | `make synth-unit-hbf_out` |
-| `hbf_xbar` alone, RTL of e11e41b | 158,864 cells, 20,770 um2, +502.0 ps, 6.2 min and 10.0 min of timing | no negative slack | `make synth` |
-| `hbf_geom` alone, RTL of e11e41b (line setup shared since) | 359,454 cells, 57,209 um2, 48 macros, +499.7 ps (worst path into logic +1,284.6 ps in `u_issue`), 65 min at 1.4 GB | no negative slack | `make synth` |
-| `hbf_geom` alone with the shared line setup, RTL of 8e9fbdd | 259,291 cells, 45,290 um2, 48 macros, +383.6 ps (the iterated CORDIC stage, from its step register through 55 cells), 45 min at 1.0 GB | no negative slack | `make synth-unit-hbf_geom` |
-| `hbf_dly` alone, RTL of e11e41b | 264,084 cells, 53,222 um2, 112 macros, +478.0 ps, 40 min | no negative slack | `make synth` |
-| `hbf_iq` alone, RTL of e11e41b (output queue built from `hbf_fifo` since) | 344,692 cells, 48,991 um2, 64 macros, +500.7 ps, 51 min | no negative slack | `make synth` |
-| `hbf_ingress` alone, RTL of e11e41b | 295,796 cells, 44,876 um2, +493.1 ps (core clock), +2,844.0 ps (frame clocks), 13 min | no negative slack | `make synth` |
-| `hbf_interp` alone, RTL of e11e41b | 492,079 cells, 57,017 um2, +502.0 ps, 60 min | no negative slack | `make synth` |
-| the top at full size with its units as black boxes, RTL of e11e41b | 350,887 cells, 58,205 um2 without the black boxes; +0.0 ps on the wire from `u_ctl` to `irq` and on the context wires into the engines, whose two budgets fill the period; 47 min at 1.2 GB | no negative slack | `make synth` (`make synth-top`) |
-| `hbf_store` alone, RTL of e11e41b | 271,868 cells, 379,124 um2, 1,024 macros, +472.1 ps (`ring.committed_row` register to its port, and +1,797.9 ps from `row.count` into the banks), 21 min at 2.5 GB and 43 min of timing | no negative slack | `make synth` |
-| `hbf_ctl` alone, RTL of cc602aa | missed: 713,470 cells, 112,667 um2, 73 macros, -194.2 ps from `center_z` of the checker's event stage into a multiplier of `hbf_ctl_span_ends`, on the RTL with the reach of an event; the third attempt (a975a28, before the reach) missed by 79.0 ps and the two before by 261.0 ps (166c901) and 188.0 ps (957cbea) in the line setup; paths from `rst_n` to the AXI4-Lite valids and readies +1,113.0 ps; 38 min at 2.2 GB | no negative slack | `make synth-unit-hbf_ctl` |
+| `make synth` from an empty build folder, three runs side by side, RTL of d34bf7e | every unit but `hbf_ctl` met 3.0 ns, worst slack +233.6 ps (`hbf_geom`, its iterated CORDIC stage) to +342.4 ps, mostly registers driving their ports; the top with its units as black boxes 0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; `hbf_ctl`, changed since, in the next row; 92 min (synthesis page, "Results") | every unit, no negative slack | `make synth` |
+| `hbf_ctl` alone, RTL of 9d8672b | 716,217 cells, 113,106 um2, 73 macros, +11.9 ps on its `ctl.tbl_data` output, +152.9 ps inside (the sag of the checker's interval sets); paths from `rst_n` to the AXI4-Lite valids and readies +1,130.7 ps; 46 min at 2.8 GB | no negative slack | `make synth-unit-hbf_ctl` |
 | the top at the reduced size with its units as 17 black boxes, RTL of 360a5af (changed since) | 85,275 cells; worst path +0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; worst path into logic +1,034.2 ps in the engine's weight product | no negative slack | `make synth-top SIZE=reduced` |
 | layout of `hbf_timebase` at full size, clock uncertainty and port loads of `syn/clocks.sdc` | 83 cells, 11.5 of 26.6 um2; setup +277.0 ps (slow) and +407.1 ps (fast), hold +61.2 and +22.9 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_timebase`, `make gate-timebase` |
 | layout of `hbf_engine_seq` at full size, clock uncertainty and port loads of `syn/clocks.sdc` | 5,411 cells, 645 of 1,417 um2; setup +220.2 ps (slow) and +297.7 ps (fast), hold +68.6 and +4.2 ps; no unrouted net, no router DRC violation; netlist leaves reset with every control output known under Icarus from X | no negative slack | `make pnr-unit-hbf_engine_seq`, `make gate-engine_seq` |
@@ -189,11 +175,9 @@ This is not release 1.0. What stands between it and 1.0:
   was not worked through, so a drop of the frame clocks' rate right after
   those rows may delay the next event's start (known issues, "reach of an
   event").
-- `hbf_ctl` misses 3.0 ns by 194.2 ps in a multiplier of the checker's
-  window ends (`make synth-unit-hbf_ctl`, after three attempts at the
-  checker's line setup), and
-  `make synth` has not run on the constraints with clock uncertainty and
-  port loads.
+- `make synth` has not been run as one on the present RTL. Every unit and
+  the top meet 3.0 ns on it from two runs (`make synth` on d34bf7e and
+  `make synth-unit-hbf_ctl` on 9d8672b).
 - `make pnr` has clean layouts of `hbf_timebase`, `hbf_engine_seq` and
   `hbf_sum` (reduced size) only, all on the present constraints. `hbf_xbar`
   needs about 17,000 hold buffers for its registered port inputs and then
