@@ -1802,11 +1802,11 @@ that it took alone above (``unit-ctl`` 279 s against 193 s).
      - 3 s, passed
 
 The planted faults ended last, about 500 s after the top-level tests. A run in
-a clean clone of commit c348ecf on all eight cores, with an empty ``HOME``,
-took 1,602 s and about 7,500 s of CPU time and reported 108 passed and 0
-failed, with ``top-accuracy`` failing as listed, ``axi_reset`` run at both
-sizes, 99.8% of lines and 99.4% of branches covered and 56 of 57 cover
-points hit. The two-core time of that tree was not measured.
+a clean clone of commit 15d8375 on all eight cores, with an empty ``HOME``,
+took 1,787 s and about 8,300 s of CPU time and reported 108 passed and 0
+failed, with ``top-accuracy`` failing as listed, 99.8% of lines and 99.5%
+of branches covered and 56 of 57 cover points hit. The two-core time of
+that tree was not measured.
 
 The induction proofs of ``ctl_entry``, ``ctl_prep`` and ``ctl_trigger`` end
 in seconds with yices, and ``abc pdr`` beside it runs only for those

@@ -128,7 +128,7 @@ margins").
 | first seeds of an event, `prep_start` to `prep_done`, 1, 8 and 32 lines | 208, 697 and 2,377 cycles (linear, phased), 221, 710 and 2,390 (convex), 233, 722 and 2,402 (convex, every line crossing the focus); every line setup at least 18 cycles inside 250 + 71 (l + R) | none stated | `make unit-geom` |
 | compounding protocol, message model and pipeline model | no error; 684,592, 501,828 and 643,221 states, and 95,612 with three angles; seven planted protocol faults each caught | no error | `make model` |
 | formal proofs: AFE FIFO, output address guard, sum credits, sum result order, context allocator | all pass; sum credits and the five context allocator proofs in full, the others bounded at 46 (AFE FIFO, every synchronizer bit crossing with its own latency, at least two core edges per frame edge), 16 and 40 steps; each fails on its planted fault | pass | `make formal` |
-| RTL lines and branches covered, unit tests and the reduced-size top-level tests of CI | 99.8% and 99.4% after exclusions; 56 of 57 cover points hit, `c_mix_below` listed as unreachable | 90%, every cover point | `make coverage` |
+| RTL lines and branches covered, unit tests and the reduced-size top-level tests of CI | 99.8% and 99.5% after exclusions; 56 of 57 cover points hit, `c_mix_below` listed as unreachable | 90%, every cover point | `make coverage` |
 | planted faults | 30 active rows, 29 killed, m20 waived | 30, at most two waived | `make mutants` |
 | `make synth` from an empty build folder, three runs side by side, RTL of d34bf7e | every unit but `hbf_ctl` met 3.0 ns, worst slack +233.6 ps (`hbf_geom`, its iterated CORDIC stage) to +342.4 ps, mostly registers driving their ports; the top with its units as black boxes 0.0 ps on the wire from `u_ctl` to `irq`, whose two budgets fill the period; `hbf_ctl`, changed since, in the next row; 92 min (synthesis page, "Results") | every unit, no negative slack | `make synth` |
 | `hbf_ctl` alone, RTL of 9d8672b | 716,217 cells, 113,106 um2, 73 macros, +11.9 ps on its `ctl.tbl_data` output, +152.9 ps inside (the sag of the checker's interval sets); paths from `rst_n` to the AXI4-Lite valids and readies +1,130.7 ps; 46 min at 2.8 GB | no negative slack | `make synth-unit-hbf_ctl` |
