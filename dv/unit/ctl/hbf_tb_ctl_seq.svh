@@ -680,6 +680,7 @@ string case_name = "";
 string verdict_misses[$];
 logic [31:0] last_swap;
 logic [31:0] last_check_span;
+int unsigned last_bound;
 
 task automatic expect_verdict(input string what, input logic [63:0] got, input logic [63:0] want);
   checks++;
@@ -689,9 +690,21 @@ task automatic expect_verdict(input string what, input logic [63:0] got, input l
   end
 endtask
 
+typedef struct {
+  int unsigned index;
+  int unsigned reason;
+  int unsigned range_fail;
+  int unsigned span_entries;
+  int unsigned bound;
+  int best;
+  int unsigned best_entry;
+} walk_ref_t;
+
 // checker reference over the shadow copy: rules 1 to 9 first, then the span
-// and lag rules over the entries before the first refused one
-task automatic expect_check(input int unsigned length, output bit accepted);
+// and lag rules over the entries before the first refused one, with the walk
+// bound of the register manual
+function automatic walk_ref_t walk_ref(input int unsigned length, input bit report);
+  walk_ref_t w;
   int unsigned index;
   int unsigned reason;
   int unsigned walked;
@@ -700,8 +713,6 @@ task automatic expect_check(input int unsigned length, output bit accepted);
   int unsigned bound;
   int best;
   int unsigned best_entry;
-  logic [31:0] swap;
-  logic [31:0] span_reg;
   index  = 0;
   reason = 0;
   if (length == 0 || length > 64) begin
@@ -732,7 +743,7 @@ task automatic expect_check(input int unsigned length, output bit accepted);
       best_entry = j;
     end
     if (r.reason != 0) begin
-      if (r.stop_reason != r.reason) begin
+      if (report && r.stop_reason != r.reason) begin
         $display("  note: entry %0d breaks the lag rule at depth %0d before the span rule", j,
                  r.stop_depth);
       end
@@ -743,28 +754,44 @@ task automatic expect_check(input int unsigned length, output bit accepted);
     end
   end
   if (span_entries > 0) bound += FIGURE_CYCLES;
+  w.index = index;
+  w.reason = reason;
+  w.range_fail = range_fail;
+  w.span_entries = span_entries;
+  w.bound = bound;
+  w.best = best;
+  w.best_entry = best_entry;
+  return w;
+endfunction
+
+task automatic expect_check(input int unsigned length, output bit accepted);
+  walk_ref_t w;
+  logic [31:0] swap;
+  logic [31:0] span_reg;
+  w = walk_ref(length, 1);
+  last_bound = w.bound;
   wait_swap_idle(swap);
   last_swap = swap;
 
   // the result is sampled one cycle after the last poll's handshake, and the
   // request takes effect two cycles after its own; the slack covers one poll
   checks++;
-  if (ar_cycle + 1 - (swap_write_cycle + 2) > bound + 12) begin
+  if (ar_cycle + 1 - (swap_write_cycle + 2) > w.bound + 12) begin
     $fatal(1, "checker took %0d cycles for length %0d, bound %0d", ar_cycle - 1 - swap_write_cycle,
-           length, bound);
+           length, w.bound);
   end
-  accepted = (reason == 0);
+  accepted = (w.reason == 0);
   expect_verdict("swap result", 64'(swap[5:4]), accepted ? 64'd1 : 64'd2);
   expect_verdict("swap pending", 64'(swap[1]), 64'(accepted));
   if (!accepted) begin
-    expect_verdict("refused index", 64'(swap[13:8]), 64'(index));
-    expect_verdict("refused reason", 64'(swap[19:16]), 64'(reason));
+    expect_verdict("refused index", 64'(swap[13:8]), 64'(w.index));
+    expect_verdict("refused reason", 64'(swap[19:16]), 64'(w.reason));
   end
-  check_walk_reads((length > 64) ? 0 : length, range_fail, span_entries);
+  check_walk_reads((length > 64) ? 0 : length, w.range_fail, w.span_entries);
   read_reg(CHECK_SPAN, span_reg);
   last_check_span = span_reg;
-  expect_verdict("CHECK_SPAN value", 64'(span_reg[15:0]), 64'(best));
-  expect_verdict("CHECK_SPAN entry", 64'(span_reg[21:16]), 64'(best_entry));
+  expect_verdict("CHECK_SPAN value", 64'(span_reg[15:0]), 64'(w.best));
+  expect_verdict("CHECK_SPAN entry", 64'(span_reg[21:16]), 64'(w.best_entry));
   span_checks++;
 
   if (accepted) begin

@@ -7,28 +7,9 @@ function automatic int most_lines();
   return int'(ENGINES * SLOTS);
 endfunction
 
-// the walk bound of a request over the shadow copy, formed as in expect_check
+// the walk bound of a request over the shadow copy
 function automatic int unsigned walk_bound(input int unsigned length);
-  int unsigned bound = 3 * length + 8;
-  int unsigned walked = length;
-  int unsigned visited = 0;
-  for (int i = 0; i < int'(length); i++) begin
-    if (check_event(bank_cfg[tb_shadow][i]) != 0) begin
-      walked = i;
-      break;
-    end
-  end
-  for (int j = 0; j < int'(walked); j++) begin
-    span_result_t r;
-    int unsigned lines;
-    r = span_ref(bank_words[tb_shadow][j]);
-    lines = bank_cfg[tb_shadow][j].lines;
-    bound += 1100 + 300 * lines + 26 * lines * r.checkpoints;
-    visited++;
-    if (r.reason != 0) break;
-  end
-  if (visited > 0) bound += FIGURE_CYCLES;
-  return bound;
+  return walk_ref(length, 0).bound;
 endfunction
 
 // Poll for the result and keep the walk time, then leave the verdict to
@@ -39,10 +20,10 @@ task automatic timed_check(input string name, input int unsigned length, output 
   int unsigned bound;
   int unsigned measured;
   string line;
-  bound = walk_bound(length);
   wait_swap_idle(swap);
   measured = ar_cycle + 1 - (swap_write_cycle + 2);
   expect_check(length, accepted);
+  bound = last_bound;
   line = $sformatf("%s: %0d entries, walk %0d cycles against a bound of %0d, margin %0d", name,
                    length, measured, bound, int'(bound) - int'(measured));
   $display("  %s", line);

@@ -665,6 +665,74 @@ module hbf_tb_ctl_span;
     join
   endtask
 
+  // inputs of the sets unit for line l over interval k
+  function automatic void load_set(input int l, input int k, input int count);
+    int last;
+    last = (k + 1 < count) ? k + 1 : k;
+    set_span = depth_t'(span_tb_interval(l, k));
+    for (int side = 0; side < 2; side++) begin
+      set_ends[side].line = line_t'(l);
+      set_ends[side].point_x = POINT_W'(span_tb_end_field(side, 0));
+      set_ends[side].point_z = POINT_W'(span_tb_end_field(side, 1));
+      set_ends[side].transmit = SPAN_AXIS_W'(span_tb_end_field(side, 2));
+      set_ends[side].source = ROOT_W'(span_tb_end_field(side, 3));
+      set_ends[side].aperture_low = END_W'(span_tb_end_field(side, 4));
+      set_ends[side].aperture_high = END_W'(span_tb_end_field(side, 5));
+      set_ends[side].radial = SPAN_AXIS_W'(span_tb_end_field(side, 6));
+      set_cone_low[side] = CONE_INDEX_W'(span_tb_end_field(side, 7));
+      set_cone_high[side] = CONE_INDEX_W'(span_tb_end_field(side, 8));
+    end
+    set_before_focal = span_tb_point(last) < int'(span_tb_line_field(l, 5));
+    set_dir_x = DIR_W'(span_tb_line_field(l, 2));
+    set_dir_z = DIR_W'(span_tb_line_field(l, 3));
+    set_speed2 = SPEED_W'(span_tb_interval_field(10));
+    set_speed_root = SPEED_ROOT_W'(span_tb_interval_field(11));
+  endfunction
+
+  // the prototype's ends of the interval just loaded: six values, then the flags
+  function automatic void push_end(ref longint expected[$]);
+    for (int side = 0; side < 2; side++) begin
+      for (int f = 0; f < 3; f++) expected.push_back(span_tb_end_value(side, f));
+    end
+    expected.push_back(span_tb_interval_field(4));
+    expected.push_back(span_tb_interval_field(5));
+  endfunction
+
+  // an end of an ends unit against the next one pushed by push_end
+  function automatic void compare_end(input int index, input int label, input line_end_t word,
+                                      ref longint expected[$], input string unit);
+    longint got[6];
+    longint want[6];
+    longint counted;
+    longint weighted;
+    if (expected.size() == 0) $fatal(1, "event %0d: %send without a request", index, unit);
+    for (int f = 0; f < 6; f++) want[f] = expected.pop_front();
+    counted  = expected.pop_front();
+    weighted = expected.pop_front();
+    for (int side = 0; side < 2; side++) begin
+      got[3*side]   = longint'(word.counted_high[side]);
+      got[3*side+1] = longint'(word.weighted_high[side]);
+      got[3*side+2] = longint'(word.weighted_low[side]);
+    end
+    if (longint'(word.counted) != counted || longint'(word.weighted) != weighted) begin
+      failures++;
+      if (failures <= 10) begin
+        $display("event %0d, interval %0d, line %0d: %send flags differ", index,
+                 label / MAX_LINES, label % MAX_LINES, unit);
+      end
+    end
+    for (int f = 0; f < 6; f++) begin
+      if ((f % 3 == 0 && counted == 0) || (f % 3 != 0 && weighted == 0)) continue;
+      if (got[f] != want[f]) begin
+        failures++;
+        if (failures <= 10) begin
+          $display("event %0d, interval %0d, line %0d: %send value %0d is %0d, expected %0d",
+                   index, label / MAX_LINES, label % MAX_LINES, unit, f, got[f], want[f]);
+        end
+      end
+    end
+  endfunction
+
   // sets and sags of every line over a few intervals, one request a cycle
   task automatic check_sets(input int index, input int count);
     int lines;
@@ -685,28 +753,9 @@ module hbf_tb_ctl_span;
       begin
         for (int k = 0; k < count; k += stride) begin
           for (int l = 0; l < lines; l++) begin
-            int last;
-            last = (k + 1 < count) ? k + 1 : k;
-            set_span = depth_t'(span_tb_interval(l, k));
+            load_set(l, k, count);
             for (int f = 0; f < SET_FIELDS; f++) expected.push_back(span_tb_interval_field(f));
             labels.push_back(k * MAX_LINES + l);
-            for (int side = 0; side < 2; side++) begin
-              set_ends[side].line = line_t'(l);
-              set_ends[side].point_x = POINT_W'(span_tb_end_field(side, 0));
-              set_ends[side].point_z = POINT_W'(span_tb_end_field(side, 1));
-              set_ends[side].transmit = SPAN_AXIS_W'(span_tb_end_field(side, 2));
-              set_ends[side].source = ROOT_W'(span_tb_end_field(side, 3));
-              set_ends[side].aperture_low = END_W'(span_tb_end_field(side, 4));
-              set_ends[side].aperture_high = END_W'(span_tb_end_field(side, 5));
-              set_ends[side].radial = SPAN_AXIS_W'(span_tb_end_field(side, 6));
-              set_cone_low[side] = CONE_INDEX_W'(span_tb_end_field(side, 7));
-              set_cone_high[side] = CONE_INDEX_W'(span_tb_end_field(side, 8));
-            end
-            set_before_focal = span_tb_point(last) < int'(span_tb_line_field(l, 5));
-            set_dir_x = DIR_W'(span_tb_line_field(l, 2));
-            set_dir_z = DIR_W'(span_tb_line_field(l, 3));
-            set_speed2 = SPEED_W'(span_tb_interval_field(10));
-            set_speed_root = SPEED_ROOT_W'(span_tb_interval_field(11));
             set_req = 1'b1;
             requests++;
             @(negedge clk);
@@ -777,31 +826,8 @@ module hbf_tb_ctl_span;
       begin
         for (int k = 0; k < count; k += stride) begin
           for (int l = 0; l < lines; l++) begin
-            int last;
-            last = (k + 1 < count) ? k + 1 : k;
-            set_span = depth_t'(span_tb_interval(l, k));
-            for (int side = 0; side < 2; side++) begin
-              set_ends[side].line = line_t'(l);
-              set_ends[side].point_x = POINT_W'(span_tb_end_field(side, 0));
-              set_ends[side].point_z = POINT_W'(span_tb_end_field(side, 1));
-              set_ends[side].transmit = SPAN_AXIS_W'(span_tb_end_field(side, 2));
-              set_ends[side].source = ROOT_W'(span_tb_end_field(side, 3));
-              set_ends[side].aperture_low = END_W'(span_tb_end_field(side, 4));
-              set_ends[side].aperture_high = END_W'(span_tb_end_field(side, 5));
-              set_ends[side].radial = SPAN_AXIS_W'(span_tb_end_field(side, 6));
-              set_cone_low[side] = CONE_INDEX_W'(span_tb_end_field(side, 7));
-              set_cone_high[side] = CONE_INDEX_W'(span_tb_end_field(side, 8));
-            end
-            set_before_focal = span_tb_point(last) < int'(span_tb_line_field(l, 5));
-            set_dir_x = DIR_W'(span_tb_line_field(l, 2));
-            set_dir_z = DIR_W'(span_tb_line_field(l, 3));
-            set_speed2 = SPEED_W'(span_tb_interval_field(10));
-            set_speed_root = SPEED_ROOT_W'(span_tb_interval_field(11));
-            for (int side = 0; side < 2; side++) begin
-              for (int f = 0; f < 3; f++) expected.push_back(span_tb_end_value(side, f));
-            end
-            expected.push_back(span_tb_interval_field(4));
-            expected.push_back(span_tb_interval_field(5));
+            load_set(l, k, count);
+            push_end(expected);
             labels.push_back(k * MAX_LINES + l);
             set_req = 1'b1;
             @(negedge clk);
@@ -821,33 +847,7 @@ module hbf_tb_ctl_span;
         forever begin
           @(posedge clk);
           if (end_valid) begin
-            longint got[6];
-            longint want[6];
-            longint counted;
-            longint weighted;
-            for (int f = 0; f < 6; f++) want[f] = expected.pop_front();
-            counted  = expected.pop_front();
-            weighted = expected.pop_front();
-            for (int side = 0; side < 2; side++) begin
-              got[3*side]   = longint'(line_end.counted_high[side]);
-              got[3*side+1] = longint'(line_end.weighted_high[side]);
-              got[3*side+2] = longint'(line_end.weighted_low[side]);
-            end
-            if (longint'(line_end.counted) != counted || longint'(line_end.weighted) != weighted) begin
-              failures++;
-              if (failures <= 10) $display("event %0d: end flags differ", index);
-            end
-            for (int f = 0; f < 6; f++) begin
-              if ((f % 3 == 0 && counted == 0) || (f % 3 != 0 && weighted == 0)) continue;
-              if (got[f] != want[f]) begin
-                failures++;
-                if (failures <= 10) begin
-                  $display("event %0d, interval %0d, line %0d: end value %0d is %0d, expected %0d",
-                           index, labels[outputs] / MAX_LINES, labels[outputs] % MAX_LINES, f,
-                           got[f], want[f]);
-                end
-              end
-            end
+            compare_end(index, labels[outputs], line_end, expected, "");
             ends_checked++;
             outputs++;
           end
@@ -868,7 +868,6 @@ module hbf_tb_ctl_span;
 
     lines = span_tb_lines();
     intervals = (count > 1) ? count - 1 : 1;
-    tx_mode = tx_mode_e'(span_tb_tx_mode());
     probe = 2'(span_tb_probe());
     scale = SCALE_W'(span_tb_scale());
     per_engine = (SLOT_W + 1)'((lines + int'(ENGINES) - 1) / int'(ENGINES));
@@ -899,24 +898,7 @@ module hbf_tb_ctl_span;
       last_depth = depth_t'(span_tb_point(last));
       received = 0;
       for (int l = 0; l < lines; l++) begin
-        set_span = depth_t'(span_tb_interval(l, k));
-        for (int side = 0; side < 2; side++) begin
-          set_ends[side].line = line_t'(l);
-          set_ends[side].point_x = POINT_W'(span_tb_end_field(side, 0));
-          set_ends[side].point_z = POINT_W'(span_tb_end_field(side, 1));
-          set_ends[side].transmit = SPAN_AXIS_W'(span_tb_end_field(side, 2));
-          set_ends[side].source = ROOT_W'(span_tb_end_field(side, 3));
-          set_ends[side].aperture_low = END_W'(span_tb_end_field(side, 4));
-          set_ends[side].aperture_high = END_W'(span_tb_end_field(side, 5));
-          set_ends[side].radial = SPAN_AXIS_W'(span_tb_end_field(side, 6));
-          set_cone_low[side] = CONE_INDEX_W'(span_tb_end_field(side, 7));
-          set_cone_high[side] = CONE_INDEX_W'(span_tb_end_field(side, 8));
-        end
-        set_before_focal = span_tb_point(last) < int'(span_tb_line_field(l, 5));
-        set_dir_x = DIR_W'(span_tb_line_field(l, 2));
-        set_dir_z = DIR_W'(span_tb_line_field(l, 3));
-        set_speed2 = SPEED_W'(span_tb_interval_field(10));
-        set_speed_root = SPEED_ROOT_W'(span_tb_interval_field(11));
+        load_set(l, k, count);
         set_req = 1'b1;
         @(negedge clk);
         set_req = 1'b0;
@@ -1089,31 +1071,8 @@ module hbf_tb_ctl_span;
     // record
     for (int k = 0; k < intervals; k++) begin
       for (int l = 0; l < lines; l++) begin
-        int last;
-        last = (k + 1 < count) ? k + 1 : k;
-        set_span = depth_t'(span_tb_interval(l, k));
-        for (int side = 0; side < 2; side++) begin
-          set_ends[side].line = line_t'(l);
-          set_ends[side].point_x = POINT_W'(span_tb_end_field(side, 0));
-          set_ends[side].point_z = POINT_W'(span_tb_end_field(side, 1));
-          set_ends[side].transmit = SPAN_AXIS_W'(span_tb_end_field(side, 2));
-          set_ends[side].source = ROOT_W'(span_tb_end_field(side, 3));
-          set_ends[side].aperture_low = END_W'(span_tb_end_field(side, 4));
-          set_ends[side].aperture_high = END_W'(span_tb_end_field(side, 5));
-          set_ends[side].radial = SPAN_AXIS_W'(span_tb_end_field(side, 6));
-          set_cone_low[side] = CONE_INDEX_W'(span_tb_end_field(side, 7));
-          set_cone_high[side] = CONE_INDEX_W'(span_tb_end_field(side, 8));
-        end
-        set_before_focal = span_tb_point(last) < int'(span_tb_line_field(l, 5));
-        set_dir_x = DIR_W'(span_tb_line_field(l, 2));
-        set_dir_z = DIR_W'(span_tb_line_field(l, 3));
-        set_speed2 = SPEED_W'(span_tb_interval_field(10));
-        set_speed_root = SPEED_ROOT_W'(span_tb_interval_field(11));
-        for (int side = 0; side < 2; side++) begin
-          for (int f = 0; f < 3; f++) expected.push_back(span_tb_end_value(side, f));
-        end
-        expected.push_back(span_tb_interval_field(4));
-        expected.push_back(span_tb_interval_field(5));
+        load_set(l, k, count);
+        push_end(expected);
         labels.push_back(k * MAX_LINES + l);
         set_req = 1'b1;
         @(negedge clk);
@@ -1154,38 +1113,7 @@ module hbf_tb_ctl_span;
         forever begin
           @(posedge clk);
           if (stream_end_valid) begin
-            longint got[6];
-            longint want[6];
-            longint counted;
-            longint weighted;
-            if (expected.size() == 0) $fatal(1, "event %0d: stream end without a request", index);
-            for (int f = 0; f < 6; f++) want[f] = expected.pop_front();
-            counted  = expected.pop_front();
-            weighted = expected.pop_front();
-            for (int side = 0; side < 2; side++) begin
-              got[3*side]   = longint'(stream_end.counted_high[side]);
-              got[3*side+1] = longint'(stream_end.weighted_high[side]);
-              got[3*side+2] = longint'(stream_end.weighted_low[side]);
-            end
-            if (longint'(stream_end.counted) != counted ||
-                longint'(stream_end.weighted) != weighted) begin
-              failures++;
-              if (failures <= 10) begin
-                $display("event %0d, interval %0d, line %0d: streamed end flags differ", index,
-                         labels[outputs] / MAX_LINES, labels[outputs] % MAX_LINES);
-              end
-            end
-            for (int f = 0; f < 6; f++) begin
-              if ((f % 3 == 0 && counted == 0) || (f % 3 != 0 && weighted == 0)) continue;
-              if (got[f] != want[f]) begin
-                failures++;
-                if (failures <= 10) begin
-                  $display("event %0d, interval %0d, line %0d: streamed end value %0d is %0d, expected %0d",
-                           index, labels[outputs] / MAX_LINES, labels[outputs] % MAX_LINES, f,
-                           got[f], want[f]);
-                end
-              end
-            end
+            compare_end(index, labels[outputs], stream_end, expected, "streamed ");
             stream_ends_checked++;
             outputs++;
           end
